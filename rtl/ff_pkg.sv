@@ -407,8 +407,21 @@ package ff_pkg;
 
   typedef struct packed {
     logic last;
-    logic signed [SoftBitsPerBeat-1:0][SoftBitW-1:0] value;
+    logic [SoftBitsPerBeat-1:0][SoftBitW-1:0] value;
   } ff_soft_beat_t;
+
+  // measurement engine to result DMA, powers in 1/256 dB
+  typedef struct packed {
+    logic signed [15:0] rsrp;
+    logic signed [15:0] rssi;
+    logic signed [15:0] sinr;
+    logic [7:0] count;
+  } ff_meas_t;
+
+  typedef struct packed {
+    ff_dmrs_res_t dmrs;
+    ff_meas_t meas;
+  } ff_meas_res_t;
 
   // RE buffer access, 8 REs of 16-bit I and Q per word
   localparam int unsigned ReWordsPerBuf = 256;
@@ -427,5 +440,64 @@ package ff_pkg;
   localparam int unsigned DescriptorBytes = 128;
 
   typedef logic [RecordWords-1:0][31:0] ff_record_t;
+
+  // register file to the rest of the block
+  localparam int unsigned RingIndexW = 12;
+  localparam int unsigned RingSizeW = 13;
+
+  typedef logic [RingIndexW-1:0] ff_ring_index_t;
+
+  typedef struct packed {
+    logic enable;
+    logic abort;
+    ff_addr_t job_base;
+    logic [RingSizeW-1:0] job_size;
+    ff_ring_index_t job_pi;
+    ff_ring_index_t job_ci;
+    ff_addr_t res_base;
+    logic [RingSizeW-1:0] res_size;
+    ff_ring_index_t res_pi;
+    ff_ring_index_t res_ci;
+    ff_addr_t soft_base;
+    ff_thresholds_t thresholds;
+    ff_gate_mask_t cg_override;
+    logic [15:0] search_cfar;
+    logic [15:0] search_dispatch;
+    logic [7:0] search_dominance;
+    logic [7:0] search_merge;
+  } ff_csr_ctrl_t;
+
+  // status and events into the register file, events are one-cycle pulses
+  typedef struct packed {
+    logic job_ci_advance;
+    logic res_pi_advance;
+    logic active;
+    logic prefetched;
+    logic fatal;
+    logic result_wait;
+    logic idle;
+    logic job_ring_empty;
+    logic [15:0] active_job_id;
+    logic ev_job_done;
+    logic ev_cell;
+    logic ev_result_full;
+    logic ev_job_empty;
+    logic ev_beat_drop;
+    logic ev_overrun;
+    logic [3:0] overrun_count;
+    logic [2:0] saturation_count;
+    logic ev_bus_error;
+    logic ev_fatal;
+    logic ev_saturation;
+    logic ev_job_rejected;
+    logic inc_bus_error;
+    ff_gate_mask_t gate_status;
+    logic datapath_active;
+    ff_time_t timebase;
+  } ff_csr_stat_t;
+
+  // descriptor as fetched, word 0 in the low bits
+  localparam int unsigned DescriptorWords = 32;
+  typedef logic [DescriptorWords-1:0][31:0] ff_descriptor_t;
 
 endpackage

@@ -1,0 +1,817 @@
+Interface specification
+=======================
+
+The cell search block ``ff_cell_search`` takes the digital front end's sample stream on an AXI4-Stream port, is controlled over APB4, and reads job descriptors and writes result records and PBCH soft bits through a 128-bit AXI4 manager. Firmware places jobs in a descriptor ring in memory and advances the job producer index. The block fetches each job, processes it, writes one cell record per reported cell and one completion record per job into the result ring, and raises a level interrupt. Everything runs on one clock with one active-low asynchronous reset.
+
+This document specifies what is visible at the ports, in the registers and in memory. Internal structure is described in the microarchitecture specification.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 18 50
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - clock
+     - 368.64 MHz clock
+   * - ``rst_ni``
+     - in
+     - reset
+     - asynchronous active-low hard reset
+   * - ``test_mode_i``
+     - in
+     - static
+     - forces every clock gate open, for scan
+   * - ``s_axis_req_i``
+     - in
+     - ``ff_axis_req_t``
+     - sample stream ``tvalid`` and ``tdata`` (128 bits, 64 bits without RX2)
+   * - ``s_axis_rsp_o``
+     - out
+     - ``ff_axis_rsp_t``
+     - ``tready``
+   * - ``apb_req_i``
+     - in
+     - ``ff_apb_req_t``
+     - APB4 completer request, 12-bit address, 32-bit data
+   * - ``apb_rsp_o``
+     - out
+     - ``ff_apb_rsp_t``
+     - ``pready``, ``prdata``, ``pslverr``
+   * - ``m_axi_req_o``
+     - out
+     - ``ff_axi_req_t``
+     - AXI4 manager request channels (AW, W, AR, and B and R ready)
+   * - ``m_axi_rsp_i``
+     - in
+     - ``ff_axi_rsp_t``
+     - AXI4 manager response channels (B, R, and AW, W and AR ready)
+   * - ``irq_o``
+     - out
+     - level
+     - OR of the enabled interrupt causes
+
+The bus structs are type parameters of the top level (``axis_req_t``, ``axis_rsp_t``, ``apb_req_t``, ``apb_rsp_t``, ``axi_req_t``, ``axi_rsp_t``), with defaults from ``ff_pkg``. The build options are fields of the configuration struct ``ff_cfg_t`` (parameter ``Cfg``).
+
+.. list-table:: Build options
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Option
+     - Effect when removed
+   * - RX2
+     - ``tdata`` narrows to 64 bits and the second antenna datapath is removed
+   * - FR2
+     - only 15 and 30 kHz subcarrier spacing, SSB index table of 8 entries
+   * - TRACK
+     - a tracking descriptor completes with status unsupported
+
+The default build has all three options. The reduced build removes all three and is selected by the define ``FF_BUILD_MIN``.
+
+Sample stream
+~~~~~~~~~~~~~
+
+Each beat carries two consecutive complex samples per antenna. Antenna 0 occupies ``tdata[63:0]`` and antenna 1 ``tdata[127:64]``. Within an antenna, the earlier sample is in bits 31:0 and the later in bits 63:32. Each sample holds I in its low 16 bits and Q in its high 16 bits, as signed two's complement.
+
+``tready`` is high in every cycle in which the block is out of reset, so the stream is never stalled. The block accepts one beat every three cycles sustained and absorbs bursts of up to 8 back-to-back beats. A beat that finds the input FIFO full is dropped: the drop counter increments, cause BEAT_DROP is set, and the capture ring block that the beat would have filled is marked bad.
+
+The timebase counts input samples from reset: beat number b (counting from 0 after reset) carries input samples 2b and 2b+1. Dropped beats advance the timebase. The timebase is 48 bits wide and is readable in TIMEBASE_LO and TIMEBASE_HI. All timing in descriptors and records is in input samples of this timebase.
+
+APB4
+~~~~
+
+Every register is 32 bits at a word-aligned address. A transfer completes with one wait state or none. ``pstrb`` must be all ones on a write. ``pprot`` is ignored. PSLVERR is signalled, and the access has no effect, for:
+
+- an address that is not in the register map,
+- a write to a read-only register,
+- a write with ``pstrb`` not all ones,
+- a write to a configuration register that is locked (see the register map) while CTRL.ENABLE is set or STATUS.ACTIVE is set,
+- a write of an out-of-range value to JOB_SIZE, RES_SIZE, JOB_PI, RES_CI, JOB_CI or RES_PI,
+- an access to SSB_TABLE entries 8 to 63 in a build without FR2.
+
+A read returns zero in ``prdata`` when PSLVERR is signalled.
+
+AXI4 manager
+~~~~~~~~~~~~
+
+The manager uses INCR bursts of 16-byte beats (``size`` 4), never crosses a 4 KB boundary, and has up to 4 read and 4 write transactions outstanding. Write data never precedes its address by more than the outstanding limit. ``cache`` is 4'b0011, ``prot`` 3'b000, ``lock``, ``qos`` and ``region`` are zero. Read IDs are 0 and write IDs are 1. All ``strb`` bits are set. The manager accepts any delay and backpressure on every channel. Its response handling is given under Errors.
+
+Registers
+---------
+
+Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only (reads return zero), WC any write clears. "Locked" registers are writable only while CTRL.ENABLE is clear and STATUS.ACTIVE is clear.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4646_4353
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - see fields
+     - [0] RX2, [1] FR2, [2] TRACK, [15:8] SSB table length (64 or 8), [31:16] version 0x0001
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE (RW), [1] ABORT (WO, write 1 requests an abort)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [0] ACTIVE, [1] PREFETCHED, [2] FATAL, [3] RESULT_WAIT, [4] IDLE, [31:16] JOB_ID of the active job
+   * - 0x010
+     - JOB_BASE_LO
+     - RW locked
+     - 0
+     - [31:7] job ring base address bits 31:7 (bits 6:0 read zero)
+   * - 0x014
+     - JOB_BASE_HI
+     - RW locked
+     - 0
+     - [7:0] job ring base address bits 39:32
+   * - 0x018
+     - JOB_SIZE
+     - RW locked
+     - 2
+     - [12:0] entries in the job ring, 2 to 4,096
+   * - 0x01C
+     - JOB_PI
+     - RW
+     - 0
+     - [11:0] job producer index, below JOB_SIZE
+   * - 0x020
+     - JOB_CI
+     - RW locked
+     - 0
+     - [11:0] job consumer index, advanced by the block
+   * - 0x024
+     - RES_BASE_LO
+     - RW locked
+     - 0
+     - [31:6] result ring base address bits 31:6
+   * - 0x028
+     - RES_BASE_HI
+     - RW locked
+     - 0
+     - [7:0] result ring base address bits 39:32
+   * - 0x02C
+     - RES_SIZE
+     - RW locked
+     - 2
+     - [12:0] entries in the result ring, 2 to 4,096
+   * - 0x030
+     - RES_PI
+     - RW locked
+     - 0
+     - [11:0] result producer index, advanced by the block
+   * - 0x034
+     - RES_CI
+     - RW
+     - 0
+     - [11:0] result consumer index, below RES_SIZE
+   * - 0x038
+     - SOFT_BASE_LO
+     - RW locked
+     - 0
+     - [31:10] soft-bit area base address bits 31:10
+   * - 0x03C
+     - SOFT_BASE_HI
+     - RW locked
+     - 0
+     - [7:0] soft-bit area base address bits 39:32
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - latched interrupt causes (see Interrupt causes)
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per cause
+   * - 0x048
+     - IRQ_RAW
+     - RO
+     - 0
+     - [2] result ring full and a record waiting, [3] job ring empty while enabled and idle, [7] fatal
+   * - 0x050
+     - CNT_BEAT_DROP
+     - RO, WC
+     - 0
+     - dropped input beats, saturating
+   * - 0x054
+     - CNT_SATURATION
+     - RO, WC
+     - 0
+     - ingress samples saturated, saturating
+   * - 0x058
+     - CNT_OVERRUN
+     - RO, WC
+     - 0
+     - candidates dropped by overrun or a bad block, saturating
+   * - 0x05C
+     - CNT_BUS_ERROR
+     - RO, WC
+     - 0
+     - AXI responses SLVERR or DECERR, saturating
+   * - 0x060
+     - CG_OVERRIDE
+     - RW
+     - 0
+     - [9:0] forces the clock-gate enable of each datapath unit on, for debug
+   * - 0x064
+     - CG_STATUS
+     - RO
+     - 0
+     - [9:0] current clock-gate enables
+   * - 0x068
+     - ACTIVE_CYCLES
+     - RO, WC
+     - 0
+     - cycles in which any datapath enable was active, saturating; a write clears it and TOTAL_CYCLES
+   * - 0x06C
+     - TOTAL_CYCLES
+     - RO
+     - 0
+     - cycles since reset or the last write to ACTIVE_CYCLES, saturating
+   * - 0x070
+     - TIMEBASE_LO
+     - RO
+     - 0
+     - timebase bits 31:0; a read captures bits 47:32 into TIMEBASE_HI
+   * - 0x074
+     - TIMEBASE_HI
+     - RO
+     - 0
+     - [15:0] timebase bits 47:32 as captured by the last read of TIMEBASE_LO
+   * - 0x080
+     - THR_PSS_QUALITY
+     - RW
+     - 0x0400
+     - [15:0] minimum fine-sync PSS quality, else frequency-step failure
+   * - 0x084
+     - THR_SSS
+     - RW
+     - 0x0400
+     - [15:0] minimum SSS metric, else identity failure
+   * - 0x088
+     - THR_DMRS
+     - RW
+     - 0x0400
+     - [15:0] minimum DMRS metric, else DMRS failure
+   * - 0x08C
+     - FINE_SYNC
+     - RW
+     - 0x0004_1080
+     - [7:0] earliest-path fraction of the peak (Q0.8), [13:8] lag half range, [20:16] FFT window advance into the cyclic prefix in SSB-rate samples
+   * - 0x090
+     - INGRESS
+     - RW
+     - 0x1
+     - [2:0] block exponent headroom in bits
+   * - 0x094
+     - SEARCH_CFAR
+     - RW
+     - 0x0000_0C00
+     - [15:0] reporting threshold over the noise floor (Q8.8, linear power ratio)
+   * - 0x098
+     - SEARCH_DISPATCH
+     - RW
+     - 0x0000_1000
+     - [15:0] dispatch threshold of an accumulated entry metric (Q8.8 over the noise floor)
+   * - 0x09C
+     - SEARCH_DOMINANCE
+     - RW
+     - 0x0000_000A
+     - [7:0] dominance ratio in whole dB
+   * - 0x0A0
+     - SEARCH_MERGE
+     - RW
+     - 0x0000_000F
+     - [7:0] merge tolerance in SSB-rate samples
+   * - 0x100 + 4i
+     - SSB_TABLE[i]
+     - RW
+     - 0
+     - [19:0] PSS useful-part start of SSB index i within the half frame, in SSB-rate samples; i from 0 to 63 (0 to 7 without FR2)
+
+The ID and BUILD registers identify the block and its options to firmware. JOB_CI and RES_PI are advanced by the block and written by firmware only to resume a ring after a hard reset. The thresholds are in the metric formats of the microarchitecture specification.
+
+Interrupt causes
+~~~~~~~~~~~~~~~~
+
+A cause bit in IRQ_STATUS is set by its event and stays set until firmware writes one to it. ``irq_o`` is the OR over all bits of IRQ_STATUS AND IRQ_ENABLE and is driven from a flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 78
+
+   * - Bit
+     - Cause
+     - Event
+   * - 0
+     - JOB_DONE
+     - a completion record became visible (RES_PI advanced past it)
+   * - 1
+     - CELL
+     - a cell record became visible
+   * - 2
+     - RESULT_FULL
+     - a record is waiting because the result ring is full
+   * - 3
+     - JOB_EMPTY
+     - the block became idle with ENABLE set and the job ring empty
+   * - 4
+     - BEAT_DROP
+     - an input beat was dropped
+   * - 5
+     - OVERRUN
+     - a candidate ended as dropped
+   * - 6
+     - BUS_ERROR
+     - a job completed with status bus error
+   * - 7
+     - FATAL
+     - the engine stopped because a completion record could not be written
+   * - 8
+     - SATURATION
+     - the ingress saturated a sample
+   * - 9
+     - JOB_REJECTED
+     - a job completed with status malformed or unsupported
+
+Rings and records
+-----------------
+
+Job ring
+~~~~~~~~
+
+The job ring holds JOB_SIZE descriptors of 128 bytes at JOB_BASE + 128 × index. It is empty when JOB_PI equals JOB_CI. Firmware writes a descriptor, then advances JOB_PI, and must keep at least one entry free. The block fetches the descriptor at JOB_CI while the previous job is active, so one job is active and one is prefetched. JOB_CI advances, modulo JOB_SIZE, when the job's completion record has been written and its write response has returned. Firmware may reuse a descriptor slot only after JOB_CI has passed it.
+
+The block fetches a job only while CTRL.ENABLE is set. Clearing ENABLE lets the active job run to its completion and starts no further job. A descriptor that was prefetched while ENABLE is clear and no job is active is discarded, and it is fetched again after ENABLE is set because JOB_CI has not passed it.
+
+Result ring
+~~~~~~~~~~~
+
+The result ring holds RES_SIZE records of 64 bytes at RES_BASE + 64 × index, in the order written. A record is either a cell record or a completion record (word 0 bits 3:0). The ring is full when RES_PI + 1 equals RES_CI modulo RES_SIZE. Each result ring entry owns a soft-bit slot of 1,024 bytes at SOFT_BASE + 1,024 × index, used only by cell records. Firmware advances RES_CI after it has read a record and its soft bits.
+
+Ordering
+~~~~~~~~
+
+The block keeps these rules, and the testbench checks them:
+
+1. A cell record is written after the write responses of all its soft bits have returned.
+2. RES_PI advances past a record only after the write responses of the record and its soft bits have returned, and it advances in ring order.
+3. A job's completion record follows every cell record of that job in the result ring.
+4. JOB_CI advances past a job only after RES_PI has advanced past its completion record.
+5. Each fetched job yields exactly one completion record, including aborted, malformed and unsupported jobs. The only exception is a hard reset.
+6. Interrupt causes JOB_DONE and CELL are set in the cycle RES_PI advances.
+
+Job descriptor
+~~~~~~~~~~~~~~
+
+A descriptor is 32 little-endian 32-bit words. Words 0 to 5 are common to every job type.
+
+.. list-table:: Common words
+   :header-rows: 1
+   :widths: 8 12 20 60
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 3:0
+     - JOB_TYPE
+     - 1 initial, 2 neighbour, 3 tracking
+   * - 0
+     - 15:4
+     - reserved
+     - must be zero
+   * - 0
+     - 31:16
+     - JOB_ID
+     - echoed in every record of the job
+   * - 1
+     - 2:0
+     - SCS
+     - SSB subcarrier spacing: 0 15 kHz, 1 30 kHz, 3 120 kHz, 4 240 kHz
+   * - 1
+     - 6:4
+     - DEC_STAGES
+     - halfband stages D from the input rate to the SSB rate, 0 to 6; the input rate is 256 × SCS × 2^D
+   * - 1
+     - 9:8
+     - LMAX
+     - 0 four, 1 eight, 2 sixty-four SSBs per burst
+   * - 1
+     - 12:10
+     - PERIOD
+     - burst period 0 5 ms, 1 10 ms, 2 20 ms, 3 40 ms, 4 80 ms, 5 160 ms
+   * - 1
+     - 19:16
+     - RETRY
+     - retry budget of a search entry
+   * - 1
+     - 31:24
+     - NUM_PERIODS
+     - burst periods to run, 1 to 255
+   * - 2
+     - 31:0
+     - NCO_STEP
+     - signed frequency shift in turns per input sample × 2^32 that moves the SSB centre to DC
+   * - 3
+     - 15:0
+     - SYMBOL_PHASE
+     - per-symbol carrier phase step in turns × 2^16 (see Carrier phase)
+   * - 3
+     - 19:16
+     - EXP_FLOOR
+     - lowest block exponent the ingress may choose
+   * - 3
+     - 31:24
+     - CELLS_WANTED
+     - number of confirmed cells after which a search ends early; 0 for no early end
+   * - 4
+     - 31:0
+     - START_LO
+     - timebase value at which the first burst period of a search starts
+   * - 5
+     - 15:0
+     - START_HI
+     - bits 47:32 of the start
+
+.. list-table:: Tracking job, words 6 to 31
+   :header-rows: 1
+   :widths: 10 12 20 58
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 6
+     - 3:0
+     - NUM_CELLS
+     - tracked cells, 1 to 8
+   * - 8 + 3c
+     - 9:0
+     - N_ID
+     - physical cell ID of cell c
+   * - 8 + 3c
+     - 21:16
+     - SSB_INDEX
+     - SSB index of cell c
+   * - 9 + 3c
+     - 31:0
+     - HALF_FRAME_LO
+     - timebase value of a half-frame start of cell c
+   * - 10 + 3c
+     - 15:0
+     - HALF_FRAME_HI
+     - bits 47:32 of the half-frame start
+   * - 10 + 3c
+     - 31:16
+     - CELL_CFO
+     - signed carrier frequency offset of cell c in units of 2^-12 subcarrier
+
+.. list-table:: Initial job, words 6 to 31
+   :header-rows: 1
+   :widths: 10 12 20 58
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 6
+     - 15:0
+     - RASTER_COUNT
+     - raster points to search, 1 or more
+   * - 7
+     - 31:0
+     - RASTER_NCO_STEP
+     - signed increment of NCO_STEP from one raster point to the next
+   * - 8
+     - 15:0
+     - RASTER_PHASE_STEP
+     - increment of SYMBOL_PHASE from one raster point to the next
+
+.. list-table:: Neighbour job, words 6 to 31
+   :header-rows: 1
+   :widths: 10 12 20 58
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 6
+     - 23:0
+     - WINDOW_OFFSET
+     - start of the timing window after each period start, in SSB-rate samples
+   * - 7
+     - 23:0
+     - WINDOW_LENGTH
+     - length of the timing window in SSB-rate samples
+
+Every word not listed is reserved and must be zero.
+
+A descriptor is malformed, and completes with status malformed and no candidate, when: JOB_TYPE is not 1, 2 or 3; a reserved bit is set; SCS is 2, 5, 6 or 7; DEC_STAGES is 7; LMAX is 3; PERIOD is 6 or 7; NUM_PERIODS is zero; NUM_CELLS is 0 or above 8 in a tracking job; RASTER_COUNT is zero in an initial job; or an SSB_INDEX is not below the SSB table length. A well-formed descriptor completes with status unsupported when it asks for an option the build removed: a tracking job without TRACK, or SCS 3 or 4 without FR2. Initial and neighbour jobs are decoded and counted like the others but complete with status unsupported until the PSS search and candidate manager are built.
+
+Carrier phase
+~~~~~~~~~~~~~
+
+An NR transmitter restarts the carrier phase at the useful-part start of each OFDM symbol (TS 38.211, section 5.4). After the block's continuous-phase frequency shift, symbol l of the SSB therefore carries the extra phase −2π·f_SSB·t_l, where f_SSB is the absolute frequency of the SSB centre (subcarrier 120 of the SSB) and t_l the useful-part start of the symbol. The four SSB symbols have normal cyclic prefixes, so the phase advances by the same step between each pair of them. Firmware supplies that step as SYMBOL_PHASE = round(2^16 × frac(f_SSB × 274 / (256 × Δf))) modulo 2^16, with Δf the subcarrier spacing. The demodulator multiplies the resource elements of SSB symbol l (0 for the PSS) by exp(+j2π × l × SYMBOL_PHASE / 2^16).
+
+Tracking
+~~~~~~~~
+
+A tracking job skips the PSS search. For each cell c and burst period k from 0 to NUM_PERIODS − 1, the block expects the PSS useful-part start at T(c,k) = HALF_FRAME(c) + k × P + 2^D × SSB_TABLE[SSB_INDEX(c)] + drift(c,k), in input samples, where P = period in ms × 3,840 × 2^μ × 2^D, μ is 0, 1, 3 or 4 for 15, 30, 120 and 240 kHz, and D is DEC_STAGES. The first period is the first k for which the window of T(c,k) still lies wholly ahead of the ring's overwrite point when the job starts, and the job runs NUM_PERIODS periods from there.
+
+Each cell keeps its own timing estimate. After a candidate of the cell is reported, the cell's next expected timing is its measured fine timing plus P. When two consecutive periods of a cell are both reported, the difference between the measured timing and the expected timing is added, divided by 4 (arithmetic shift right by 2, rounding toward minus infinity), to the cell's drift per period, which then advances every later expectation. A period without a report advances the timing by P plus the drift. The drift starts at zero and is limited to ±63 input samples per period.
+
+A window that cannot be opened because its first block has already been overwritten yields no candidate. It is counted in the completion's SKIPPED field.
+
+Every reported tracking candidate writes a cell record. The duplicate rule applies to search jobs only.
+
+Candidates and completion counts
+--------------------------------
+
+A candidate is one attempt to process one SSB occurrence. It holds one of 8 slots from its creation to its single end. Its possible ends are listed below, and each is counted in exactly one field of the job's completion record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - End
+     - Counted in
+     - Cause
+   * - reported
+     - REPORTED
+     - its cell record became visible
+   * - frequency failure
+     - FAILED
+     - fine-sync PSS quality below THR_PSS_QUALITY
+   * - identity failure
+     - FAILED
+     - best SSS metric below THR_SSS, or in tracking the known N_ID1 not matched
+   * - DMRS failure
+     - FAILED
+     - best DMRS metric below THR_DMRS
+   * - duplicate
+     - DUPLICATE
+     - search jobs only: N_ID equals a cell already reported by the job within one symbol of timing
+   * - dropped
+     - DROPPED
+     - its window was overwritten before its last read, or covers a bad block
+   * - aborted
+     - ABORTED
+     - the job was aborted, or a bus error ended the job, while the candidate was in flight
+
+For every completion, CREATED = REPORTED + FAILED + DUPLICATE + DROPPED + ABORTED.
+
+Cell record
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 20 62
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 3:0
+     - TYPE
+     - 1
+   * - 0
+     - 31:16
+     - JOB_ID
+     - from the descriptor
+   * - 1
+     - 9:0
+     - N_ID
+     - physical cell ID
+   * - 1
+     - 15:10
+     - SSB_INDEX
+     - full SSB index in tracking jobs and with L_max of 4 or 8; the three LSBs otherwise
+   * - 1
+     - 16
+     - INDEX_FULL
+     - SSB_INDEX is the full index
+   * - 1
+     - 17
+     - HALF_FRAME
+     - half-frame bit from the DMRS hypothesis when L_max is 4, else 0
+   * - 1
+     - 20:18
+     - ISSB
+     - detected DMRS hypothesis i_SSB
+   * - 1
+     - 23:21
+     - SLOT
+     - candidate slot that produced the record
+   * - 1
+     - 31:24
+     - MEAS_COUNT
+     - SSBs in the measurement average, saturating at 255
+   * - 2
+     - 31:0
+     - TIMING_LO
+     - timebase value of the PSS useful-part start, corrected for the ingress delay
+   * - 3
+     - 15:0
+     - TIMING_HI
+     - bits 47:32 of the timing
+   * - 4
+     - 31:0
+     - CFO
+     - signed carrier frequency offset in units of 2^-12 subcarrier, total of coarse, fine and residual estimates
+   * - 5
+     - 15:0
+     - RSRP
+     - SSB-RSRP in units of 1/256 dB relative to a full-scale input sample, signed
+   * - 5
+     - 31:16
+     - RSSI
+     - RSSI in the same units
+   * - 6
+     - 15:0
+     - SINR
+     - SINR in units of 1/256 dB, signed
+   * - 7
+     - 15:0
+     - PSS_QUALITY
+     - fine-sync PSS quality
+   * - 7
+     - 31:16
+     - SSS_METRIC
+     - best SSS metric
+   * - 8
+     - 15:0
+     - DMRS_METRIC
+     - best DMRS metric
+   * - 8
+     - 31:16
+     - PSS_METRIC
+     - frequency-domain PSS correlation of the demodulator
+   * - 9
+     - 11:0
+     - RESULT_INDEX
+     - result ring index of this record, which selects its soft-bit slot
+   * - 10
+     - 8:0
+     - SECOND_NID1
+     - second best N_ID1
+   * - 10
+     - 9
+     - SECOND_VALID
+     - the second best N_ID1 passed THR_SSS
+   * - 10
+     - 31:16
+     - SECOND_METRIC
+     - its SSS metric
+
+Words and bits not listed are zero.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 20 62
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 3:0
+     - TYPE
+     - 2
+   * - 0
+     - 7:4
+     - STATUS
+     - 0 done, 1 aborted, 2 malformed, 3 unsupported, 4 bus error
+   * - 0
+     - 31:16
+     - JOB_ID
+     - from the descriptor, or 0 when the descriptor could not be read
+   * - 1
+     - 15:0
+     - CREATED
+     - candidates created
+   * - 1
+     - 31:16
+     - REPORTED
+     - candidates reported
+   * - 2
+     - 15:0
+     - FAILED
+     - candidates ended by a frequency, identity or DMRS failure
+   * - 2
+     - 31:16
+     - DUPLICATE
+     - candidates ended as duplicates
+   * - 3
+     - 15:0
+     - DROPPED
+     - candidates dropped
+   * - 3
+     - 31:16
+     - ABORTED
+     - candidates aborted
+   * - 4
+     - 15:0
+     - RETIRED
+     - search entries retired, including retries still pending at the job end
+   * - 4
+     - 31:16
+     - SKIPPED
+     - tracking occurrences whose window could not be opened in time
+   * - 5
+     - 31:0
+     - END_TIME_LO
+     - timebase value when the job ended
+   * - 6
+     - 15:0
+     - END_TIME_HI
+     - bits 47:32 of the end time
+   * - 7
+     - 11:0
+     - JOB_INDEX
+     - job ring index of the descriptor
+
+Counts saturate at 65,535. Words and bits not listed are zero.
+
+Soft bits
+~~~~~~~~~
+
+A cell record's soft bits are 864 bytes at SOFT_BASE + 1,024 × RESULT_INDEX. Byte i holds the 6-bit soft value of PBCH bit i, sign-extended to 8 bits, in the order in which TS 38.211, section 7.4.3.1.3, maps the PBCH bits to resource elements (subcarrier first, then symbol). A positive value means the bit is more likely 0. The remaining 160 bytes of the slot are not written. The soft-bit scaling is given in the DMRS detector section of the microarchitecture specification.
+
+Errors
+------
+
+An AXI response of SLVERR or DECERR increments CNT_BUS_ERROR.
+
+- On a descriptor read, the job completes with status bus error and no candidate. Its JOB_ID is taken from word 0 if that beat returned OKAY, else 0.
+- On a soft-bit or cell-record write, the record does not become visible, RES_PI does not pass that entry, and the candidate is counted as aborted. Every other candidate of the job is aborted, and the job completes with status bus error. The completion record is written to the entry that the failed record would have used.
+- On a completion-record write, STATUS.FATAL and cause FATAL are set and the engine stops: no further descriptor is fetched, no further record is written, and JOB_CI does not advance. Only a hard reset leaves this state.
+
+Abort, enable and reset
+-----------------------
+
+Writing one to CTRL.ABORT requests an abort of the active job. The request is taken in the cycle after the write. If a job is active and has not yet decided its completion, every candidate of the job is killed, every unit drains, and the job completes with status aborted, its in-flight candidates counted as aborted. If no job is active, or the active job has already decided its completion (all its candidates have ended and no window remains), the request is discarded. A prefetched descriptor is never aborted by the request; it starts afterwards if ENABLE is still set.
+
+There is no soft reset. The hard reset (``rst_ni`` low) clears every register to its reset value, discards the active and the prefetched job without completion records, ends every candidate without a count, and clears the capture ring's state and the timebase. To resume after a hard reset, firmware writes the rings' base, size and indices (JOB_CI to the value it last read, so the interrupted and the prefetched jobs are fetched again) and sets ENABLE.
+
+Deassertion of ``rst_ni`` is synchronized inside the block. While the block is in reset, and for the two cycles after ``rst_ni`` rises, ``tready`` and ``pready`` are low and the AXI manager drives no valid. An APB transfer that starts in the first cycle after that completes normally.
+
+Concurrent requests
+-------------------
+
+Where two requests meet on one register, index or resource in the same cycle, the outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in the same cycle
+     - Outcome
+   * - firmware writes JOB_PI while the sequencer compares it with JOB_CI
+     - the sequencer uses the old value in that cycle and the new one from the next cycle
+   * - firmware writes RES_CI while the DMA tests for a full ring
+     - the DMA uses the old value in that cycle and the new one from the next cycle
+   * - an event sets a cause while firmware writes one to clear it
+     - the cause stays set
+   * - an event increments a counter while firmware clears it
+     - the counter reads one afterwards
+   * - firmware writes CTRL.ABORT in the cycle in which the active job decides its completion
+     - the abort is discarded and the job completes with its own status
+   * - firmware clears CTRL.ENABLE while a descriptor read is outstanding
+     - the read completes; the descriptor is discarded if no job is active, else it is kept and discarded when the active job completes
+   * - the capture ring overwrites a block in the cycle a candidate's window over it opens
+     - the window is checked against the block being overwritten and the candidate is not created
+   * - a unit ends a candidate in the cycle the sequencer kills it
+     - the kill wins and the candidate ends as dropped or aborted
+   * - firmware reads TIMEBASE_LO in the cycle the timebase advances
+     - the value before the advance is returned with its matching upper bits
+
+Reads of any register have no side effect, except that a read of TIMEBASE_LO captures TIMEBASE_HI.
