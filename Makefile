@@ -20,7 +20,12 @@ UNIT_TESTS :=
 TOP_TESTS :=
 LINT_TARGETS :=
 
-.PHONY: all lint elab test unit-tests top-tests mutants clean results-reset
+.PHONY: all lint elab test unit-tests top-tests mutants clean results-reset \
+  lint-default lint-min elab-default elab-min
+
+FLIST_DEFAULT := $(RTL_DIR)/ff_cell_search.f
+FLIST_MIN := $(RTL_DIR)/ff_cell_search_min.f
+LINT_WAIVERS := syn/lint_waivers.vlt
 
 all: lint elab test
 
@@ -41,6 +46,22 @@ test: results-reset
 unit-tests: $(UNIT_TESTS)
 
 top-tests: $(TOP_TESTS)
+
+lint: lint-default lint-min
+
+lint-default lint-min: lint-%:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_DIR)/ff_cell_search$(if $(filter min,$*),_min,).f \
+	  --top-module ff_cell_search
+	$(SLANG) -q --top ff_cell_search -f $(RTL_DIR)/ff_cell_search$(if $(filter min,$*),_min,).f
+
+elab: elab-default elab-min
+
+elab-default elab-min: elab-%:
+	@mkdir -p $(BUILD)/elab
+	FLIST=$(RTL_DIR)/ff_cell_search$(if $(filter min,$*),_min,).f REPORT=$(BUILD)/elab/$*.log \
+	  $(YOSYS) -q -c syn/elab.tcl >$(BUILD)/elab/$*.yosys.log 2>&1 || { tail -20 $(BUILD)/elab/$*.yosys.log; exit 1; }
+	$(PYTHON) scripts/check_elab.py $(BUILD)/elab/$*.log
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+rtl/ff_pkg.sv
+rtl/ff_cell_search.sv

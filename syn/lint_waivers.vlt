@@ -1,0 +1,7 @@
+`verilator_config
+
+// package constants and types serve a subset of the units each
+lint_off -rule UNUSEDPARAM -file "*/ff_pkg.sv"
+
+// the field name follows the register specification, and Verilator renames it in its generated C++
+lint_off -rule SYMRSVDWORD -file "*/ff_pkg.sv" -match "*abort*"
