@@ -1,0 +1,53 @@
+# filefish-ics
+
+filefish-ics is a 5G NR cell search subsystem for an always-on handset modem, written in SystemVerilog for one 368.64 MHz clock on ASAP7. It sits beside the main receiver on the digital front end's sample stream. Firmware queues jobs in memory, and the block returns cell IDs, timing, frequency offset, SSB measurements and equalized PBCH soft bits for an external polar decoder.
+
+```
+              +---------+   +--------------+   +-----------+   +-------------+
+ s_axis ----->| ingress |-->| capture ring |-->| fine sync |-->| demodulator |<--> FFT
+ (AXI4-S)     | NCO, HB |   | 2 x 4,096    |   +-----------+   +------+------+
+              | BFP     |   +--------------+                          | RE buffer
+              +----+----+                                      +------v------+
+                   | search rate                               | SSS, DMRS   |
+                   v                                           | measurement |
+              PSS search --> candidate manager                 +------+------+
+                                    |                                 |
+ apb -------> registers <------> sequencer ---------------------> result DMA <--> m_axi
+                  |                                                              (AXI4)
+ irq_o <----------+
+```
+
+## Features
+
+- AXI4-Stream sample input with two 16-bit I/Q samples per beat per antenna, up to 245.76 Msps, never stalled.
+- SSB subcarrier spacings of 15, 30, 120 and 240 kHz, one or two receive antennas.
+- Job ring and result ring in memory over a 128-bit AXI4 manager, APB4 registers and one level interrupt.
+- Known-cell tracking of up to 8 cells with per-cell timing and drift.
+- Build options RX2, FR2 and TRACK in one configuration struct. The default build has all three, and the reduced build (define `FF_BUILD_MIN`) has none.
+- Clock gating of every datapath unit through one gating-cell wrapper.
+
+The specification is in `doc/`: `interface.rst` (ports, registers, rings, records, ordering, errors), `microarchitecture.rst` (units, numeric formats and budgets), `design_review.rst` and `verification.rst`. The register header for software is `include/ff_cell_search_regs.h`.
+
+## Build and test
+
+The tools are Verilator 5.052, Icarus Verilog 13, slang, Yosys 0.69 with read_slang, Verible, gcc, and Python 3.11 with the packages in `dv/requirements.txt`.
+
+```
+.ci/run
+```
+
+runs the CI flow on a clean clone: it installs the Python packages into `build/venv`, then runs `make lint`, `make elab` and `make test`, and ends with a line of the form `N passed, N failed`. The targets can also be run one by one:
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the default and the reduced build |
+| `make elab` | Yosys with read_slang on both builds, failing on an unintended latch, a combinational loop or a conflicting driver |
+| `make test` | unit and top-level tests, with assertions on and random initial state |
+
+## Measured results
+
+No target has been measured yet.
+
+## Known issues
+
+See `doc/known_issues.rst`.
