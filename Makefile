@@ -3,6 +3,7 @@ RTL_DIR := rtl
 PYTHON ?= python3
 VERILATOR ?= verilator
 IVERILOG ?= iverilog
+IVERILOG_FLAGS := -g2012 -gsupported-assertions
 SLANG ?= slang
 YOSYS ?= yosys
 export TMPDIR := /tmp
@@ -36,12 +37,14 @@ results-reset:
 	@mkdir -p $(BUILD)
 	@rm -f $(RESULTS)
 
+# a recipe that fails before its test runs (a build error) fails the target too
 test: results-reset
-	@$(MAKE) -k --no-print-directory unit-tests top-tests; \
+	@$(MAKE) -k --no-print-directory unit-tests top-tests; status=$$?; \
 	  pass=$$(grep -c '^PASS' $(RESULTS) 2>/dev/null); \
 	  fail=$$(grep -c '^FAIL' $(RESULTS) 2>/dev/null); \
-	  echo "test: $${pass:-0} passed, $${fail:-0} failed"; \
-	  [ "$${fail:-0}" -eq 0 ] && [ "$${pass:-0}" -gt 0 ]
+	  xfail=$$(grep -c '^XFAIL' $(RESULTS) 2>/dev/null); \
+	  echo "test: $${pass:-0} passed, $${fail:-0} failed, $${xfail:-0} known failures"; \
+	  [ $$status -eq 0 ] && [ "$${fail:-0}" -eq 0 ] && [ "$${pass:-0}" -gt 0 ]
 
 unit-tests: $(UNIT_TESTS)
 

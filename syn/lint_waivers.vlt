@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/ff_pkg.sv"
 
 // the field name follows the register specification, and Verilator renames it in its generated C++
 lint_off -rule SYMRSVDWORD -file "*/ff_pkg.sv" -match "*abort*"
+
+// assertions use the reset in disable iff, which Verilator counts as a synchronous use of an asynchronous net
+lint_off -rule SYNCASYNCNET -match "*rst_ni*"
