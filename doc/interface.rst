@@ -79,7 +79,7 @@ Sample stream
 
 Each beat carries two consecutive complex samples per antenna. Antenna 0 occupies ``tdata[63:0]`` and antenna 1 ``tdata[127:64]``. Within an antenna, the earlier sample is in bits 31:0 and the later in bits 63:32. Each sample holds I in its low 16 bits and Q in its high 16 bits, as signed two's complement.
 
-``tready`` is high in every cycle in which the block is out of reset, so the stream is never stalled. The block accepts one beat every three cycles sustained and absorbs bursts of up to 8 back-to-back beats. A beat that finds the input FIFO full is dropped: the drop counter increments, cause BEAT_DROP is set, and the capture ring block that the beat would have filled is marked bad.
+``tready`` is high in every cycle in which the block is out of reset, so the stream is never stalled. The stream must carry the input rate of the active job, 256 × SCS × 2^D samples per second and antenna (two samples per beat), which is at most one beat every three cycles. The block sustains that rate and absorbs bursts of up to 8 back-to-back beats around it. A beat that finds the input FIFO full is dropped: the drop counter increments, cause BEAT_DROP is set, and the capture ring block that the beat would have filled is marked bad.
 
 The timebase counts input samples from reset: beat number b (counting from 0 after reset) carries input samples 2b and 2b+1. Dropped beats advance the timebase. The timebase is 48 bits wide and is readable in TIMEBASE_LO and TIMEBASE_HI. All timing in descriptors and records is in input samples of this timebase.
 
