@@ -1,0 +1,181 @@
+module tb_skid_check #(
+    parameter type DataT = logic [7:0],
+    parameter int unsigned Cycles = 3000
+) (
+    input  logic clk_i,
+    output logic done_o,
+    output int   errors_o
+);
+
+  localparam int unsigned DataW = $bits(DataT);
+  localparam int unsigned Slots = 2;
+  localparam int unsigned PhaseCycles = 400;
+  localparam int unsigned ResetCycle = 1700;
+
+  logic rst_n;
+  logic in_valid;
+  logic in_ready;
+  DataT in_data;
+  logic out_valid;
+  logic out_ready;
+  DataT out_data;
+
+  DataT ref_q       [Slots];
+  int   used;
+  bit   ready_model;
+  bit   taken;
+  int   accepted;
+  int   delivered;
+  int   streaming;
+  int   in_percent;
+  int   out_percent;
+
+  ff_skid #(
+      .T(DataT)
+  ) u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (out_data)
+  );
+
+  task automatic fail(input string what);
+    errors_o++;
+    if (errors_o <= 5) begin
+      $display("skid at %0t: %s", $time, what);
+    end
+  endtask
+
+  task automatic new_word();
+    logic [DataW-1:0] raw;
+    raw = DataW'($urandom);
+    in_data = raw;
+  endtask
+
+  task automatic check_outputs();
+    if (in_ready !== ready_model) begin
+      fail($sformatf("in_ready %b, model %b", in_ready, ready_model));
+    end
+    if (out_valid !== (used != 0)) begin
+      fail($sformatf("out_valid %b with %0d words held", out_valid, used));
+    end
+    if (used != 0 && out_data !== ref_q[0]) begin
+      fail($sformatf("out_data %h, expected %h", out_data, ref_q[0]));
+    end
+  endtask
+
+  task automatic hold_reset(input int cycles);
+    for (int k = 0; k < cycles; k++) begin
+      @(negedge clk_i);
+      if (in_ready !== 1'b0 || out_valid !== 1'b0) begin
+        fail("handshake output high in reset");
+      end
+      in_valid = 1'b1;
+      new_word();
+      out_ready = 1'b1;
+    end
+  endtask
+
+  initial begin
+    errors_o = 0;
+    done_o = 1'b0;
+    accepted = 0;
+    delivered = 0;
+    streaming = 0;
+    rst_n = 1'b1;
+    in_valid = 1'b0;
+    out_ready = 1'b0;
+    taken = 1'b0;
+    used = 0;
+    ready_model = 1'b0;
+    new_word();
+
+    #1 rst_n = 1'b0;
+    hold_reset(3);
+    @(negedge clk_i);
+    rst_n = 1'b1;
+    in_valid = 1'b0;
+    ready_model = 1'b1;
+
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      case ((cycle / PhaseCycles) % 4)
+        0: begin
+          in_percent  = 50;
+          out_percent = 50;
+        end
+        1: begin
+          in_percent  = 90;
+          out_percent = 25;
+        end
+        2: begin
+          in_percent  = 25;
+          out_percent = 90;
+        end
+        default: begin
+          in_percent  = 100;
+          out_percent = 100;
+        end
+      endcase
+
+      if (cycle == ResetCycle) begin
+        #2 rst_n = 1'b0;
+        #1;
+        if (in_ready !== 1'b0 || out_valid !== 1'b0) begin
+          fail("reset did not clear the skid buffer at once");
+        end
+        used = 0;
+        ready_model = 1'b0;
+        hold_reset(2);
+        @(negedge clk_i);
+        rst_n = 1'b1;
+        in_valid = 1'b1;
+        taken = 1'b0;
+        check_outputs();
+      end else begin
+        @(negedge clk_i);
+        check_outputs();
+        if (taken) begin
+          new_word();
+          in_valid = $urandom_range(99, 0) < in_percent;
+        end else if (!in_valid) begin
+          in_valid = $urandom_range(99, 0) < in_percent;
+        end
+        out_ready = $urandom_range(99, 0) < out_percent;
+      end
+
+      // model of the coming clock edge
+      taken = in_valid && in_ready;
+      if (out_valid && out_ready) begin
+        ref_q[0] = ref_q[1];
+        used--;
+        delivered++;
+      end
+      if (taken) begin
+        ref_q[used] = in_data;
+        used++;
+        accepted++;
+      end
+      if (in_percent == 100 && out_percent == 100 && taken && out_valid && out_ready) begin
+        streaming++;
+      end
+      ready_model = used < Slots;
+    end
+
+    @(negedge clk_i);
+    in_valid  = 1'b0;
+    out_ready = 1'b0;
+    // every streaming cycle but the first of each streaming phase moves a word each way
+    if (streaming < (Cycles / PhaseCycles / 4) * (PhaseCycles - 4)) begin
+      fail($sformatf("only %0d full-rate cycles", streaming));
+    end
+    if (accepted < Cycles / 4 || delivered < Cycles / 4) begin
+      fail($sformatf("too little traffic: %0d in, %0d out", accepted, delivered));
+    end
+    done_o = 1'b1;
+  end
+
+endmodule

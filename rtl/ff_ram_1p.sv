@@ -1,0 +1,247 @@
+module ff_ram_1p #(
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  // macro candidates
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam int unsigned NumMacros = 7;
+  localparam int unsigned Ram256x256 = 0;
+  localparam int unsigned Ram2048x39 = 1;
+  localparam int unsigned Ram128x64 = 2;
+  localparam int unsigned Ram256x32 = 3;
+  localparam int unsigned Ram256x34 = 4;
+  localparam int unsigned Ram256x128 = 5;
+  localparam int unsigned Ram256x64 = 6;
+
+  function automatic int unsigned macro_depth(int unsigned macro);
+    case (macro)
+      Ram256x256: return 256;
+      Ram2048x39: return 2048;
+      Ram128x64: return 128;
+      Ram256x32: return 256;
+      Ram256x34: return 256;
+      Ram256x128: return 256;
+      Ram256x64: return 256;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned macro);
+    case (macro)
+      Ram256x256: return 256;
+      Ram2048x39: return 39;
+      Ram128x64: return 64;
+      Ram256x32: return 32;
+      Ram256x34: return 34;
+      Ram256x128: return 128;
+      Ram256x64: return 64;
+      default: return 0;
+    endcase
+  endfunction
+
+  // footprint in units of 0.01 um2
+  function automatic int unsigned macro_area(int unsigned macro);
+    case (macro)
+      Ram256x256: return 279300;
+      Ram2048x39: return 338698;
+      Ram128x64: return 36115;
+      Ram256x32: return 35112;
+      Ram256x34: return 37506;
+      Ram256x128: return 140448;
+      Ram256x64: return 70224;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_tiles(int unsigned macro);
+    int unsigned rows;
+    int unsigned cols;
+    rows = (Depth + macro_depth(macro) - 1) / macro_depth(macro);
+    cols = (Width + macro_width(macro) - 1) / macro_width(macro);
+    return rows * cols;
+  endfunction
+
+  // smallest total footprint wins, then the smaller macro count
+  function automatic int unsigned pick_macro();
+    int unsigned best;
+    int unsigned best_area;
+    int unsigned area;
+    best = 0;
+    best_area = macro_tiles(0) * macro_area(0);
+    for (int unsigned macro = 1; macro < NumMacros; macro++) begin
+      area = macro_tiles(macro) * macro_area(macro);
+      if (area < best_area || (area == best_area && macro_tiles(macro) < macro_tiles(best))) begin
+        best = macro;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit UseMacro = Depth * Width > FlopMaxBits;
+  localparam int unsigned Macro = pick_macro();
+  localparam int unsigned MacroDepth = macro_depth(Macro);
+  localparam int unsigned MacroWidth = macro_width(Macro);
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned PadWidth = Cols * MacroWidth;
+
+  logic read;
+
+  assign read = req_i && !we_i;
+
+  if (!UseMacro) begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read) begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macros
+    localparam int unsigned WideAddrW = MacroAddrW + RowW;
+
+    logic [ WideAddrW-1:0]               addr_wide;
+    logic [MacroAddrW-1:0]               macro_addr;
+    logic [      RowW-1:0]               row;
+    logic [  PadWidth-1:0]               wdata_pad;
+    logic [      Rows-1:0][PadWidth-1:0] row_rdata;
+    logic [  PadWidth-1:0]               rdata_pad;
+    logic                                read_q;
+    logic [      RowW-1:0]               read_row_q;
+    logic [     Width-1:0]               hold_q;
+    logic                                unused_pad;
+
+    assign addr_wide  = WideAddrW'(addr_i);
+    assign macro_addr = addr_wide[MacroAddrW-1:0];
+    assign row        = addr_wide[MacroAddrW+:RowW];
+    assign wdata_pad  = PadWidth'(wdata_i);
+
+    // tiles
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic ce;
+
+      assign ce = req_i && (row == RowW'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        logic [MacroWidth-1:0] wd;
+        logic [MacroWidth-1:0] rd;
+
+        assign wd = wdata_pad[c*MacroWidth+:MacroWidth];
+        assign row_rdata[r][c*MacroWidth+:MacroWidth] = rd;
+
+        if (Macro == Ram256x256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (Macro == Ram2048x39) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (Macro == Ram128x64) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (Macro == Ram256x32) begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (Macro == Ram256x34) begin : g_256x34
+          fakeram7_256x34 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (Macro == Ram256x128) begin : g_256x128
+          fakeram_256x128 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else begin : g_256x64
+          fakeram_256x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end
+      end
+    end
+
+    // The wrapper has no reset port. read_q and read_row_q only steer read
+    // data, which is undefined until the first read loads them.
+    always_ff @(posedge clk_i) begin
+      read_q <= read;
+      if (read) begin
+        read_row_q <= row;
+      end
+    end
+
+    // macro output is not held, so keep a copy
+    always_ff @(posedge clk_i) begin
+      hold_q <= rdata_o;
+    end
+
+    assign rdata_pad  = row_rdata[read_row_q];
+    assign rdata_o    = read_q ? rdata_pad[Width-1:0] : hold_q;
+    assign unused_pad = ^rdata_pad;
+  end
+
+  // assertions
+  if (Depth < 2 ** AddrW) begin : g_addr_check
+    a_addr_range :
+    assert property (@(posedge clk_i) !req_i || addr_i < AddrW'(Depth))
+    else $error("address beyond depth");
+  end
+
+endmodule
