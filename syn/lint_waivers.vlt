@@ -7,4 +7,4 @@ lint_off -rule UNUSEDPARAM -file "*/ff_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*/ff_pkg.sv" -match "*abort*"
 
 // assertions use the reset in disable iff, which Verilator counts as a synchronous use of an asynchronous net
-lint_off -rule SYNCASYNCNET -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
