@@ -264,7 +264,7 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
    * - 0x080
      - THR_PSS_QUALITY
      - RW
-     - 0x0400
+     - 0x0800
      - [15:0] minimum fine-sync PSS quality, else frequency-step failure
    * - 0x084
      - THR_SSS

@@ -1,0 +1,310 @@
+module ff_fine_sync_power #(
+    parameter int unsigned NumAnt = 2,
+    localparam int unsigned Lags = 8,
+    localparam int unsigned AccW = 20,
+    localparam int unsigned KW = 16,
+    localparam int unsigned PowerW = 32,
+    localparam int unsigned ZW = 34,
+    localparam int unsigned LagIndexW = 7,
+    localparam int unsigned PassW = 5
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              start_i,
+    input  logic        [  LagIndexW:0]                       num_lags_i,
+    input  logic        [    PassW-1:0]                       num_passes_i,
+    input  logic        [          7:0]                       fraction_i,
+    input  logic                                              pass_valid_i,
+    input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c1_re_i,
+    input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c1_im_i,
+    input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c2_re_i,
+    input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c2_im_i,
+    output logic                                              done_o,
+    output logic        [   PowerW-1:0]                       peak_o,
+    output logic        [LagIndexW-1:0]                       peak_index_o,
+    output logic        [LagIndexW-1:0]                       fine_index_o,
+    output logic signed [       ZW-1:0]                       zs_re_o,
+    output logic signed [       ZW-1:0]                       zs_im_o
+);
+
+  localparam int unsigned MaxLags = 2 ** LagIndexW;
+  localparam int unsigned GroupW = LagIndexW - 3;
+  localparam int unsigned Terms = 4;
+  localparam int unsigned ProductW = 2 * KW;
+  localparam int unsigned ThresholdW = PowerW + 8;
+
+  typedef logic signed [KW-1:0] k_t;
+
+  typedef enum logic [2:0] {
+    PowerIdle,
+    PowerLags,
+    PowerDrain,
+    PowerSplit,
+    PowerThreshold,
+    PowerScan,
+    PowerDone
+  } power_state_e;
+
+  power_state_e state_q;
+  logic [2:0] lag_q;
+  logic [PassW-1:0] pass_q;
+  logic [2:0] drain_q;
+  logic [GroupW-1:0] group_q;
+
+  // narrowed correlations of the pass, K = (C + 8) >> 4
+  k_t k_q[Lags][NumAnt][Terms];
+
+  for (genvar j = 0; j < Lags; j++) begin : g_lag
+    for (genvar a = 0; a < NumAnt; a++) begin : g_ant
+      always_ff @(posedge clk_i) begin
+        if (pass_valid_i) begin
+          k_q[j][a][0] <= KW'(($signed(c1_re_i[j][a]) + AccW'(8)) >>> 4);
+          k_q[j][a][1] <= KW'(($signed(c1_im_i[j][a]) + AccW'(8)) >>> 4);
+          k_q[j][a][2] <= KW'(($signed(c2_re_i[j][a]) + AccW'(8)) >>> 4);
+          k_q[j][a][3] <= KW'(($signed(c2_im_i[j][a]) + AccW'(8)) >>> 4);
+        end
+      end
+    end
+  end
+
+  // operands, squares of one lag or the split-half cross terms
+  k_t peak_k_q[NumAnt][Terms];
+  k_t op_a[NumAnt][Terms];
+  k_t op_b[NumAnt][Terms];
+  logic split_mode;
+
+  assign split_mode = state_q == PowerSplit;
+
+  always_comb begin
+    for (int a = 0; a < NumAnt; a++) begin
+      if (split_mode) begin
+        op_a[a][0] = peak_k_q[a][2];
+        op_b[a][0] = peak_k_q[a][0];
+        op_a[a][1] = peak_k_q[a][3];
+        op_b[a][1] = peak_k_q[a][1];
+        op_a[a][2] = peak_k_q[a][3];
+        op_b[a][2] = peak_k_q[a][0];
+        op_a[a][3] = peak_k_q[a][2];
+        op_b[a][3] = peak_k_q[a][1];
+      end else begin
+        for (int m = 0; m < Terms; m++) begin
+          op_a[a][m] = k_q[lag_q][a][m];
+          op_b[a][m] = k_q[lag_q][a][m];
+        end
+      end
+    end
+  end
+
+  // stage 1, products
+  logic product_valid_q;
+  logic product_split_q;
+  logic [LagIndexW-1:0] product_index_q;
+  logic [2:0] product_lag_q;
+  logic signed [ProductW-1:0] product_q[NumAnt][Terms];
+
+  always_ff @(posedge clk_i) begin
+    product_split_q <= split_mode;
+    product_index_q <= LagIndexW'({pass_q, lag_q});
+    product_lag_q   <= lag_q;
+    for (int a = 0; a < NumAnt; a++) begin
+      for (int m = 0; m < Terms; m++) begin
+        product_q[a][m] <= op_a[a][m] * op_b[a][m];
+      end
+    end
+  end
+
+  // stage 2, lag power or split-half product
+  logic power_valid_q;
+  logic [LagIndexW-1:0] power_index_q;
+  logic [2:0] power_lag_q;
+  logic [PowerW-1:0] power_q;
+  logic signed [ZW-1:0] zs_re_q;
+  logic signed [ZW-1:0] zs_im_q;
+  logic [ZW-1:0] power_sum;
+  logic signed [ZW-1:0] split_re;
+  logic signed [ZW-1:0] split_im;
+
+  always_comb begin
+    power_sum = '0;
+    split_re  = '0;
+    split_im  = '0;
+    for (int a = 0; a < NumAnt; a++) begin
+      for (int m = 0; m < Terms; m++) begin
+        power_sum = power_sum + ZW'(unsigned'(product_q[a][m]));
+      end
+      split_re = split_re + ZW'(product_q[a][0]) + ZW'(product_q[a][1]);
+      split_im = split_im + ZW'(product_q[a][2]) - ZW'(product_q[a][3]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    power_index_q <= product_index_q;
+    power_lag_q   <= product_lag_q;
+    power_q       <= PowerW'(power_sum);
+    if (product_valid_q && product_split_q) begin
+      zs_re_q <= split_re;
+      zs_im_q <= split_im;
+    end
+  end
+
+  // stage 3, peak and stored powers
+  logic [PowerW-1:0] lag_power_q[MaxLags];
+  logic [PowerW-1:0] peak_q;
+  logic [LagIndexW-1:0] peak_index_q;
+  logic peak_seen_q;
+  logic new_peak;
+
+  assign new_peak = power_valid_q && (!peak_seen_q || power_q > peak_q);
+
+  always_ff @(posedge clk_i) begin
+    if (power_valid_q) begin
+      lag_power_q[power_index_q] <= power_q;
+    end
+    if (new_peak) begin
+      for (int a = 0; a < NumAnt; a++) begin
+        for (int m = 0; m < Terms; m++) begin
+          peak_k_q[a][m] <= k_q[power_lag_q][a][m];
+        end
+      end
+    end
+  end
+
+  // threshold and scan for the earliest lag at or above it
+  logic [ThresholdW-1:0] threshold_product;
+  logic [PowerW-1:0] threshold_q;
+  logic [Lags-1:0] hit;
+  logic [2:0] hit_lag;
+  logic [LagIndexW-1:0] fine_index_q;
+
+  logic unused_fraction_bits;
+
+  assign threshold_product = ThresholdW'(peak_q) * ThresholdW'(fraction_i);
+  assign unused_fraction_bits = ^threshold_product[7:0];
+
+  always_comb begin
+    hit     = '0;
+    hit_lag = '0;
+    for (int j = 0; j < Lags; j++) begin
+      logic [LagIndexW:0] index;
+      index  = {1'b0, group_q, 3'(j)};
+      hit[j] = index < num_lags_i && lag_power_q[index[LagIndexW-1:0]] >= threshold_q;
+    end
+    for (int j = Lags - 1; j >= 0; j--) begin
+      if (hit[j]) begin
+        hit_lag = 3'(j);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == PowerThreshold) begin
+      threshold_q <= threshold_product[ThresholdW-1:8];
+    end
+    if (state_q == PowerScan && hit != '0) begin
+      fine_index_q <= {group_q, hit_lag};
+    end
+  end
+
+  // control
+  logic last_lag;
+  logic lag_valid;
+
+  assign last_lag  = lag_q == 3'(Lags - 1);
+  assign lag_valid = (state_q == PowerLags) && ({pass_q, lag_q} < num_lags_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= PowerIdle;
+      lag_q           <= '0;
+      pass_q          <= '0;
+      drain_q         <= '0;
+      group_q         <= '0;
+      product_valid_q <= 1'b0;
+      power_valid_q   <= 1'b0;
+      peak_q          <= '0;
+      peak_index_q    <= '0;
+      peak_seen_q     <= 1'b0;
+    end else begin
+      product_valid_q <= lag_valid || split_mode;
+      power_valid_q   <= product_valid_q && !product_split_q;
+      if (new_peak) begin
+        peak_q       <= power_q;
+        peak_index_q <= power_index_q;
+        peak_seen_q  <= 1'b1;
+      end
+      if (start_i) begin
+        state_q     <= PowerIdle;
+        pass_q      <= '0;
+        lag_q       <= '0;
+        group_q     <= '0;
+        peak_q      <= '0;
+        peak_seen_q <= 1'b0;
+      end else begin
+        case (state_q)
+          PowerIdle: begin
+            if (pass_valid_i) begin
+              state_q <= PowerLags;
+              lag_q   <= '0;
+            end
+          end
+          PowerLags: begin
+            lag_q <= lag_q + 3'd1;
+            if (last_lag) begin
+              if (pass_q + PassW'(1) == num_passes_i) begin
+                state_q <= PowerDrain;
+                drain_q <= '0;
+              end else begin
+                state_q <= PowerIdle;
+                pass_q  <= pass_q + PassW'(1);
+              end
+            end
+          end
+          PowerDrain: begin
+            drain_q <= drain_q + 3'd1;
+            if (drain_q == 3'd2) begin
+              state_q <= PowerSplit;
+            end
+          end
+          PowerSplit: begin
+            state_q <= PowerThreshold;
+          end
+          PowerThreshold: begin
+            state_q <= PowerScan;
+            group_q <= '0;
+          end
+          PowerScan: begin
+            group_q <= group_q + GroupW'(1);
+            if (hit != '0) begin
+              state_q <= PowerDone;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  assign done_o       = state_q == PowerDone;
+  assign peak_o       = peak_q;
+  assign peak_index_o = peak_index_q;
+  assign fine_index_o = fine_index_q;
+  assign zs_re_o      = zs_re_q;
+  assign zs_im_o      = zs_im_q;
+
+  // assertions
+  a_pass_while_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pass_valid_i) || (state_q == PowerIdle))
+  else $error("pass result arrived while the previous pass was being read");
+
+  a_scan_finds_peak :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_q == PowerScan) || ({1'b0, group_q, 3'd0} <= {1'b0, peak_index_q}))
+  else $error("scan passed the peak lag without a hit");
+
+  a_power_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(product_valid_q && !product_split_q) || (power_sum[ZW-1:PowerW] == '0))
+  else $error("lag power exceeds 32 bits");
+
+endmodule
