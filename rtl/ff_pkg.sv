@@ -104,22 +104,22 @@ package ff_pkg;
 
   // numerology and job codes
   typedef enum logic [2:0] {
-    Scs15 = 3'd0,
-    Scs30 = 3'd1,
+    Scs15  = 3'd0,
+    Scs30  = 3'd1,
     Scs120 = 3'd3,
     Scs240 = 3'd4
   } ff_scs_e;
 
   typedef enum logic [1:0] {
-    Lmax4 = 2'd0,
-    Lmax8 = 2'd1,
+    Lmax4  = 2'd0,
+    Lmax8  = 2'd1,
     Lmax64 = 2'd2
   } ff_lmax_e;
 
   typedef enum logic [3:0] {
-    JobInitial = 4'd1,
+    JobInitial   = 4'd1,
     JobNeighbour = 4'd2,
-    JobTracking = 4'd3
+    JobTracking  = 4'd3
   } ff_job_type_e;
 
   typedef enum logic [3:0] {
@@ -293,10 +293,10 @@ package ff_pkg;
     logic [15:0] pss_quality_min;
     logic [15:0] sss_metric_min;
     logic [15:0] dmrs_metric_min;
-    logic [7:0] fine_peak_fraction;
-    logic [5:0] fine_half_range;
-    logic [4:0] fft_advance;
-    logic [2:0] exp_headroom;
+    logic [7:0]  fine_peak_fraction;
+    logic [5:0]  fine_half_range;
+    logic [4:0]  fft_advance;
+    logic [2:0]  exp_headroom;
   } ff_thresholds_t;
 
   // ingress to ring, one SSB-rate sample per antenna
@@ -323,8 +323,8 @@ package ff_pkg;
 
   // ring reads, 8 consecutive samples per antenna per beat
   typedef struct packed {
-    ff_slot_t slot;
-    ff_sidx_t start;
+    ff_slot_t   slot;
+    ff_sidx_t   start;
     logic [7:0] words;
   } ff_ring_rd_req_t;
 
