@@ -269,12 +269,12 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
    * - 0x084
      - THR_SSS
      - RW
-     - 0x0400
+     - 0x0B00
      - [15:0] minimum SSS metric, else identity failure
    * - 0x088
      - THR_DMRS
      - RW
-     - 0x0400
+     - 0x0800
      - [15:0] minimum DMRS metric, else DMRS failure
    * - 0x08C
      - FINE_SYNC

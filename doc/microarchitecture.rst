@@ -218,5 +218,6 @@ Unit sections
 .. include:: units/demod.rst
 .. include:: units/sss.rst
 .. include:: units/dmrs.rst
+.. include:: units/meas.rst
 .. include:: units/control.rst
 .. include:: units/sequencer.rst

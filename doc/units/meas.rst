@@ -1,0 +1,101 @@
+Measurement engine
+==================
+
+``ff_meas`` turns the powers of one SSB into SSB-RSRP, RSSI and SINR in units of 1/256 dB and averages them per cell and SSB in a table of 64 entries. It takes the DMRS detector's result, computes the three instant values with one logarithm unit, looks the SSB up in the table by parallel compare, and passes the result on with the averaged values and the number of SSBs in the average (MEAS_COUNT).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 24 42
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock, reset
+     - unit clock from its clock gate, internal reset
+   * - ``job_i``
+     - in
+     - ``ff_job_par_t``
+     - ``scs``, ``lmax``, ``period_code``
+   * - ``in_valid_i``, ``in_ready_o``, ``in_i``
+     - in, out, in
+     - ``dmrs_res_t`` (``ff_dmrs_res_t``)
+     - result of the DMRS detector
+   * - ``out_valid_o``, ``out_ready_i``, ``out_o``
+     - out, in, out
+     - ``meas_res_t`` (``ff_meas_res_t``)
+     - the result with ``ff_meas_t`` to the result DMA
+   * - ``kill_i``
+     - in
+     - ``ff_slot_mask_t``
+     - kill pulse, one bit per slot
+   * - ``idle_o``
+     - out
+     - flop
+     - no SSB held
+
+The struct types are type parameters with the ``ff_pkg`` defaults. One SSB is held at a time. The output is offered about 15 cycles after acceptance.
+
+Logarithm
+---------
+
+For an unsigned x > 0 and a signed exponent E, with b = bitlen(x) − 1 and i the eight bits below the leading one of x (truncated, zero-filled when x has fewer bits),
+
+  dB(x, E) = (((b + E) × 197,283 + 128) >> 8) + T(i),
+
+which is 256 × 10 log10(x × 2^E) to within 0.01 dB. 197,283 is 2^8 × 256 × 10 log10(2) rounded. T(i) = round(2,560 × log10(1 + (i + 0.5) / 256)) is a generated table (``ff_meas_log_pkg``, ``scripts/gen_meas_log_table.py``). dB(0, E) is undefined and handled below. sat16 limits a value to −32,768 to 32,767.
+
+Instant values
+--------------
+
+The reference of 0 dB is an input sample of power 2^30 (a full-scale real or imaginary part alone). The ingress keeps the input scale (its halfband gain of 0.9985 is ignored), and an RE of the demodulator is 16 times the 256-point DFT of the ingress-scale samples. With the DMRS detector's per-RE signal power, the RSRP per SSB is
+
+  RSRP = sat16(dB(``signal_power``, ``power_exp`` + 2 ``re_exp`` − 85) − K_P),
+
+with K_P = 6,864 for one antenna and 7,635 for two (256 × 10 log10(480 A_n)). The RSSI is the mean power of an input sample per antenna over the four SSB symbols,
+
+  RSSI = sat16(dB(``rssi_energy``, 2 ``rssi_exp`` − 40) − K_S),
+
+with K_S = 0 for one antenna and 771 for two. The SINR is
+
+  SINR = sat16(dB(``signal_power``, 0) − dB(``noise_power``, 0)).
+
+RSRP and RSSI are −32,768 when their power is zero. The SINR is −32,768 when ``signal_power`` is zero and 32,767 when only ``noise_power`` is zero.
+
+Table
+-----
+
+An entry holds a valid bit, the key and the three averages with their count. The key is the N_ID and one of two forms:
+
+- The full SSB index, in tracking candidates (``ssb_index_known``: the candidate's ``ssb_index``) and in search jobs with L_max of 4 (i_SSB mod 4) or 8 (i_SSB).
+- The three LSBs of the index together with the timing phase, in search jobs with L_max of 64, where the DMRS gives only those LSBs. With s = 8 + μ + ``period_code`` and P = 75 × 2^s the burst period in SSB-rate samples (μ is 0, 1, 3 and 4 for 15, 30, 120 and 240 kHz, so P is the period of 5 × 2^``period_code`` ms), the phase of the fine timing t is t mod P, computed as ((t >> s) mod 75) × 2^s + (t mod 2^s). The mod 75 uses a multiplication by 28,633,116 = ⌈2^31 / 75⌉, a shift by 31 and one correcting subtraction, exact for every t.
+
+An SSB matches an entry when both are valid with the same N_ID, the same key form and the same index, and for the phase form when the circular distance of the phases, min(d, P − d) with d = |phase − entry phase|, is at most 64 SSB-rate samples. Beams of one cell are at least one SSB apart, far more than the tolerance, and the phase of one beam moves only by the timing estimate's jitter from burst to burst. The lowest matching entry is used.
+
+With c the count of the matched entry, each average A of RSRP, RSSI and SINR becomes A + ((x − A) >> k) for the instant value x, with k = 1 for c = 1, 2 for c of 2 or 3, and 3 from 4 on, and the count becomes min(c + 1, 255). The average thus takes the mean of the first two SSBs and then settles to a step of 1/8. Without a match the instant values and a count of 1 go into the entry at the allocation pointer, which then advances modulo 64, so the entry allocated longest ago is replaced once the table is full. The output carries the new averages and count.
+
+The table is written in the cycle in which the output is taken, so an SSB killed before that leaves the table unchanged. The table is kept across jobs and cleared only by reset. The phase form loses its match when the 32-bit SSB-rate index wraps, because 2^32 is not a multiple of P, and the cell then starts a new entry.
+
+Kill
+~~~~
+
+A kill whose mask names the held SSB's slot drops it within one cycle. No output and no table write follow.
+
+Assertions
+~~~~~~~~~~
+
+The module checks that the output is held until taken, that the phase lies below the period, and that ``in_ready_o`` is high only while idle. The logarithm unit checks its alignment.
+
+Model interface
+---------------
+
+The bit-accurate model should offer a class ``MeasTable(antennas)`` with the method
+
+``update(ssb, job, commit) -> (rsrp, rssi, sinr, count)``
+
+where ``ssb`` holds the ints ``nid``, ``issb``, ``fine_timing``, ``index_known``, ``ssb_index``, ``signal_power``, ``noise_power``, ``power_exp``, ``re_exp``, ``rssi_energy`` and ``rssi_exp``, ``job`` holds ``lmax`` (4, 8 or 64), ``scs_code`` (0, 1, 3 or 4) and ``period_code``, and ``commit`` is false for an SSB that is killed, which leaves the table unchanged. A function ``db(x, e) -> int`` serves the logarithm alone.

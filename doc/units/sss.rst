@@ -1,0 +1,178 @@
+SSS detector
+============
+
+``ff_sss`` finds the physical-layer cell identity group N_ID1 of one candidate at a time. It reads the SSS resource elements and the PSS channel estimate of the candidate from the RE buffer, forms their antenna-combined products, and correlates the products coherently against the SSS of every N_ID1 for the candidate's N_ID2. The correlator has 16 lanes that take two subcarriers each per cycle, so the 336 hypotheses take 21 passes of 64 cycles. The sequences come from two 7-bit LFSRs. The unit reports the best two N_ID1 with their metrics, or ends the candidate as an identity failure and frees its RE buffer.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 24 42
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock, reset
+     - unit clock from its clock gate, internal reset
+   * - ``job_i``
+     - in
+     - ``ff_job_par_t``
+     - parameters of the active job (not used by this unit)
+   * - ``thr_i``
+     - in
+     - ``ff_thresholds_t``
+     - ``sss_metric_min`` (THR_SSS)
+   * - ``in_valid_i``, ``in_ready_o``, ``in_i``
+     - in, out, in
+     - ``demod_res_t`` (``ff_demod_res_t``)
+     - candidate from the demodulator, RE buffer written
+   * - ``rebuf_valid_o``, ``rebuf_req_o``
+     - out
+     - ``rebuf_req_t`` (``ff_rebuf_req_t``)
+     - RE buffer read request, ``write`` always clear
+   * - ``rebuf_rdata_i``
+     - in
+     - ``ff_iq16_t [7:0]``
+     - read data, two cycles after the request
+   * - ``res_valid_o``, ``res_ready_i``, ``res_o``
+     - out, in, out
+     - ``sss_res_t`` (``ff_sss_res_t``)
+     - result to the DMRS detector
+   * - ``end_o``
+     - out
+     - ``ff_end_t``
+     - one-cycle identity-failure end to the sequencer
+   * - ``rebuf_free_o``
+     - out
+     - 3 bits
+     - one-cycle pulse that frees a buffer after an identity failure
+   * - ``kill_i``
+     - in
+     - ``ff_slot_mask_t``
+     - kill pulse, one bit per slot
+   * - ``idle_o``
+     - out
+     - flop
+     - no candidate, no pending result
+
+The struct types are type parameters with the ``ff_pkg`` defaults. Each accepted candidate leaves through exactly one of ``res_o`` and ``end_o``, unless it is killed.
+
+Notation
+--------
+
+Y_a(n) is the resource element of SSB symbol 2 at subcarrier 56 + n of antenna a, read from word 128a + 39 + n/8, element n mod 8. H_a(n) is the PSS channel estimate, word 128a + 96 + n/8, element n mod 8. n runs from 0 to 126, and a over the antennas of the build. All values are integers. ``>>`` on a signed value rounds toward minus infinity. bitlen(v) is the number of bits of an unsigned v (0 for v = 0), and for a signed v the magnitude width is mb(v) = bitlen(v) for v ≥ 0 and bitlen(−v − 1) for v < 0.
+
+Products
+--------
+
+The exact products are
+
+  z(n) = Σ_a Y_a(n) × conj(H_a(n)),
+
+so Re z = Σ_a (Re Y × Re H + Im Y × Im H) and Im z = Σ_a (Im Y × Re H − Re Y × Im H), at most 34 bits signed. z(127) is zero.
+
+The products are narrowed with one shift for the whole candidate. B is the largest mb over the real and imaginary parts of z(0) to z(126), s = max(0, B − 14), and
+
+  q(n) = (z(n) + 2^(s−1)) >> s for s > 0, q(n) = z(n) for s = 0,
+
+I and Q separately. Every component of q lies in [−2^14, 2^14]. The product energy is the exact sum
+
+  E = Σ_{n=0..126} (Re q(n))² + (Im q(n))².
+
+Sequences
+---------
+
+The SSS of TS 38.211, section 7.4.2.3, equals py3gpp ``nrSSS``:
+
+- x0(i + 7) = (x0(i + 4) + x0(i)) mod 2 and x1(i + 7) = (x1(i + 1) + x1(i)) mod 2, both starting from x(0) = 1 and x(1) to x(6) = 0,
+- m0 = 15 ⌊N_ID1 / 112⌋ + 5 N_ID2 and m1 = N_ID1 mod 112,
+- d(n) = (1 − 2 x0((n + m0) mod 127)) × (1 − 2 x1((n + m1) mod 127)).
+
+Pass p (0 to 20) tests N_ID1 = 16p + λ in lane λ (0 to 15). The 16 hypotheses of a pass share m0, and lane λ uses x1 shifted by λ from lane 0, so a 7-bit x0 register and a 17-bit window of x1 serve every lane. Both registers step by two positions per cycle. Between passes the x1 start advances by 16 positions through a constant jump, and it returns to position 0 when ⌊N_ID1 / 112⌋ changes, where the x0 start advances by 15 positions.
+
+Correlation and decision
+------------------------
+
+For each N_ID1 h the correlation is exact,
+
+  C(h) = Σ_{n=0..126} d_h(n) × q(n)
+
+(at most 22 bits signed per component). It is narrowed and squared as
+
+  C'(h) = (C(h) + 16) >> 5, P(h) = (Re C'(h))² + (Im C'(h))²,
+
+with C' at most 17 bits signed and P below 2^33.
+
+The metric of h is the Q8.8 value M(h) = ratio(2^10 × P(h), E), the correlation power over the mean power that an unrelated sequence would collect (see Ratio below). An unrelated sequence averages about 1.0 (256), and a noiseless cell on a flat channel reaches about 127 (32,512).
+
+The set of tested hypotheses leaves out N_ID1 = ``exclude_nid1`` when ``exclude_valid`` of the candidate is set. The best N_ID1 h1 is the one with the largest P, and the second h2 the one with the largest P among the others. Ties go to the smaller N_ID1 in both cases.
+
+A search candidate (``nid_known`` clear) passes when M(h1) ≥ THR_SSS. The result then carries N_ID = 3 h1 + N_ID2 and M(h1).
+
+A tracking candidate (``nid_known`` set) checks the known cell. k is the N_ID1 for which 3k + N_ID2 equals the candidate's ``nid``. It is also left out of the set for h1 and h2, and the candidate passes when M(k) ≥ THR_SSS. The result carries the candidate's own ``nid`` and M(k), and the best other N_ID1 (h1 of the reduced set) is reported as the second. The unit still runs all 21 passes, because the second-best report is useful to firmware. The sequencer must set ``nid2`` to ``nid`` mod 3. Otherwise no hypothesis matches, M(k) is taken as 0 and the candidate fails.
+
+A candidate that fails ends with ``EndIdentityFail`` on ``end_o`` and its RE buffer's bit of ``rebuf_free_o`` pulses in the same cycle. No result follows.
+
+.. list-table:: Result
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field of ``ff_sss_res_t``
+     - Value
+   * - ``demod``
+     - the demodulator's result as received
+   * - ``nid``
+     - 3 h1 + N_ID2 for search, the candidate's ``nid`` for tracking
+   * - ``sss_metric``
+     - M(h1) for search, M(k) for tracking
+   * - ``second_nid1``, ``second_metric``
+     - h2 and M(h2) for search, h1 of the reduced set and its metric for tracking
+   * - ``second_valid``
+     - the reported second metric ≥ THR_SSS
+
+Ratio
+-----
+
+ratio(N, D) approximates 256 N / D for unsigned N and D with a 128-entry reciprocal table and one 16 by 16 multiplication. It is shared by the DMRS detector.
+
+1. ratio is 0 when N is 0. D is replaced by 1 when it is 0.
+2. L_D = bitlen(D) and i = ⌊D × 2^(8 − L_D)⌋ − 128, the seven bits after the leading one (0 to 127).
+3. L_N = bitlen(N) and m = ⌊N × 2^(16 − L_N)⌋, the top 16 bits of N (2^15 to 2^16 − 1).
+4. R(i) = ⌊2^23 / (2i + 257) + 1/2⌋, from 32,640 for i = 0 down to 16,416 for i = 127.
+5. p = m × R(i) and e = L_N − L_D − 22.
+6. ratio is 65,535 when e ≥ 0, and otherwise min(65,535, (p + 2^(−e−1)) >> −e), which is 0 for −e > 32.
+
+The relative error is below 0.4 %. R is a generated table (``ff_sss_recip_pkg``, ``scripts/gen_recip_table.py``).
+
+Operation
+---------
+
+The unit accepts a candidate when its correlator is idle, even while the previous result still waits for ``res_ready_i``. The RE buffer is read in two sweeps of 64 cycles. Each sweep reads, for every group of eight subcarriers, Y and H of antenna 0 and then of antenna 1, one word per cycle (without RX2 the antenna-1 slots stay empty so the schedule is the same). Four complex multipliers form z for two subcarriers of both antennas per cycle. The first sweep only finds B. The second sweep forms q, accumulates E, writes q into a 64-entry array of subcarrier pairs in flops, and feeds pass 0 of the correlator directly. Passes 1 to 20 read the array. At the end of each pass the 16 lane sums are copied to a holding register, and a serial stage narrows, squares and ranks one lane per cycle during the next pass. After the last pass the two metrics (three in tracking) go through the ratio unit in turn, and the decision follows.
+
+The THR_SSS value is sampled when the decision is taken. A candidate takes 1,452 cycles from acceptance to result or end, as measured by the unit test, against the budget of 1,500.
+
+Kill
+~~~~
+
+A kill whose mask names the held slot, either the candidate in the correlator or the result waiting at ``res_o``, discards it within one cycle. No further read, result, end or free pulse follows for it. The demodulator frees the buffer of a killed slot itself.
+
+Assertions
+~~~~~~~~~~
+
+The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, and that the product shift leaves every q within 16 bits.
+
+Model interface
+---------------
+
+The bit-accurate model should offer
+
+``sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas) -> dict``
+
+- ``re_re``, ``re_im``: int arrays [antennas × 128][8], the RE buffer words of the candidate (antenna a at word offset 128a),
+- ``nid2``: 0 to 2, ``exclude_nid1``: N_ID1 to leave out or −1, ``known_nid``: the known N_ID for tracking or −1, ``thr``: THR_SSS, ``antennas``: 1 or 2,
+
+returning the ints ``shift`` (s), ``energy`` (E), ``fail`` (0 or 1), ``nid``, ``sss_metric``, ``second_nid1``, ``second_metric``, ``second_valid``, and the int array ``power`` [336] of P(h) (0 for an excluded h). A second function ``ratio(n, d) -> int`` serves the DMRS detector. ``sss_sequence(nid) -> int array [127]`` returns d(n) as ±1 for the sequence test.

@@ -1,0 +1,336 @@
+module tb_ff_sss;
+
+  localparam ff_pkg::ff_cfg_t Cfg = ff_pkg::FfCfgBuild;
+  localparam int unsigned MaxCases = 32;
+  localparam int unsigned Words = 256;
+  localparam int unsigned Budget = 1500;
+  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned EndResult = 0;
+  localparam int unsigned EndFail = 1;
+  localparam int unsigned EndKill = 2;
+
+  typedef struct packed {
+    int slot;
+    int rebuf;
+    int nid2;
+    int exclude_valid;
+    int exclude_nid1;
+    int nid_known;
+    int nid;
+    int thr;
+    int kill_at;
+    int end_kind;
+    int exp_nid;
+    int exp_metric;
+    int exp_second_nid1;
+    int exp_second_metric;
+    int exp_second_valid;
+  } case_t;
+
+  logic clk;
+  logic rst_n;
+  ff_pkg::ff_job_par_t job;
+  ff_pkg::ff_thresholds_t thr;
+  logic in_valid;
+  logic in_ready;
+  ff_pkg::ff_demod_res_t in_data;
+  logic rebuf_valid;
+  ff_pkg::ff_rebuf_req_t rebuf_req;
+  ff_pkg::ff_iq16_t [7:0] rebuf_rdata;
+  logic res_valid;
+  logic res_ready;
+  ff_pkg::ff_sss_res_t res;
+  ff_pkg::ff_end_t end_pulse;
+  logic [2:0] rebuf_free;
+  ff_pkg::ff_slot_mask_t kill;
+  logic idle;
+
+  case_t cases[MaxCases];
+  ff_pkg::ff_iq16_t [7:0] case_words[MaxCases][Words];
+  int num_cases;
+  ff_pkg::ff_iq16_t [7:0] buffer[3][Words];
+  ff_pkg::ff_iq16_t [7:0] load_word;
+  ff_pkg::ff_rebuf_req_t req_q;
+  logic req_valid_q;
+
+  int errors;
+  int cycle = 0;
+  int checked;
+  int accept_cycle[MaxCases];
+  int worst_cycles;
+  int accepted;
+  int outcome;
+  logic stall;
+  logic res_valid_prev = 1'b0;
+  logic running;
+
+  ff_sss #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job_i        (job),
+      .thr_i        (thr),
+      .in_valid_i   (in_valid),
+      .in_ready_o   (in_ready),
+      .in_i         (in_data),
+      .rebuf_valid_o(rebuf_valid),
+      .rebuf_req_o  (rebuf_req),
+      .rebuf_rdata_i(rebuf_rdata),
+      .res_valid_o  (res_valid),
+      .res_ready_i  (res_ready),
+      .res_o        (res),
+      .end_o        (end_pulse),
+      .rebuf_free_o (rebuf_free),
+      .kill_i       (kill),
+      .idle_o       (idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // RE buffer with two cycles of read latency
+  always_ff @(posedge clk) begin
+    req_valid_q <= rebuf_valid;
+    req_q       <= rebuf_req;
+    if (req_valid_q) begin
+      rebuf_rdata <= buffer[req_q.buffer][req_q.addr];
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    res_valid_prev <= res_valid;
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED watchdog after %0d cycles, case %0d of %0d, accepted %0d", cycle,
+               checked, num_cases, accepted);
+      $finish;
+    end
+  end
+
+  case_t drv;
+  case_t chk;
+
+  assign chk = cases[checked];
+
+  task automatic fail(input string text);
+    errors++;
+    $display("error: %s", text);
+  endtask
+
+  task automatic load_cases(input string path);
+    int fd;
+    int n;
+    int re;
+    int im;
+    int field[15];
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED cannot open %s", path);
+      $finish;
+    end
+    n = $fscanf(fd, "%d", num_cases);
+    for (int c = 0; c < num_cases; c++) begin
+      n = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          field[0],
+          field[1],
+          field[2],
+          field[3],
+          field[4],
+          field[5],
+          field[6],
+          field[7],
+          field[8],
+          field[9],
+          field[10],
+          field[11],
+          field[12],
+          field[13],
+          field[14]
+      );
+      cases[c] = {
+        field[0],
+        field[1],
+        field[2],
+        field[3],
+        field[4],
+        field[5],
+        field[6],
+        field[7],
+        field[8],
+        field[9],
+        field[10],
+        field[11],
+        field[12],
+        field[13],
+        field[14]
+      };
+      if (n != 15) begin
+        $display("TEST FAILED malformed case %0d", c);
+        $finish;
+      end
+      for (int w = 0; w < Words; w++) begin
+        for (int e = 0; e < 8; e++) begin
+          n = $fscanf(fd, "%d %d", re, im);
+          load_word[e] = {16'(im), 16'(re)};
+        end
+        case_words[c][w] = load_word;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // candidates
+  initial begin
+    string path;
+    errors = 0;
+    checked = 0;
+    worst_cycles = 0;
+    accepted = 0;
+    running = 1'b1;
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    in_data = '0;
+    kill = '0;
+    job = '0;
+    thr = '0;
+    if (!$value$plusargs("vectors=%s", path)) begin
+      $display("TEST FAILED no +vectors");
+      $finish;
+    end
+    load_cases(path);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    for (int c = 0; c < num_cases; c++) begin
+      // the buffer of this case is free once the case three back has ended
+      drv = cases[c];
+      wait (checked >= c - 2);
+      // the threshold is a level, so it changes only between candidates
+      if (16'(drv.thr) != thr.sss_metric_min) begin
+        wait (checked == c);
+      end
+      @(negedge clk);
+      for (int w = 0; w < Words; w++) begin
+        buffer[drv.rebuf][w] = case_words[c][w];
+      end
+      thr.sss_metric_min = 16'(drv.thr);
+      in_data = '0;
+      in_data.rebuf = ff_pkg::ff_rebuf_t'(drv.rebuf);
+      in_data.sync.cand.slot = ff_pkg::ff_slot_t'(drv.slot);
+      in_data.sync.cand.nid2 = 2'(drv.nid2);
+      in_data.sync.cand.exclude_valid = drv.exclude_valid != 0;
+      in_data.sync.cand.exclude_nid1 = 9'(drv.exclude_nid1);
+      in_data.sync.cand.nid_known = drv.nid_known != 0;
+      in_data.sync.cand.tracking = drv.nid_known != 0;
+      in_data.sync.cand.nid = 10'(drv.nid);
+      in_data.pss_metric = 16'(c);
+      in_valid = 1'b1;
+      while (!in_ready) @(negedge clk);
+      @(negedge clk);
+      accept_cycle[c] = cycle;
+      accepted = c + 1;
+      in_valid = 1'b0;
+      if (drv.kill_at != 0) begin
+        repeat (drv.kill_at / 2) @(negedge clk);
+        // a kill of another slot must be ignored
+        kill = ff_pkg::ff_slot_mask_t'(1) << ((drv.slot + 1) % 8);
+        @(negedge clk);
+        kill = '0;
+        repeat (drv.kill_at / 2) @(negedge clk);
+        kill = ff_pkg::ff_slot_mask_t'(1) << drv.slot;
+        @(negedge clk);
+        kill = '0;
+      end
+    end
+  end
+
+  // outcomes in case order
+  always_ff @(posedge clk) begin
+    stall <= ($urandom % 4) == 0;
+  end
+
+  assign res_ready = !stall;
+
+  always @(posedge clk) begin
+    if (rst_n && running) begin
+      if (checked < num_cases && chk.end_kind == EndKill && checked < accepted
+          && idle && !in_valid) begin
+        checked <= checked + 1;
+      end
+      if (end_pulse.valid) begin
+        if (checked >= num_cases || chk.end_kind != EndFail) begin
+          fail($sformatf("unexpected end for case %0d", checked));
+        end else begin
+          if (end_pulse.slot != 3'(chk.slot) || end_pulse.code != ff_pkg::EndIdentityFail) begin
+            fail($sformatf("case %0d: wrong end %p", checked, end_pulse));
+          end
+          if (rebuf_free != 3'(1 << chk.rebuf)) begin
+            fail($sformatf("case %0d: free %b", checked, rebuf_free));
+          end
+          outcome = cycle - accept_cycle[checked];
+          if (outcome > worst_cycles) worst_cycles = outcome;
+          checked <= checked + 1;
+        end
+      end else if (rebuf_free != '0) begin
+        fail("buffer freed without an end");
+      end
+      if (res_valid && res_ready) begin
+        if (checked >= num_cases || chk.end_kind != EndResult) begin
+          fail($sformatf("unexpected result for case %0d", checked));
+        end else begin
+          if (res.nid != 10'(chk.exp_nid)
+              || res.sss_metric != 16'(chk.exp_metric)
+              || res.second_nid1 != 9'(chk.exp_second_nid1)
+              || res.second_metric != 16'(chk.exp_second_metric)
+              || res.second_valid != (chk.exp_second_valid != 0)
+              || res.demod.pss_metric != 16'(checked)) begin
+            fail($sformatf(
+                 "case %0d: nid %0d metric %0d second %0d %0d %0d, expected %0d %0d %0d %0d %0d",
+                 checked,
+                 res.nid,
+                 res.sss_metric,
+                 res.second_nid1,
+                 res.second_metric,
+                 res.second_valid,
+                 chk.exp_nid,
+                 chk.exp_metric,
+                 chk.exp_second_nid1,
+                 chk.exp_second_metric,
+                 chk.exp_second_valid
+                 ));
+          end
+          checked <= checked + 1;
+        end
+      end
+      if (res_valid && !res_valid_prev && checked < num_cases) begin
+        outcome = cycle - accept_cycle[checked];
+        if (outcome > worst_cycles) worst_cycles = outcome;
+      end
+      if (rebuf_valid && rebuf_req.write) begin
+        fail("write on a read port");
+      end
+    end
+  end
+
+  initial begin
+    wait (rst_n);
+    wait (checked == num_cases && num_cases > 0);
+    repeat (20) @(posedge clk);
+    running = 1'b0;
+    if (!idle) fail("not idle at the end");
+    $display("worst cycles from acceptance to outcome: %0d", worst_cycles);
+    if (worst_cycles > Budget) fail("cycle budget exceeded");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

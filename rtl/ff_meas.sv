@@ -1,0 +1,393 @@
+module ff_meas #(
+    parameter ff_pkg::ff_cfg_t Cfg = ff_pkg::FfCfgBuild,
+    parameter type dmrs_res_t = ff_pkg::ff_dmrs_res_t,
+    parameter type meas_res_t = ff_pkg::ff_meas_res_t
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  ff_pkg::ff_job_par_t   job_i,
+    input  logic                  in_valid_i,
+    output logic                  in_ready_o,
+    input  dmrs_res_t             in_i,
+    output logic                  out_valid_o,
+    input  logic                  out_ready_i,
+    output meas_res_t             out_o,
+    input  ff_pkg::ff_slot_mask_t kill_i,
+    output logic                  idle_o
+);
+
+  localparam int unsigned NumAnt = ff_pkg::cfg_num_ant(Cfg);
+  localparam int unsigned Entries = 64;
+  localparam int unsigned EntryW = 6;
+  localparam int unsigned PhaseW = 24;
+  localparam int unsigned DbW = 24;
+  localparam int unsigned MeasW = 16;
+  localparam int unsigned CountW = 8;
+  localparam int unsigned PhaseTolerance = 64;
+  localparam int unsigned PeriodFactor = 75;
+  localparam int unsigned PeriodBaseShift = 8;
+  localparam int unsigned BarrettMult = 28633116;
+  localparam int unsigned BarrettShift = 31;
+  localparam int signed RsrpExpOffset = 85;
+  localparam int signed RssiExpOffset = 40;
+  // 256 x 10 log10(480 n) and 256 x 10 log10(n) for n antennas
+  localparam int signed RsrpOffset = (NumAnt == 2) ? 7635 : 6864;
+  localparam int signed RssiOffset = (NumAnt == 2) ? 771 : 0;
+  localparam logic signed [MeasW-1:0] MeasMin = 16'sh8000;
+  localparam logic signed [MeasW-1:0] MeasMax = 16'sh7fff;
+  localparam int unsigned NumLogs = 4;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StLog,
+    StKey,
+    StMatch,
+    StUpdate,
+    StOut
+  } state_e;
+
+  typedef logic signed [MeasW-1:0] meas_t;
+
+  function automatic meas_t saturate(logic signed [DbW:0] value);
+    if (value > $signed((DbW + 1)'(MeasMax))) begin
+      return MeasMax;
+    end else if (value < $signed((DbW + 1)'(MeasMin))) begin
+      return MeasMin;
+    end
+    return meas_t'(value);
+  endfunction
+
+  // running average, the step shrinks from 1/2 to 1/8 with the count
+  function automatic meas_t average(meas_t previous, meas_t sample, logic [CountW-1:0] count);
+    logic signed [MeasW:0] delta;
+    logic [1:0] step;
+    delta = (MeasW + 1)'(sample) - (MeasW + 1)'(previous);
+    if (count >= CountW'(4)) begin
+      step = 2'd3;
+    end else if (count >= CountW'(2)) begin
+      step = 2'd2;
+    end else begin
+      step = 2'd1;
+    end
+    return meas_t'((MeasW + 1)'(previous) + (delta >>> step));
+  endfunction
+
+  state_e state_q;
+  dmrs_res_t cand_q;
+  logic [2:0] step_q;
+  logic kill_cand;
+  logic accept;
+  logic idle_q;
+  logic unused;
+
+  assign accept    = in_valid_i && in_ready_o;
+  assign kill_cand = state_q != StIdle && kill_i[cand_q.sss.demod.sync.cand.slot];
+
+  // four logarithms through one pipelined unit
+  logic log_valid;
+  logic [31:0] log_value;
+  logic signed [7:0] log_exp;
+  logic log_out_valid;
+  logic log_out_zero;
+  logic signed [DbW-1:0] log_out_db;
+  logic [1:0] log_take_q;
+  logic signed [DbW-1:0] db_q[NumLogs];
+  logic zero_q[NumLogs];
+  logic signed [7:0] rsrp_exp;
+  logic signed [7:0] rssi_exp;
+
+  assign rsrp_exp = $signed(
+      {2'b00, cand_q.power_exp}
+  ) + $signed(
+      {1'b0, cand_q.sss.demod.re_exp, 1'b0}
+  ) - 8'(RsrpExpOffset);
+  assign rssi_exp = $signed({3'b000, cand_q.sss.demod.rssi_exp, 1'b0}) - 8'(RssiExpOffset);
+
+  always_comb begin
+    log_valid = state_q == StLog && step_q < 3'(NumLogs) && !kill_cand;
+    unique case (step_q[1:0])
+      2'd0: begin
+        log_value = cand_q.signal_power;
+        log_exp   = rsrp_exp;
+      end
+      2'd1: begin
+        log_value = cand_q.signal_power;
+        log_exp   = '0;
+      end
+      2'd2: begin
+        log_value = cand_q.noise_power;
+        log_exp   = '0;
+      end
+      default: begin
+        log_value = cand_q.sss.demod.rssi_energy;
+        log_exp   = rssi_exp;
+      end
+    endcase
+  end
+
+  ff_meas_log u_log (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (log_valid),
+      .in_value_i (log_value),
+      .in_exp_i   (log_exp),
+      .out_valid_o(log_out_valid),
+      .out_zero_o (log_out_zero),
+      .out_db_o   (log_out_db)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StLog && log_out_valid) begin
+      db_q[log_take_q]   <= log_out_db;
+      zero_q[log_take_q] <= log_out_zero;
+    end
+  end
+
+  // instant values
+  meas_t rsrp;
+  meas_t rssi;
+  meas_t sinr;
+
+  always_comb begin
+    rsrp = zero_q[0] ? MeasMin : saturate((DbW + 1)'(db_q[0]) - (DbW + 1)'(RsrpOffset));
+    rssi = zero_q[3] ? MeasMin : saturate((DbW + 1)'(db_q[3]) - (DbW + 1)'(RssiOffset));
+    if (zero_q[1]) begin
+      sinr = MeasMin;
+    end else if (zero_q[2]) begin
+      sinr = MeasMax;
+    end else begin
+      sinr = saturate((DbW + 1)'(db_q[1]) - (DbW + 1)'(db_q[2]));
+    end
+  end
+
+  // key: full SSB index, or the timing phase within the burst period
+  logic phase_key;
+  logic [5:0] key_index;
+  logic [4:0] period_shift;
+  logic [PhaseW-1:0] period;
+  logic [31:0] timing;
+  logic [PhaseW-1:0] reduced_q;
+  logic [PhaseW+25-1:0] barrett_q;
+  logic [PhaseW-1:0] remainder;
+  logic [PhaseW-1:0] phase_q;
+  logic [PhaseW-1:0] low_mask;
+
+  assign phase_key = !cand_q.sss.demod.sync.cand.ssb_index_known && job_i.lmax == ff_pkg::Lmax64;
+  assign period_shift = 5'(PeriodBaseShift) + 5'(job_i.scs) + 5'(job_i.period_code);
+  assign period = PhaseW'(PeriodFactor) << period_shift;
+  assign timing = cand_q.sss.demod.sync.fine_timing;
+  assign low_mask = (PhaseW'(1) << period_shift) - PhaseW'(1);
+
+  always_comb begin
+    if (cand_q.sss.demod.sync.cand.ssb_index_known) begin
+      key_index = cand_q.sss.demod.sync.cand.ssb_index;
+    end else if (job_i.lmax == ff_pkg::Lmax4) begin
+      key_index = {4'd0, cand_q.issb[1:0]};
+    end else begin
+      key_index = {3'd0, cand_q.issb};
+    end
+  end
+
+  // timing mod 75 x 2^s as (timing >> s) mod 75, by a reciprocal multiply and one correction
+  assign remainder = reduced_q - PhaseW'(PeriodFactor) * PhaseW'(barrett_q >> BarrettShift);
+
+  always_ff @(posedge clk_i) begin
+    reduced_q <= PhaseW'(timing >> period_shift);
+    barrett_q <= (PhaseW + 25)'(reduced_q) * (PhaseW + 25)'(BarrettMult);
+    if (state_q == StKey && step_q == 3'd2) begin
+      phase_q <= (((remainder >= PhaseW'(PeriodFactor)) ? remainder - PhaseW'(PeriodFactor)
+          : remainder) << period_shift) | (PhaseW'(timing) & low_mask);
+    end
+  end
+
+  // table of averages in flops, compared in parallel
+  logic entry_valid_q[Entries];
+  logic entry_phase_key_q[Entries];
+  logic [9:0] entry_nid_q[Entries];
+  logic [5:0] entry_index_q[Entries];
+  logic [PhaseW-1:0] entry_phase_q[Entries];
+  meas_t entry_rsrp_q[Entries];
+  meas_t entry_rssi_q[Entries];
+  meas_t entry_sinr_q[Entries];
+  logic [CountW-1:0] entry_count_q[Entries];
+  logic [Entries-1:0] hit;
+  logic [Entries-1:0] hit_q;
+  logic [EntryW-1:0] alloc_q;
+  logic [EntryW-1:0] target_q;
+  logic target_hit_q;
+  logic [EntryW-1:0] first_hit;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_compare
+    logic [PhaseW-1:0] distance;
+    logic near;
+
+    assign distance = (entry_phase_q[e] > phase_q) ? entry_phase_q[e] - phase_q
+        : phase_q - entry_phase_q[e];
+    assign near = distance <= PhaseW'(PhaseTolerance)
+        || period - distance <= PhaseW'(PhaseTolerance);
+    assign hit[e] = entry_valid_q[e] && entry_nid_q[e] == cand_q.sss.nid
+        && entry_phase_key_q[e] == phase_key && entry_index_q[e] == key_index
+        && (!phase_key || near);
+  end
+
+  always_comb begin
+    first_hit = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (hit_q[e]) begin
+        first_hit = EntryW'(e);
+      end
+    end
+  end
+
+  // averages of the matched or the new entry
+  meas_t avg_rsrp;
+  meas_t avg_rssi;
+  meas_t avg_sinr;
+  logic [CountW-1:0] prev_count;
+  ff_pkg::ff_meas_t meas_q;
+  logic out_valid_q;
+
+  assign prev_count = target_hit_q ? entry_count_q[target_q] : '0;
+  assign avg_rsrp   = target_hit_q ? average(entry_rsrp_q[target_q], rsrp, prev_count) : rsrp;
+  assign avg_rssi   = target_hit_q ? average(entry_rssi_q[target_q], rssi, prev_count) : rssi;
+  assign avg_sinr   = target_hit_q ? average(entry_sinr_q[target_q], sinr, prev_count) : sinr;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StMatch) begin
+      hit_q <= hit;
+    end
+    if (state_q == StUpdate && step_q == 3'd0) begin
+      target_hit_q <= hit_q != '0;
+      target_q     <= (hit_q != '0) ? first_hit : alloc_q;
+    end
+    if (state_q == StUpdate && step_q == 3'd1) begin
+      meas_q.rsrp  <= avg_rsrp;
+      meas_q.rssi  <= avg_rssi;
+      meas_q.sinr  <= avg_sinr;
+      meas_q.count <= (prev_count == '1) ? prev_count : prev_count + CountW'(1);
+    end
+  end
+
+  // the table changes only when the record takes the value, so a killed SSB leaves no trace
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < Entries; e++) begin
+        entry_valid_q[e] <= 1'b0;
+      end
+      alloc_q <= '0;
+    end else if (out_valid_q && out_ready_i && !kill_cand) begin
+      entry_valid_q[target_q] <= 1'b1;
+      if (!target_hit_q) begin
+        alloc_q <= alloc_q + EntryW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid_q && out_ready_i && !kill_cand) begin
+      entry_phase_key_q[target_q] <= phase_key;
+      entry_nid_q[target_q]       <= cand_q.sss.nid;
+      entry_index_q[target_q]     <= key_index;
+      entry_phase_q[target_q]     <= phase_q;
+      entry_rsrp_q[target_q]      <= meas_q.rsrp;
+      entry_rssi_q[target_q]      <= meas_q.rssi;
+      entry_sinr_q[target_q]      <= meas_q.sinr;
+      entry_count_q[target_q]     <= meas_q.count;
+    end
+  end
+
+  // control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      step_q      <= '0;
+      log_take_q  <= '0;
+      out_valid_q <= 1'b0;
+      idle_q      <= 1'b1;
+    end else if (kill_cand) begin
+      state_q     <= StIdle;
+      out_valid_q <= 1'b0;
+      idle_q      <= 1'b1;
+    end else begin
+      step_q <= step_q + 3'd1;
+      unique case (state_q)
+        StIdle: begin
+          if (accept) begin
+            state_q    <= StLog;
+            step_q     <= '0;
+            log_take_q <= '0;
+            idle_q     <= 1'b0;
+          end
+        end
+        StLog: begin
+          if (log_out_valid) begin
+            log_take_q <= log_take_q + 2'd1;
+            if (log_take_q == 2'(NumLogs - 1)) begin
+              state_q <= StKey;
+              step_q  <= '0;
+            end
+          end
+        end
+        StKey: begin
+          if (step_q == 3'd2) begin
+            state_q <= StMatch;
+            step_q  <= '0;
+          end
+        end
+        StMatch: begin
+          state_q <= StUpdate;
+          step_q  <= '0;
+        end
+        StUpdate: begin
+          if (step_q == 3'd1) begin
+            state_q     <= StOut;
+            out_valid_q <= 1'b1;
+          end
+        end
+        StOut: begin
+          if (out_ready_i) begin
+            state_q     <= StIdle;
+            out_valid_q <= 1'b0;
+            idle_q      <= 1'b1;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      cand_q <= in_i;
+    end
+  end
+
+  assign in_ready_o  = state_q == StIdle;
+  assign out_valid_o = out_valid_q;
+  assign idle_o      = idle_q;
+  assign unused      = ^{job_i, timing};
+
+  always_comb begin
+    out_o      = '0;
+    out_o.dmrs = cand_q;
+    out_o.meas = meas_q;
+  end
+
+  // assertions
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      out_valid_q && !out_ready_i && !kill_cand
+  ) || (out_valid_q && out_o == $past(
+      out_o
+  )))
+  else $error("measurement output changed before it was taken");
+
+  a_phase_in_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StMatch || phase_q < period)
+  else $error("timing phase outside the burst period");
+
+  a_ready_only_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !in_ready_o || state_q == StIdle)
+  else $error("input ready while an SSB is held");
+
+endmodule
