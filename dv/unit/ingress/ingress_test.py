@@ -1,0 +1,279 @@
+"""Stimulus and check of the ingress unit test.
+
+gen writes the beat schedule that tb_ff_ingress replays. check reads the testbench log
+and compares every presented sample with ingress_expect, using the beats that the
+testbench saw written into the FIFO.
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+import ingress_expect as model
+
+BLOCK = 256
+FIRST_BLOCK = 0x1234_56
+MAX_LEAD = 2 * 700
+
+
+class Scenario:
+    def __init__(self, name, dec, interval, blocks, seed, **options):
+        self.name = name
+        self.dec = dec
+        self.interval = interval
+        self.blocks = blocks
+        self.seed = seed
+        # the shift is given per SSB-rate sample, so the tone stays in band at every decimation
+        self.nco_step = options.get("nco_step", 0x0D1B_71E5) >> dec
+        self.floor = options.get("floor", 0)
+        self.headroom = options.get("headroom", 1)
+        self.levels = options.get("levels", (0.02, 0.05, 0.01, 0.08))
+        self.run_from = options.get("run_from", 0)
+        self.bursts = options.get("bursts", ())
+        self.pause = options.get("pause")
+        self.burst_pattern = options.get("burst_pattern", False)
+        self.expect_drop = options.get("expect_drop", False)
+        self.expect_saturation = options.get("expect_saturation", False)
+        self.expect_exp_change = options.get("expect_exp_change", blocks >= 2)
+
+
+SCENARIOS = [
+    Scenario("d6_15k", 6, 3, 1.25, 1),
+    Scenario("d5_30k", 5, 3, 1.3, 2, nco_step=-0x0321_0FED),
+    Scenario("d4_30k", 4, 6, 1.4, 3, levels=(0.3, 0.01, 0.2, 0.02)),
+    Scenario("d3_120k", 3, 3, 2.2, 4, floor=3, levels=(0.02, 0.3, 0.01, 0.2)),
+    Scenario("d2_240k", 2, 3, 3.2, 5, headroom=2),
+    Scenario("d1_240k", 1, 6, 3.2, 6),
+    Scenario("d0_240k", 0, 12, 3.3, 7),
+    Scenario("d0_30k", 0, 96, 1.2, 8),
+    Scenario("start_early", 2, 3, 3.0, 9, run_from=0),
+    Scenario("start_late", 2, 3, 3.0, 9, run_from=700),
+    Scenario("burst_of_8", 2, 3, 2.5, 10, burst_pattern=True),
+    Scenario("drop_d2", 2, 3, 3.2, 11, bursts=((1500, 30),), expect_drop=True),
+    Scenario("drop_d0", 0, 12, 3.3, 12, bursts=((500, 40),), expect_drop=True),
+    Scenario("stop_restart", 1, 6, 5.0, 13, pause=(700, 300), expect_exp_change=False),
+    Scenario("saturation", 2, 3, 3.2, 14, headroom=0, levels=(0.01, 0.9, 0.9, 0.05),
+             expect_saturation=True),
+]
+
+
+def samples_for(scenario, num_ant, beats):
+    """Tones and noise with a level per SSB-rate block, the first level in the block before
+    the first presented one."""
+    rng = np.random.default_rng(scenario.seed)
+    # the signal is a function of the absolute index, the same for every start time
+    lead = 2 * scenario.run_from
+    count = 2 * beats + MAX_LEAD - lead
+    m = np.arange(count) + first_index(scenario) + lead - MAX_LEAD
+    block = (m >> scenario.dec) // BLOCK - (FIRST_BLOCK - 1)
+    level = np.array(scenario.levels)[block % len(scenario.levels)] * 32767
+    out = np.zeros((num_ant, 2 * beats, 2), dtype=np.int64)
+    for ant in range(num_ant):
+        freq = rng.uniform(-0.2, 0.2) / (1 << scenario.dec)
+        tone = np.exp(2j * np.pi * (freq * m + rng.uniform()))
+        noise = (rng.standard_normal(count) + 1j * rng.standard_normal(count)) * 0.3
+        wave = (level * (tone + noise))[MAX_LEAD - lead:]
+        out[ant, :, 0] = np.clip(np.round(wave.real), -32768, 32767)
+        out[ant, :, 1] = np.clip(np.round(wave.imag), -32768, 32767)
+    return out
+
+
+def first_index(scenario):
+    """Input index of the first beat, so that the warm-up ends on a block boundary."""
+    start = (FIRST_BLOCK * BLOCK << scenario.dec) - model.warmup_samples(scenario.dec)
+    return start - 2 * scenario.run_from
+
+
+def beat_count(scenario):
+    samples = model.warmup_samples(scenario.dec) + int(scenario.blocks * (BLOCK << scenario.dec))
+    return samples // 2 + scenario.run_from + 8
+
+
+def schedule(scenario, beats):
+    """(idle cycles before the beat, run) per beat."""
+    plan = []
+    burst_left = 0
+    for beat in range(beats):
+        idle = scenario.interval - 1
+        run = beat >= scenario.run_from
+        for start, length in scenario.bursts:
+            if beat == start:
+                burst_left = length
+        if burst_left:
+            idle = 0
+            burst_left -= 1
+        elif any(start + length <= beat < start + 3 * length for start, length in scenario.bursts):
+            idle = 2 * scenario.interval - 1
+        if scenario.burst_pattern:
+            idle = 0 if beat % 8 else 16 + 2
+        if scenario.pause and scenario.pause[0] <= beat < scenario.pause[0] + scenario.pause[1]:
+            run = False
+        plan.append((idle, run))
+    return plan
+
+
+def pack(values, num_ant, beat):
+    word = 0
+    for ant in range(num_ant):
+        for half in range(2):
+            i, q = (int(v) & 0xFFFF for v in values[ant, 2 * beat + half])
+            word |= (i | (q << 16)) << (64 * ant + 32 * half)
+    return word
+
+
+QUICK = ("d2_240k", "drop_d2", "saturation")
+
+
+def selected(quick):
+    return [(n, s) for n, s in enumerate(SCENARIOS) if not quick or s.name in QUICK]
+
+
+def generate(folder, num_ant, quick):
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "stimulus.txt"), "w", encoding="ascii") as handle:
+        for number, scenario in selected(quick):
+            beats = beat_count(scenario)
+            values = samples_for(scenario, num_ant, beats)
+            np.save(os.path.join(folder, f"{scenario.name}.npy"), values)
+            handle.write(f"S {number} {scenario.dec} {scenario.nco_step & 0xFFFFFFFF:08x} "
+                         f"{scenario.floor} {scenario.headroom}\n")
+            base = first_index(scenario)
+            for beat, (idle, run) in enumerate(schedule(scenario, beats)):
+                handle.write(f"B {idle} {int(run)} {base + 2 * beat:012x} "
+                             f"{pack(values, num_ant, beat):032x}\n")
+            # a short pause without a lost beat, then the end of the scenario
+            handle.write("E\n")
+        handle.write("X\n")
+
+
+def parse_log(path, num_ant):
+    runs = {"delays": {}}
+    current = None
+    for line in open(path, encoding="ascii"):
+        fields = line.split()
+        if not fields:
+            continue
+        tag = fields[0]
+        if tag == "G":
+            runs["delays"][int(fields[1])] = (int(fields[2]), int(fields[3]))
+        elif tag == "S":
+            current = {"beats": {}, "ssb": [], "search": [], "saturated": 0, "drops": 0}
+            runs[int(fields[1])] = current
+        elif tag == "R":
+            current["beats"][int(fields[1], 16)] = (int(fields[2]), int(fields[3]))
+        elif tag == "O":
+            values = [int(v) for v in fields[4:4 + 2 * num_ant]]
+            mantissa = [tuple(values[2 * a:2 * a + 2]) for a in range(num_ant)]
+            current["ssb"].append((int(fields[1], 16), int(fields[2]), bool(int(fields[3])), mantissa))
+        elif tag == "Q":
+            values = [int(v) for v in fields[3:3 + 2 * num_ant]]
+            mantissa = [tuple(values[2 * a:2 * a + 2]) for a in range(num_ant)]
+            current["search"].append((int(fields[1], 16), int(fields[2]), mantissa))
+        elif tag == "C":
+            current["saturated"] += int(fields[1])
+        elif tag == "D":
+            current["drops"] += 1
+    return runs
+
+
+def compare(name, kind, got, want):
+    if len(got) != len(want):
+        return f"{name}: {len(got)} {kind} samples, expected {len(want)}"
+    for a, b in zip(got, want):
+        if tuple(a[:3]) != tuple(b[:3]) or [tuple(v) for v in a[-1]] != [tuple(v) for v in b[-1]]:
+            return f"{name}: {kind} sample {a} differs from expected {b}"
+    return None
+
+
+def check(folder, log, num_ant, quick):
+    runs = parse_log(log, num_ant)
+    failures = []
+    presented = {}
+    for dec in range(7):
+        want = (model.group_delay(dec), model.warmup_samples(dec))
+        if runs["delays"].get(dec) != want:
+            failures.append(f"package delays for D = {dec}: {runs['delays'].get(dec)}, expected {want}")
+    for number, scenario in selected(quick):
+        if number not in runs:
+            failures.append(f"{scenario.name}: no log")
+            continue
+        run = runs[number]
+        values = np.load(os.path.join(folder, f"{scenario.name}.npy"))
+        base = first_index(scenario)
+        beats = values.shape[1] // 2
+        # a start is the first beat received after a cycle with run low
+        received = []
+        start = []
+        previous_low = None
+        for beat in range(beats):
+            taken, low = run["beats"].get(base + 2 * beat, (0, None))
+            received.append(bool(taken))
+            start.append(bool(taken) and (previous_low is None or low > previous_low))
+            if taken:
+                previous_low = low
+        want = model.ingress(values, base, scenario.dec, scenario.nco_step, scenario.floor,
+                             scenario.headroom, num_ant, received, start)
+        for kind in ("ssb", "search"):
+            problem = compare(scenario.name, kind, run[kind], want[kind])
+            if problem:
+                failures.append(problem)
+        if run["saturated"] != want["saturated"]:
+            failures.append(f"{scenario.name}: {run['saturated']} saturations, expected {want['saturated']}")
+        if len(want["ssb"]) < BLOCK:
+            failures.append(f"{scenario.name}: fewer than one block presented")
+        dropped = run["drops"] > 0
+        if dropped != scenario.expect_drop:
+            failures.append(f"{scenario.name}: drops {run['drops']}, expected {'some' if scenario.expect_drop else 'none'}")
+        if scenario.expect_drop and not any(s[2] for s in run["ssb"]):
+            failures.append(f"{scenario.name}: no bad sample after the drop")
+        if not scenario.expect_drop and any(s[2] for s in run["ssb"]):
+            failures.append(f"{scenario.name}: bad sample without a drop")
+        if scenario.expect_saturation and run["saturated"] == 0:
+            failures.append(f"{scenario.name}: no saturation")
+        exps = {s[1] for s in run["ssb"]}
+        if len(exps) < 2 and scenario.expect_exp_change:
+            failures.append(f"{scenario.name}: the exponent never changed")
+        if scenario.floor and min(exps, default=scenario.floor) < scenario.floor:
+            failures.append(f"{scenario.name}: exponent below the floor")
+        presented[scenario.name] = {s[0]: s for s in run["ssb"]}
+
+    # the output must not depend on when the ingress started
+    if not quick:
+        early, late = presented["start_early"], presented["start_late"]
+        common = sorted(set(early) & set(late))
+        if len(common) < BLOCK:
+            failures.append("start time: fewer than one block in common")
+        for n in common:
+            if early[n] != late[n]:
+                failures.append(f"start time: sample {n:x} differs between the two starts")
+                break
+
+    for line in failures:
+        print(line)
+    if failures:
+        print(f"TEST FAILED {len(failures)} mismatches, first: {failures[0]}")
+        return 1
+    total = sum(len(runs[n]["ssb"]) for n, _ in selected(quick))
+    print(f"checked {len(selected(quick))} scenarios, {total} SSB-rate samples")
+    print("TEST PASSED")
+    return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=("gen", "check"))
+    parser.add_argument("folder")
+    parser.add_argument("--antennas", type=int, default=2)
+    parser.add_argument("--log")
+    parser.add_argument("--quick", action="store_true", help="the short set run in Icarus")
+    args = parser.parse_args(argv)
+    if args.command == "gen":
+        generate(args.folder, args.antennas, args.quick)
+        return 0
+    return check(args.folder, args.log, args.antennas, args.quick)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,340 @@
+module ff_ring #(
+    parameter ff_pkg::ff_cfg_t Cfg = ff_pkg::FfCfgBuild
+) (
+    input  logic                           clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions sample the reset, no flop takes it as data
+    input  logic                           rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // samples from the ingress
+    input  logic                           sample_valid_i,
+    input  ff_pkg::ff_ssb_sample_t         sample_i,
+    // windows
+    input  logic                           win_open_valid_i,
+    input  ff_pkg::ff_win_open_t           win_open_i,
+    output logic                           win_open_ok_o,
+    output logic                           win_open_stale_o,
+    input  logic                           win_close_valid_i,
+    input  ff_pkg::ff_slot_t               win_close_slot_i,
+    input  logic                           release_valid_i,
+    input  ff_pkg::ff_slot_t               release_slot_i,
+    output ff_pkg::ff_slot_mask_t          win_complete_o,
+    output ff_pkg::ff_slot_mask_t          win_drop_o,
+    output ff_pkg::ff_sidx_t               write_index_o,
+    input  ff_pkg::ff_slot_mask_t          kill_i,
+    // reads, 0 fine sync, 1 demodulator
+    input  logic                     [1:0] rd_req_valid_i,
+    output logic                     [1:0] rd_req_ready_o,
+    input  ff_pkg::ff_ring_rd_req_t  [1:0] rd_req_i,
+    output logic                     [1:0] rd_valid_o,
+    input  logic                     [1:0] rd_ready_i,
+    output ff_pkg::ff_ring_rd_beat_t       rd_beat_o,
+    output logic                           idle_o
+);
+
+  import ff_ring_pkg::*;
+
+  localparam int unsigned NumAnt = ff_pkg::cfg_num_ant(Cfg);
+  localparam int unsigned Lanes = ff_pkg::WordSamples;
+  localparam int unsigned SlotW = ff_pkg::RingBlocksW;
+  localparam int unsigned WordIndexW = ff_pkg::SampleIndexW - 3;
+
+  // input register
+  logic in_valid_q;
+  ff_pkg::ff_ssb_sample_t in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= sample_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sample_valid_i) begin
+      in_q <= sample_i;
+    end
+  end
+
+  // slot table: the block each slot holds, its exponent and bad flag
+  ff_block_t [ff_pkg::RingBlocks-1:0] slot_block_q;
+  logic [ff_pkg::RingBlocks-1:0] slot_valid_q;
+  logic [ff_pkg::RingBlocks-1:0] slot_bad_q;
+  ff_pkg::ff_bexp_t [ff_pkg::RingBlocks-1:0] slot_exp_q;
+
+  // sequence of received samples
+  logic have_prev_q;
+  ff_pkg::ff_sidx_t expected_q;
+  ff_block_t current_block_q;
+
+  ff_block_t in_block;
+  logic [SlotW-1:0] in_slot;
+  logic gap;
+  logic claim;
+  logic [WordIndexW-1:0] in_word;
+  logic [2:0] in_lane;
+
+  assign in_block = block_of(in_q.index);
+  assign in_slot  = in_block[SlotW-1:0];
+  assign gap      = have_prev_q && in_q.index != expected_q;
+  assign claim    = !have_prev_q || in_block != current_block_q;
+  assign in_word  = in_q.index[ff_pkg::SampleIndexW-1:3];
+  assign in_lane  = in_q.index[2:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      have_prev_q     <= 1'b0;
+      expected_q      <= '0;
+      current_block_q <= '0;
+    end else if (in_valid_q) begin
+      have_prev_q     <= 1'b1;
+      expected_q      <= in_q.index + 1'b1;
+      current_block_q <= in_block;
+    end
+  end
+
+  // gather eight samples per word
+  // lanes that a gap skipped keep old samples, which is harmless because their block is bad
+  ff_pkg::ff_iq10_t [NumAnt-1:0][Lanes-1:0] gather_q;
+  ff_pkg::ff_iq10_t [NumAnt-1:0][Lanes-1:0] gather_next;
+
+  for (genvar a = 0; a < NumAnt; a++) begin : g_gather
+    for (genvar j = 0; j < Lanes; j++) begin : g_lane
+      assign gather_next[a][j] = (in_lane == 3'(j)) ? in_q.sample[a] : gather_q[a][j];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q) begin
+      gather_q <= gather_next;
+    end
+  end
+
+  // events, applied one cycle after the sample
+  logic ev_valid_q;
+  logic ev_claim_q;
+  logic ev_old_valid_q;
+  ff_block_t ev_old_block_q;
+  logic ev_bad_q;
+  ff_block_t ev_block_q;
+  logic ev_tail_bad_q;
+  ff_block_t ev_tail_block_q;
+  logic ev_gap_q;
+  ff_pkg::ff_sidx_t ev_gap_first_q;
+  ff_pkg::ff_sidx_t ev_gap_end_q;
+  ff_pkg::ff_bexp_t ev_exp_q;
+  logic ev_write_q;
+  logic [WordIndexW-1:0] ev_word_q;
+  ff_pkg::ff_iq10_t [NumAnt-1:0][Lanes-1:0] ev_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_valid_q <= 1'b0;
+      ev_write_q <= 1'b0;
+    end else begin
+      ev_valid_q <= in_valid_q;
+      ev_write_q <= in_valid_q && in_lane == 3'd7;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q) begin
+      ev_claim_q      <= claim;
+      ev_old_valid_q  <= slot_valid_q[in_slot];
+      ev_old_block_q  <= slot_block_q[in_slot];
+      ev_block_q      <= in_block;
+      ev_bad_q        <= in_q.bad || (claim && in_q.index[ff_pkg::BlockLenW-1:0] != '0);
+      ev_tail_bad_q   <= gap && expected_q[ff_pkg::BlockLenW-1:0] != '0;
+      ev_tail_block_q <= current_block_q;
+      ev_gap_q        <= gap;
+      ev_gap_first_q  <= expected_q;
+      ev_gap_end_q    <= in_q.index;
+      ev_exp_q        <= in_q.exp;
+      ev_word_q       <= in_word;
+      ev_data_q       <= gather_next;
+    end
+  end
+
+  // slot table updates
+  logic [SlotW-1:0] ev_slot;
+  logic [SlotW-1:0] ev_tail_slot;
+
+  assign ev_slot      = ev_block_q[SlotW-1:0];
+  assign ev_tail_slot = ev_tail_block_q[SlotW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_bad_q   <= '0;
+      slot_block_q <= '0;
+      slot_exp_q   <= '0;
+    end else if (ev_valid_q) begin
+      if (ev_tail_bad_q) begin
+        slot_bad_q[ev_tail_slot] <= 1'b1;
+      end
+      if (ev_claim_q) begin
+        slot_valid_q[ev_slot] <= 1'b1;
+        slot_block_q[ev_slot] <= ev_block_q;
+        slot_exp_q[ev_slot]   <= ev_exp_q;
+        slot_bad_q[ev_slot]   <= ev_bad_q;
+      end else if (ev_bad_q) begin
+        slot_bad_q[ev_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // write index, a multiple of eight after the last word written
+  logic written_q;
+  ff_pkg::ff_sidx_t write_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q     <= 1'b0;
+      write_index_q <= '0;
+    end else if (ev_write_q) begin
+      written_q     <= 1'b1;
+      write_index_q <= {ev_word_q + 1'b1, 3'b000};
+    end
+  end
+
+  // windows
+  ff_pkg::ff_slot_mask_t end_now;
+  ff_pkg::ff_slot_mask_t open_mask;
+  ff_pkg::ff_slot_mask_t held_mask;
+  logic windows_pending;
+
+  ff_ring_windows u_windows (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ev_valid_i     (ev_valid_q),
+      .ev_claim_i     (ev_claim_q),
+      .ev_old_valid_i (ev_old_valid_q),
+      .ev_old_block_i (ev_old_block_q),
+      .ev_bad_i       (ev_bad_q),
+      .ev_block_i     (ev_block_q),
+      .ev_tail_bad_i  (ev_tail_bad_q),
+      .ev_tail_block_i(ev_tail_block_q),
+      .ev_gap_i       (ev_gap_q),
+      .ev_gap_first_i (ev_gap_first_q),
+      .ev_gap_end_i   (ev_gap_end_q),
+      .written_i      (written_q),
+      .write_index_i  (write_index_q),
+      .slot_block_i   (slot_block_q),
+      .slot_valid_i   (slot_valid_q),
+      .slot_bad_i     (slot_bad_q),
+      .open_valid_i   (win_open_valid_i),
+      .open_i         (win_open_i),
+      .close_valid_i  (win_close_valid_i),
+      .close_slot_i   (win_close_slot_i),
+      .release_valid_i(release_valid_i),
+      .release_slot_i (release_slot_i),
+      .open_ok_o      (win_open_ok_o),
+      .open_stale_o   (win_open_stale_o),
+      .complete_o     (win_complete_o),
+      .drop_o         (win_drop_o),
+      .end_now_o      (end_now),
+      .open_o         (open_mask),
+      .held_o         (held_mask),
+      .pending_o      (windows_pending)
+  );
+
+  // reads
+  // a window that ends stops its reads one cycle later, which is safe because a block is taken
+  // over at least 7 samples before its first word is written
+  ff_pkg::ff_slot_mask_t end_q;
+  logic [1:0] read_req;
+  logic [1:0][BankAddrW-1:0] read_addr;
+  ff_ring_word_t [NumAnt-1:0][1:0] bank_rdata;
+  logic read_busy;
+
+  ff_ring_read #(
+      .NumAnt(NumAnt)
+  ) u_read (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (rd_req_valid_i),
+      .req_ready_o  (rd_req_ready_o),
+      .req_i        (rd_req_i),
+      .beat_valid_o (rd_valid_o),
+      .beat_ready_i (rd_ready_i),
+      .beat_o       (rd_beat_o),
+      .alive_i      (open_mask),
+      .cancel_i     (kill_i | end_q),
+      .write_busy_i (ev_write_q),
+      .written_i    (written_q),
+      .write_index_i(write_index_q),
+      .slot_exp_i   (slot_exp_q),
+      .ram_req_o    (read_req),
+      .ram_addr_o   (read_addr),
+      .ram_rdata_i  (bank_rdata),
+      .busy_o       (read_busy)
+  );
+
+  // even and odd word banks per antenna, writes first
+  logic write_odd;
+  logic [BankAddrW-1:0] write_addr;
+
+  assign write_odd  = ev_word_q[0];
+  assign write_addr = ev_word_q[BankAddrW:1];
+
+  for (genvar a = 0; a < NumAnt; a++) begin : g_ant
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      logic write;
+
+      assign write = ev_write_q && write_odd == bank[0];
+
+      ff_ram_1p #(
+          .Depth(BankDepth),
+          .Width(WordW)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (write || read_req[bank]),
+          .we_i   (write),
+          .addr_i (write ? write_addr : read_addr[bank]),
+          .wdata_i(ev_data_q[a]),
+          .rdata_o(bank_rdata[a][bank])
+      );
+    end
+  end
+
+  // idle
+  logic idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+      end_q  <= '0;
+    end else begin
+      idle_q <= !sample_valid_i && !in_valid_q && !ev_valid_q && !read_busy &&
+          !windows_pending && rd_req_valid_i == '0 && end_now == '0;
+      end_q <= end_now;
+    end
+  end
+
+  assign write_index_o = write_index_q;
+  assign idle_o        = idle_q;
+
+  // assertions
+  a_sample_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_valid_q && ev_valid_q))
+  else $error("samples closer than two cycles");
+
+  a_block_exp_constant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(in_valid_q && !claim && slot_block_q[in_slot] == in_block && slot_valid_q[in_slot]) ||
+      slot_exp_q[in_slot] == in_q.exp)
+  else $error("exponent changed within a block");
+
+  a_index_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(in_valid_q && have_prev_q) || index_before(
+      expected_q, in_q.index + 1'b1
+  ))
+  else $error("sample index went backwards");
+
+  a_held_is_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (held_mask & ~open_mask) == '0)
+  else $error("held window that is not open");
+
+endmodule
