@@ -88,11 +88,11 @@ APB4
 
 Every register is 32 bits at a word-aligned address. A transfer completes with one wait state or none. ``pstrb`` must be all ones on a write. ``pprot`` is ignored. PSLVERR is signalled, and the access has no effect, for:
 
-- an address that is not in the register map,
+- an address that is not in the register map, or not word-aligned,
 - a write to a read-only register,
 - a write with ``pstrb`` not all ones,
 - a write to a configuration register that is locked (see the register map) while CTRL.ENABLE is set or STATUS.ACTIVE is set,
-- a write of an out-of-range value to JOB_SIZE, RES_SIZE, JOB_PI, RES_CI, JOB_CI or RES_PI,
+- a write of an out-of-range value to JOB_SIZE, RES_SIZE, JOB_PI, RES_CI, JOB_CI or RES_PI, where the whole written word is checked, so a set reserved bit is out of range,
 - an access to SSB_TABLE entries 8 to 63 in a build without FR2.
 
 A read returns zero in ``prdata`` when PSLVERR is signalled.
@@ -769,10 +769,10 @@ A cell record's soft bits are 864 bytes at SOFT_BASE + 1,024 × RESULT_INDEX. By
 Errors
 ------
 
-An AXI response of SLVERR or DECERR increments CNT_BUS_ERROR.
+Every read beat and every write response of SLVERR or DECERR increments CNT_BUS_ERROR, so a descriptor read with eight failed beats counts eight.
 
 - On a descriptor read, the job completes with status bus error and no candidate. Its JOB_ID is taken from word 0 if that beat returned OKAY, else 0.
-- On a soft-bit or cell-record write, the record does not become visible, RES_PI does not pass that entry, and the candidate is counted as aborted. Every other candidate of the job is aborted, and the job completes with status bus error. The completion record is written to the entry that the failed record would have used.
+- On a soft-bit or cell-record write, the record does not become visible, RES_PI does not pass that entry, and the candidate is counted as aborted. Every other candidate of the job is aborted, and the job completes with status bus error. The completion record is written to the first result ring entry that RES_PI has not passed. When a record is killed, or its write fails, while a younger record has already started its writes, the younger candidate ends as aborted.
 - On a completion-record write, STATUS.FATAL and cause FATAL are set and the engine stops: no further descriptor is fetched, no further record is written, and JOB_CI does not advance. Only a hard reset leaves this state.
 
 Abort, enable and reset

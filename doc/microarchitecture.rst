@@ -109,9 +109,17 @@ Each handshake is valid and ready, with the usual rule that a transfer happens i
      - ``ff_sss_res_t``
      - valid and ready
    * - DMRS detector
+     - measurement engine
+     - ``ff_dmrs_res_t``
+     - valid and ready
+   * - measurement engine
      - result DMA
-     - ``ff_dmrs_res_t`` and ``ff_soft_beat_t``
-     - valid and ready, result first, then 54 soft-bit beats
+     - ``ff_meas_res_t``
+     - valid and ready
+   * - DMRS detector
+     - result DMA
+     - ``ff_soft_beat_t``
+     - valid and ready, 54 beats per candidate, taken only after the candidate's measurement result
    * - fine sync, SSS, DMRS, result DMA
      - sequencer
      - ``ff_end_t``
@@ -136,7 +144,7 @@ Each handshake is valid and ready, with the usual rule that a transfer happens i
 Kill
 ~~~~
 
-The sequencer kills a candidate when its job is aborted, when the ring drops its window, or when a bus error ends the job. The kill mask is a one-cycle pulse. A unit that holds a killed candidate, in its pipeline, in an output register or in a pending handshake, discards it within one cycle and emits no end, no result and no further request for it. The capture ring cancels the outstanding reads of a killed slot. The sequencer itself counts the candidate as dropped or aborted. A unit must accept a kill for a slot it does not hold and ignore it.
+The sequencer kills a candidate when its job is aborted, when the ring drops its window, or when a bus error ends the job. The kill mask is a one-cycle pulse. A unit that holds a killed candidate, in its pipeline, in an output register or in a pending handshake, discards it within one cycle and emits no end, no result and no further request for it. The capture ring cancels the outstanding reads of a killed slot. The result DMA completes the writes it has already offered to the AXI4 manager, but the killed record never becomes visible. The sequencer itself counts the candidate as dropped or aborted. A unit must accept a kill for a slot it does not hold and ignore it.
 
 RE buffer
 ~~~~~~~~~
