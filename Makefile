@@ -32,6 +32,7 @@ all: lint elab test
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
+-include dv/model.mk
 
 results-reset:
 	@mkdir -p $(BUILD)

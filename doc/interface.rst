@@ -541,9 +541,9 @@ An NR transmitter restarts the carrier phase at the useful-part start of each OF
 Tracking
 ~~~~~~~~
 
-A tracking job skips the PSS search. For each cell c and burst period k from 0 to NUM_PERIODS − 1, the block expects the PSS useful-part start at T(c,k) = HALF_FRAME(c) + k × P + 2^D × SSB_TABLE[SSB_INDEX(c)] + drift(c,k), in input samples, where P = period in ms × 3,840 × 2^μ × 2^D, μ is 0, 1, 3 or 4 for 15, 30, 120 and 240 kHz, and D is DEC_STAGES. The first period is the first k for which the window of T(c,k) still lies wholly ahead of the ring's overwrite point when the job starts, and the job runs NUM_PERIODS periods from there.
+A tracking job skips the PSS search. For each cell c and burst period k from 0 to NUM_PERIODS − 1, the block expects the PSS useful-part start at T(c,k) = HALF_FRAME(c) + k × P + 2^D × SSB_TABLE[SSB_INDEX(c)] + drift(c,k), in input samples, where P = period in ms × 3,840 × 2^μ × 2^D, μ is 0, 1, 3 or 4 for 15, 30, 120 and 240 kHz, and D is DEC_STAGES. The first period is the first k for which T(c,k) lies far enough after the job start for the ingress to warm up before the window opens (the bound is given in the sequencer section of the microarchitecture specification), and the job runs NUM_PERIODS periods from there.
 
-Each cell keeps its own timing estimate. After a candidate of the cell is reported, the cell's next expected timing is its measured fine timing plus P. When two consecutive periods of a cell are both reported, the difference between the measured timing and the expected timing is added, divided by 4 (arithmetic shift right by 2, rounding toward minus infinity), to the cell's drift per period, which then advances every later expectation. A period without a report advances the timing by P plus the drift. The drift starts at zero and is limited to ±63 input samples per period.
+Each cell keeps its own timing estimate. After a candidate of the cell is reported, the cell's next expected timing is its measured fine timing plus P plus its drift. When two consecutive periods of a cell are both reported, the difference between the measured timing and the expected timing is added, divided by 4 (arithmetic shift right by 2, rounding toward minus infinity), to the cell's drift per period, which then advances every later expectation. A period without a report advances the timing by P plus the drift. The drift starts at zero and is limited to ±63 input samples per period.
 
 A window that cannot be opened because its first block has already been overwritten yields no candidate. It is counted in the completion's SKIPPED field.
 

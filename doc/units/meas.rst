@@ -48,12 +48,12 @@ For an unsigned x > 0 and a signed exponent E, with b = bitlen(x) − 1 and i th
 
   dB(x, E) = (((b + E) × 197,283 + 128) >> 8) + T(i),
 
-which is 256 × 10 log10(x × 2^E) to within 0.01 dB. 197,283 is 2^8 × 256 × 10 log10(2) rounded. T(i) = round(2,560 × log10(1 + (i + 0.5) / 256)) is a generated table (``ff_meas_log_pkg``, ``scripts/gen_meas_log_table.py``). dB(0, E) is undefined and handled below. sat16 limits a value to −32,768 to 32,767.
+which is 256 × 10 log10(x × 2^E) to within 0.0125 dB. 197,283 is 2^8 × 256 × 10 log10(2) rounded. T(i) = round(2,560 × log10(1 + (i + 0.5) / 256)) is a generated table (``ff_meas_log_pkg``, ``scripts/gen_meas_log_table.py``). dB(0, E) is undefined and handled below. sat16 limits a value to −32,768 to 32,767.
 
 Instant values
 --------------
 
-The reference of 0 dB is an input sample of power 2^30 (a full-scale real or imaginary part alone). The ingress keeps the input scale (its halfband gain of 0.9985 is ignored), and an RE of the demodulator is 16 times the 256-point DFT of the ingress-scale samples. With the DMRS detector's per-RE signal power, the RSRP per SSB is
+The reference of 0 dB is an input sample of power 2^30 (a full-scale real or imaginary part alone). The ingress keeps the input scale (its halfband DC gain, from 0.9973 to 0.9999 depending on D, is ignored), and an RE of the demodulator is 16 times the 256-point DFT of the ingress-scale samples. With the DMRS detector's per-RE signal power, the RSRP per SSB is
 
   RSRP = sat16(dB(``signal_power``, ``power_exp`` + 2 ``re_exp`` − 85) − K_P),
 

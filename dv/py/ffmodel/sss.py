@@ -1,0 +1,158 @@
+"""SSS detector: antenna-combined products, 336-hypothesis correlation and the ratio unit."""
+
+import numpy as np
+
+from .common import as_int, max_magnitude_bits, round_shift
+from .sequences import SSS_X0, SSS_X1
+
+NUM_NID1 = 336
+PSS_LEN = 127
+WORDS = 128
+SSS_WORD = 39
+ESTIMATE_WORD = 96
+METRIC_MAX = 65535
+
+
+def recip(i):
+    return (2 * (1 << 23) // (2 * i + 257) + 1) // 2
+
+
+RECIP_TABLE = [recip(i) for i in range(128)]
+
+
+def ratio(numerator, denominator):
+    """Approximately 256 N / D, Q8.8, with the reciprocal table."""
+    numerator = int(numerator)
+    denominator = int(denominator)
+    if numerator == 0:
+        return 0
+    if denominator == 0:
+        denominator = 1
+    length_d = denominator.bit_length()
+    if length_d >= 8:
+        i = (denominator >> (length_d - 8)) - 128
+    else:
+        i = (denominator << (8 - length_d)) - 128
+    length_n = numerator.bit_length()
+    if length_n >= 16:
+        m = numerator >> (length_n - 16)
+    else:
+        m = numerator << (16 - length_n)
+    product = m * RECIP_TABLE[i]
+    e = length_n - length_d - 22
+    if e >= 0:
+        return METRIC_MAX
+    return min(METRIC_MAX, (product + (1 << (-e - 1))) >> -e)
+
+
+def sss_sequence(nid):
+    """d(n) of the SSS as +-1, from the two LFSR sequences."""
+    nid1, nid2 = divmod(int(nid), 3)
+    m0 = 15 * (nid1 // 112) + 5 * nid2
+    m1 = nid1 % 112
+    n = np.arange(PSS_LEN)
+    return (1 - 2 * SSS_X0[(n + m0) % PSS_LEN]) * (1 - 2 * SSS_X1[(n + m1) % PSS_LEN])
+
+
+SEQUENCES = [np.array([sss_sequence(3 * nid1 + nid2) for nid1 in range(NUM_NID1)]) for nid2 in range(3)]
+
+
+def gather(words_re, words_im, word, antennas, count=PSS_LEN):
+    """Elements 0 to count - 1 starting at a word of every antenna, as [antenna, count]."""
+    words_re = as_int(words_re)
+    words_im = as_int(words_im)
+    re = np.stack([words_re[WORDS * a + word:WORDS * a + word + 16].reshape(-1)[:count] for a in range(antennas)])
+    im = np.stack([words_im[WORDS * a + word:WORDS * a + word + 16].reshape(-1)[:count] for a in range(antennas)])
+    return re, im
+
+
+def products(re_re, re_im, antennas):
+    y_re, y_im = gather(re_re, re_im, SSS_WORD, antennas)
+    h_re, h_im = gather(re_re, re_im, ESTIMATE_WORD, antennas)
+    z_re = (y_re * h_re + y_im * h_im).sum(axis=0)
+    z_im = (y_im * h_re - y_re * h_im).sum(axis=0)
+    return z_re, z_im
+
+
+def sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas):
+    """Bit-accurate SSS detection of one candidate."""
+    nid2 = int(nid2)
+    z_re, z_im = products(re_re, re_im, antennas)
+    shift = max(0, max_magnitude_bits(z_re, z_im) - 14)
+    q_re = round_shift(z_re, shift)
+    q_im = round_shift(z_im, shift)
+    energy = int((q_re**2 + q_im**2).sum())
+
+    d = SEQUENCES[nid2]
+    c_re = d @ q_re
+    c_im = d @ q_im
+    c_re = (c_re + 16) >> 5
+    c_im = (c_im + 16) >> 5
+    power = c_re**2 + c_im**2
+
+    allowed = np.ones(NUM_NID1, dtype=bool)
+    if exclude_nid1 is not None and int(exclude_nid1) >= 0:
+        allowed[int(exclude_nid1)] = False
+    power_out = np.where(allowed, power, 0)
+
+    def metric(h):
+        return ratio(int(power[h]) << 10, energy)
+
+    def best(mask):
+        candidates = np.flatnonzero(mask)
+        if candidates.size == 0:
+            return -1
+        return int(candidates[np.argmax(power[candidates])])
+
+    thr = int(thr)
+    if known_nid is not None and int(known_nid) >= 0:
+        known_nid = int(known_nid)
+        if known_nid % 3 == nid2:
+            k = known_nid // 3
+            own = metric(k)
+            allowed[k] = False
+        else:
+            own = 0
+        second = best(allowed)
+        nid = known_nid
+        sss_metric = own
+    else:
+        first = best(allowed)
+        own = metric(first)
+        nid = 3 * first + nid2
+        sss_metric = own
+        allowed[first] = False
+        second = best(allowed)
+    second_metric = metric(second) if second >= 0 else 0
+    return {
+        "shift": shift,
+        "energy": energy,
+        "fail": int(sss_metric < thr),
+        "nid": nid,
+        "sss_metric": sss_metric,
+        "second_nid1": max(second, 0),
+        "second_metric": second_metric,
+        "second_valid": int(second >= 0 and second_metric >= thr),
+        "power": power_out,
+    }
+
+
+def sss_detect_float(y, h, nid2, exclude_nid1=-1, known_nid=-1):
+    """Floating-point SSS detection.
+
+    y: complex SSS REs [antenna, 127] (symbol 2, subcarriers 56 to 182),
+    h: complex PSS channel estimate [antenna, 127]. Metrics in Q8.8 units.
+    """
+    z = np.sum(np.asarray(y) * np.conj(np.asarray(h)), axis=0)
+    energy = np.sum(np.abs(z) ** 2)
+    corr = SEQUENCES[int(nid2)] @ z
+    metrics = 256.0 * np.abs(corr) ** 2 / max(energy, 1e-300)
+    allowed = np.ones(NUM_NID1, dtype=bool)
+    if exclude_nid1 >= 0:
+        allowed[exclude_nid1] = False
+    if known_nid >= 0:
+        k = known_nid // 3
+        own = metrics[k] if known_nid % 3 == nid2 else 0.0
+        return {"nid": known_nid, "sss_metric": own, "metrics": metrics}
+    first = int(np.flatnonzero(allowed)[np.argmax(metrics[allowed])])
+    return {"nid": 3 * first + int(nid2), "sss_metric": metrics[first], "metrics": metrics}

@@ -1,0 +1,161 @@
+import json
+import os
+import subprocess
+import sys
+import unittest
+
+import numpy as np
+
+from ffmodel import block, jobs
+from ffwave.__main__ import main as ffwave_main
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+WORK = os.environ.get("FFMODEL_WORK", os.path.join(HERE, "..", "..", "..", "build", "model", "work"))
+
+CASE = {
+    "name": "model_block", "seed": 3, "build": "default",
+    "wave": {"scs_khz": 15, "decimation": 0, "antennas": 2, "samples": 80000, "frame_start": 3000,
+             "period_ms": 5, "f0_hz": 2_100_000_000, "snr_db": 15, "level": 0.25,
+             "cells": [{"nid": 211, "ssb_indices": [0, 3], "cfo_sc": 0.08},
+                       {"nid": 874, "ssb_indices": [5], "power_db": -2, "cfo_sc": -0.15, "delay": 40}]},
+    "jobs": [
+        {"type": "tracking", "job_id": 21, "num_periods": 2, "exp_floor": 4,
+         "cells": [{"cell": 0, "ssb_index": 0}, {"cell": 0, "ssb_index": 3}, {"cell": 1, "ssb_index": 5}]},
+        {"type": "raw", "job_id": 22, "words": {"0": 0x0016_0004, "1": 0x0100_0000}},
+        {"type": "initial", "job_id": 23},
+        {"type": "neighbour", "job_id": 24},
+        {"type": "tracking", "job_id": 25, "cells": [{"cell": 0, "ssb_index": 0}], "set_bits": {"0": 0x10}},
+        {"type": "tracking", "job_id": 26, "cells": [{"cell": 0, "ssb_index": 0}], "words": {"1": 0x0100_0005}},
+        {"type": "tracking", "job_id": 27, "cells": [{"cell": 0, "ssb_index": 0}], "words": {"6": 9}},
+        {"type": "tracking", "job_id": 28, "num_periods": 0, "cells": [{"cell": 0, "ssb_index": 0}]},
+        {"type": "tracking", "job_id": 29, "lead": 45000, "cells": [{"cell": 0, "ssb_index": 0}],
+         "words": {"8": 211 | 9 << 16}},
+    ],
+}
+EXPECTED_STATUS = {21: 0, 22: 2, 23: 3, 24: 3, 25: 2, 26: 2, 27: 2, 28: 2, 29: 0}
+
+
+def read_records(path):
+    values, masks = [], []
+    with open(path, encoding="ascii") as handle:
+        lines = handle.read().split("\n")
+    lines = [line for line in lines if line]
+    assert len(lines) % 16 == 0
+    for line in lines:
+        value, mask = line.split(" ")
+        assert len(value) == 8 and len(mask) == 8
+        values.append(int(value, 16))
+        masks.append(int(mask, 16))
+    return np.array(values).reshape(-1, 16), np.array(masks).reshape(-1, 16)
+
+
+class BlockTest(unittest.TestCase):
+    @classmethod
+    def setUpClass(cls):
+        cls.folder = os.path.abspath(os.path.join(WORK, "block"))
+        os.makedirs(cls.folder, exist_ok=True)
+        case_path = os.path.join(cls.folder, "case.json")
+        with open(case_path, "w", encoding="utf-8") as handle:
+            json.dump(CASE, handle)
+        if ffwave_main([case_path, "--out", cls.folder]) != 0:
+            raise RuntimeError("ffwave failed")
+        expected_dir = os.path.join(cls.folder, "expected")
+        command = [sys.executable, "-m", "ffmodel", os.path.join(cls.folder, "program.json"), "--out", expected_dir]
+        env = dict(os.environ, PYTHONPATH=os.path.join(HERE, ".."))
+        cls.cli = subprocess.run(command, capture_output=True, text=True, env=env)
+        cls.values, cls.masks = read_records(os.path.join(expected_dir, "records.hex"))
+        with open(os.path.join(expected_dir, "soft.hex"), encoding="ascii") as handle:
+            cls.soft = [int(line, 16) for line in handle.read().split()]
+        with open(os.path.join(cls.folder, "truth.json"), encoding="utf-8") as handle:
+            cls.truth = json.load(handle)
+
+    def test_cli(self):
+        self.assertEqual(self.cli.returncode, 0, self.cli.stderr)
+
+    def completions(self):
+        return [r for r in range(self.values.shape[0]) if self.values[r, 0] & 0xF == 2]
+
+    def test_one_completion_per_job_in_order(self):
+        done = self.completions()
+        self.assertEqual(len(done), len(CASE["jobs"]))
+        for number, row in enumerate(done):
+            record = self.values[row]
+            self.assertEqual(record[0] >> 16, CASE["jobs"][number]["job_id"])
+            self.assertEqual(record[7], number % 8)
+            self.assertEqual((record[0] >> 4) & 0xF, EXPECTED_STATUS[record[0] >> 16])
+
+    def test_count_identity(self):
+        cells = 0
+        for row in range(self.values.shape[0]):
+            record = self.values[row]
+            if record[0] & 0xF == 1:
+                cells += 1
+                self.assertEqual(record[9], row % 16)
+                continue
+            created, reported = record[1] & 0xFFFF, record[1] >> 16
+            failed, duplicate = record[2] & 0xFFFF, record[2] >> 16
+            dropped, aborted = record[3] & 0xFFFF, record[3] >> 16
+            skipped = record[4] >> 16
+            self.assertEqual(created, reported + failed + duplicate + dropped + aborted)
+            self.assertEqual(reported, cells)
+            job = CASE["jobs"][self.completions().index(row)]
+            if (record[0] >> 4) & 0xF == jobs.STATUS_DONE and job["type"] == "tracking":
+                self.assertEqual(created + skipped, len(job["cells"]) * job.get("num_periods", 1))
+            elif (record[0] >> 4) & 0xF != jobs.STATUS_DONE:
+                self.assertEqual(created, 0)
+            cells = 0
+
+    def test_cell_records_match_truth(self):
+        ssbs = [s for s in self.truth["ssbs"] if s["complete"]]
+        rows = [r for r in range(self.values.shape[0]) if self.values[r, 0] & 0xF == 1]
+        rows_first_job = [r for r in rows if r < self.completions()[0]]
+        self.assertEqual(len(rows_first_job), 6)
+        for number, row in enumerate(rows):
+            record = self.values[row]
+            nid = record[1] & 0x3FF
+            ssb_index = (record[1] >> 10) & 0x3F
+            timing = int(record[2]) | int(record[3] & 0xFFFF) << 32
+            match = [s for s in ssbs if s["nid"] == nid and s["ssb_index"] == ssb_index
+                     and abs(s["pss_start"] - timing) <= 2]
+            self.assertEqual(len(match), 1, (nid, ssb_index, timing))
+            self.assertEqual((record[1] >> 16) & 1, 1)
+            if row < self.completions()[0]:
+                tracked = [c for c in CASE["jobs"][0]["cells"]
+                           if CASE["wave"]["cells"][c["cell"]]["nid"] == nid and c["ssb_index"] == ssb_index]
+                self.assertEqual((record[1] >> 21) & 7, CASE["jobs"][0]["cells"].index(tracked[0]))
+                self.assertEqual(record[1] >> 24, 1 + number // 3)
+            self.assertEqual((record[1] >> 18) & 7, match[0]["ibar"])
+            soft = np.array(self.soft[864 * number:864 * (number + 1)])
+            signed = np.where(soft >= 128, soft - 256, soft)
+            self.assertTrue(np.all((signed >= -32) & (signed <= 31)))
+            bits = np.array(match[0]["pbch_bits"])
+            self.assertEqual(int(np.sum((signed < 0) != (bits == 1))), 0)
+            cfo = int(record[4]) - (1 << 32) if record[4] >> 31 else int(record[4])
+            cell = [c for c in CASE["wave"]["cells"] if c["nid"] == nid][0]
+            self.assertLess(abs(cfo / 4096.0 - cell["cfo_sc"]), 0.01)
+
+    def test_soft_file_size(self):
+        cells = sum(1 for r in range(self.values.shape[0]) if self.values[r, 0] & 0xF == 1)
+        self.assertEqual(len(self.soft), 864 * cells)
+
+    def test_min_build_rejects_tracking(self):
+        program = json.load(open(os.path.join(self.folder, "program.json"), encoding="utf-8"))
+        program["build"] = {"rx2": False, "fr2": False, "track": False}
+        program["antennas"] = 1
+        model = block.BlockModel(program, self.folder)
+        expected = model.run()
+        statuses = [(values[0] >> 4) & 0xF for values, _ in expected.records]
+        self.assertEqual(statuses[0], jobs.STATUS_UNSUPPORTED)
+        self.assertEqual(len(expected.soft), 0)
+        self.assertEqual(statuses[-1], jobs.STATUS_MALFORMED)
+
+    def test_failed_candidate(self):
+        # SSB index 9 has no table entry, so the window holds no SSB
+        last = self.values[self.completions()[-1]]
+        self.assertEqual(last[1] & 0xFFFF, 1)
+        self.assertEqual(last[1] >> 16, 0)
+        self.assertEqual(last[2] & 0xFFFF, 1)
+
+
+if __name__ == "__main__":
+    unittest.main()
