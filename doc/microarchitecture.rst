@@ -183,6 +183,8 @@ Clock gating
 
 Each datapath unit runs on a clock from its own ``ff_clock_gate``. The sequencer computes every enable. A unit's enable is high in every cycle in which the unit is not idle, in which any valid or pulse into the unit is high, or in which CG_OVERRIDE sets it. Because the gate's latch is transparent while the clock is low, an enable raised by a flop in one cycle lets the unit see the next clock edge, so a unit is clocked whenever an input is presented to it. Every unit reports ``idle_o``, a flop that is high when the unit holds no candidate, no data and no pending output. The FFT engine gates its own stages and reports ``active_o``. ACTIVE_CYCLES counts the cycles in which any enable, including the FFT's, is high.
 
+A flop on a gated clock keeps its value while its gate is closed, so a one-cycle pulse from a gated unit would repeat in every free cycle until the unit is clocked again. The top level therefore registers every enable and takes a pulse from a gated unit (an end, a ring mask, a release, a buffer free, a dropped beat) only in a cycle that follows one of that unit's clock edges.
+
 The always-on logic is the stream interface, the timebase, the sequencer and its timers, the register file, the result DMA and the AXI4 manager.
 
 Reset

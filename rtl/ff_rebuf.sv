@@ -4,6 +4,7 @@ module ff_rebuf #(
     localparam int unsigned Lanes = 8
 ) (
     input  logic                         clk_i,
+    input  logic                         rst_ni,
     input  logic                         wr_valid_i,
     input  rebuf_req_t                   wr_i,
     input  logic                         sss_valid_i,
@@ -76,20 +77,20 @@ module ff_rebuf #(
 
   // assertions
   a_one_port_per_buffer :
-  assert property (@(posedge clk_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(wr_valid_i && sss_valid_i && wr_i.buffer == sss_req_i.buffer)
       && !(wr_valid_i && dmrs_valid_i && wr_i.buffer == dmrs_req_i.buffer)
       && !(sss_valid_i && dmrs_valid_i && sss_req_i.buffer == dmrs_req_i.buffer))
   else $error("two ports address one RE buffer in the same cycle");
 
   a_port_direction :
-  assert property (@(posedge clk_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(wr_valid_i && !wr_i.write) && !(sss_valid_i && sss_req_i.write)
       && !(dmrs_valid_i && dmrs_req_i.write))
   else $error("write bit does not match the port");
 
   a_buffer_range :
-  assert property (@(posedge clk_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(wr_valid_i && wr_i.buffer >= ff_pkg::ff_rebuf_t'(NumBufs))
       && !(sss_valid_i && sss_req_i.buffer >= ff_pkg::ff_rebuf_t'(NumBufs))
       && !(dmrs_valid_i && dmrs_req_i.buffer >= ff_pkg::ff_rebuf_t'(NumBufs)))

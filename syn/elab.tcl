@@ -1,6 +1,7 @@
+# assertions use $stable and $isunknown, which read_slang cannot elaborate, and are checked in simulation
 set flist $::env(FLIST)
 set report $::env(REPORT)
-yosys read_slang -f $flist --top ff_cell_search
+yosys read_slang -f $flist --top ff_cell_search --ignore-assertions
 yosys hierarchy -top ff_cell_search
 yosys proc
 yosys opt_clean

@@ -111,6 +111,7 @@ module tb_ff_demod;
       .Cfg(Cfg)
   ) u_rebuf (
       .clk_i       (clk),
+      .rst_ni      (rst_n),
       .wr_valid_i  (rebuf_wr_valid),
       .wr_i        (rebuf_wr),
       .sss_valid_i (sss_valid),
