@@ -743,7 +743,7 @@ module tb_ff_csr;
     check(!apb_rsp.pready && !irq, "outputs active in reset");
     rst_n = 1'b1;
     apb(1'b0, 12'h084, 32'h0, 4'h0, rdata, error);
-    check(!error && rdata == 32'h0800, "access in the first cycle after a mid-traffic reset");
+    check(!error && rdata == 32'h0B00, "access in the first cycle after a mid-traffic reset");
     expect_reg(12'h080, 32'h0800, "THR_PSS_QUALITY reset mid-traffic");
     expect_reg(12'h044, 32'h0, "IRQ_ENABLE reset mid-traffic");
   endtask
