@@ -1,0 +1,560 @@
+// scenarios of tb_ff_seq, included inside the module
+
+longint rel_cycle;
+longint abort_at;
+longint valid_rise;
+logic   cmpl_valid_q;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    rel_cycle    <= 0;
+    cmpl_valid_q <= 1'b0;
+    ctrl.abort   <= 1'b0;
+  end else begin
+    rel_cycle    <= rel_cycle + 1;
+    cmpl_valid_q <= cmpl_valid;
+    if (cmpl_valid && !cmpl_valid_q && (valid_rise < 0)) begin
+      valid_rise <= rel_cycle;
+    end
+    ctrl.abort <= (rel_cycle + 1 == abort_at);
+  end
+end
+
+task automatic set_defaults();
+  sample_gap = 1;
+  fetch_latency = 5;
+  fetch_ready_pct = 70;
+  cmpl_ready_pct = 60;
+  cmpl_latency = 8;
+  half_range = 16;
+  cg_override = '0;
+  terminate_expected = 1'b0;
+  latency_low = '{10, 10, 10, 10, 5};
+  latency_high = '{40, 30, 30, 20, 15};
+  for (int i = 0; i < 64; i++) begin
+    ssb_table[i] = 20'(1000 + 1500 * (i % 8) + 37 * (i / 8));
+  end
+endtask
+
+task automatic start_phase(input string name, input logic [31:0] seed);
+  $display("phase %s at cycle %0d", name, cycle);
+  rng = seed;
+  valid_rise = -1;
+  abort_at = -1;
+  hard_reset();
+endtask
+
+task automatic enable_block();
+  @(negedge clk);
+  ctrl.enable = 1'b1;
+  @(posedge clk);
+endtask
+
+task automatic disable_block();
+  @(negedge clk);
+  ctrl.enable = 1'b0;
+endtask
+
+// a tracking job whose first window lies a little past the setup lead
+function automatic job_t near_job(input int id, input int cells, input int periods, input int dec);
+  job_t   j;
+  longint base;
+  j = tracking_job(id, cells, periods, dec, 0);
+  base = longint'(timebase) + setup_lead(j) + 3000 - (longint'(ssb_table[0]) << dec);
+  j.half_frame = base;
+  return j;
+endfunction
+
+// rejected descriptors through a ring of four entries
+task automatic case_rejects();
+  job_t j;
+  int   posted;
+  int   expect_rejected;
+  start_phase("rejects", 32'h1234_5678);
+  ctrl.job_size = 13'd4;
+  enable_block();
+  wait_cycles(20);
+  if (empty_events != 1) fail("no JOB_EMPTY event when enabled with an empty ring");
+  posted = 0;
+  expect_rejected = 0;
+  for (int n = 0; n < 18; n++) begin
+    j = tracking_job(16'h100 + n, 1, 1, 0, 0);
+    j.tracking = 1'b0;
+    j.status = JobMalformed;
+    stage_desc(j);
+    case (n)
+      0:  j.status = JobUnsupported;
+      1: begin
+        stage[0][3:0] = 4'd2;
+        stage[6] = 32'd100;
+        stage[7] = 32'd10;
+        j.status = JobUnsupported;
+      end
+      2:  stage[0][3:0] = 4'd5;
+      3:  stage[0][4] = 1'b1;
+      4:  stage[1][2:0] = 3'd2;
+      5:  stage[1][6:4] = 3'd7;
+      6:  stage[1][9:8] = 2'd3;
+      7:  stage[1][12:10] = 3'd6;
+      8:  stage[1][31:24] = 8'd0;
+      9:  stage[6][15:0] = 16'd0;
+      10: stage[30] = 32'h1;
+      11: begin
+        j.tracking = 1'b1;
+        stage_desc(j);
+        stage[6][3:0] = 4'd0;
+      end
+      12: begin
+        j.tracking = 1'b1;
+        stage_desc(j);
+        stage[6][3:0] = 4'd9;
+      end
+      13: begin
+        j.tracking = 1'b1;
+        stage_desc(j);
+        // a six-bit SSB_INDEX always fits a table of 64
+        if (TableLen < 64) begin
+          stage[8][21:16] = 6'(TableLen);
+        end else begin
+          stage[8][12] = 1'b1;
+        end
+      end
+      14: begin
+        j.tracking = 1'b1;
+        stage_desc(j);
+        stage[7][5] = 1'b1;
+      end
+      15: begin
+        // the tracking option removed, or 120 kHz without FR2
+        j.tracking = 1'b1;
+        stage_desc(j);
+        if (HasTrack) begin
+          stage[1][2:0] = 3'd3;
+          j.status = HasFr2 ? JobMalformed : JobUnsupported;
+          if (HasFr2) stage[3][20] = 1'b1;
+        end else begin
+          j.status = JobUnsupported;
+        end
+      end
+      16: j.status = JobBusError;
+      default: begin
+        j.status = JobBusError;
+        j.job_id = 0;
+      end
+    endcase
+    j.tracking = 1'b0;
+    if ((j.status == JobMalformed) || (j.status == JobUnsupported)) begin
+      expect_rejected++;
+    end
+    post(j, n >= 16, n == 16);
+    posted++;
+    // firmware keeps one entry free
+    if (posted % 3 == 0) begin
+      wait_completions(posted, 3000);
+      wait_cycles(40);
+    end
+  end
+  wait_completions(posted, 3000);
+  wait_idle(2000);
+  wait_cycles(20);
+  if (ctrl.job_ci != ctrl.job_pi) fail("JOB_CI did not reach JOB_PI");
+  if (rejected_events != expect_rejected) begin
+    fail($sformatf("%0d JOB_REJECTED events, expected %0d", rejected_events, expect_rejected));
+  end
+  if (bus_error_events != 2) fail("BUS_ERROR events for descriptor read errors");
+  if (empty_events != 1 + (posted + 2) / 3) begin
+    fail($sformatf("%0d JOB_EMPTY events, expected %0d", empty_events, 1 + (posted + 2) / 3));
+  end
+endtask
+
+// one cell over several periods, drift from consecutive reports
+task automatic case_track_one(input int dec, input int periods, input logic far_past);
+  job_t j;
+  start_phase($sformatf("track one cell, %0d stages", dec), 32'h0bad_cafe + dec);
+  enable_block();
+  j = near_job(16'h200 + dec, 1, periods, dec);
+  // the first expectation plus G(D) leaves the largest remainder below 2^D
+  j.half_frame = j.half_frame +
+      (((longint'(1) << dec) - 1 - ((longint'(j.half_frame) + group_delay(dec)) %
+                                    (longint'(1) << dec))) % (longint'(1) << dec));
+  if (far_past) begin
+    j.half_frame = j.half_frame - 64'd1_000_000_003 * 97;
+  end
+  // drift +3, then the lower limit, the floor of -1/4 at the limit, the
+  // upper limit, and a stale window that breaks the run of reports
+  row_code = '{
+      PlanReport,
+      PlanReport,
+      PlanReport,
+      PlanIdentFail,
+      PlanReport,
+      PlanReport,
+      PlanReport,
+      PlanReport,
+      PlanStale,
+      PlanReport,
+      PlanReport,
+      PlanReport,
+      PlanReport,
+      PlanReport,
+      PlanReport,
+      PlanReport
+  };
+  row_offset = '{8, 12, -300, 0, 5, -1, 300, 290, 0, -7, 9, 0, 0, 0, 0, 0};
+  plan_set(0);
+  // words of unused cells are ignored
+  stage_desc(j);
+  stage[11] = 32'hffff_ffff;
+  stage[12] = 32'h1234_5678;
+  post(j, 1'b0, 1'b0);
+  wait_completions(1, 40000 + periods * (19200 << dec));
+  wait_idle(2000);
+  if ((periods >= 8) && (drift_clamps != 4))
+    fail($sformatf("the drift limits were reached %0d times", drift_clamps));
+  if ((periods >= 9) && (stale_answers != 1)) fail("the stale window was not requested");
+endtask
+
+// eight cells with every kind of end
+task automatic case_track_eight();
+  job_t j;
+  start_phase("track eight cells", 32'h8888_0001);
+  cg_override = ff_gate_mask_t'(1) << GatePss;
+  ctrl.cg_override = cg_override;
+  enable_block();
+  j = near_job(16'h300, 8, 3, 0);
+  row_code = '{PlanReport, PlanReport, PlanReport, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  row_offset = '{3, -2, 40, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  plan_set(0);
+  row_code = '{PlanFreqFail, PlanReport, PlanDmrsFail, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  plan_set(1);
+  row_code   = '{PlanStale, PlanReport, PlanReport, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  row_offset = '{0, 17, 19, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  plan_set(2);
+  row_code = '{PlanDropWait, PlanReport, PlanDropFlight, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  plan_set(3);
+  row_code = '{PlanDropCollide, PlanIdentFail, PlanReport, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  plan_set(4);
+  row_code   = '{PlanBadBlock, PlanReport, PlanReport, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  row_offset = '{0, -70, -90, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  plan_set(5);
+  row_offset = '{1000, -1000, 600, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  plan_set(6);
+  row_code   = '{PlanReport, PlanDropCollide, PlanReport, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  row_offset = '{-34, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  plan_set(7);
+  post_job(j);
+  wait_completions(1, 80000);
+  wait_idle(2000);
+  if (overrun_events != 5) begin
+    fail($sformatf("%0d overrun counts, expected 5", overrun_events));
+  end
+  if (collisions != 2) fail($sformatf("%0d kills met a unit end, expected 2", collisions));
+  if (last_counts[0] != 23) fail("eight cells over three periods less one stale window");
+endtask
+
+// abort with candidates in flight
+task automatic case_abort_flight();
+  job_t j;
+  int   live;
+  int   waited;
+  start_phase("abort in flight", 32'habcd_0001);
+  latency_low  = '{300, 200, 200, 100, 50};
+  latency_high = '{600, 400, 400, 200, 100};
+  enable_block();
+  j = near_job(16'h400, 8, 4, 0);
+  post_job(j);
+  waited = 0;
+  live   = 0;
+  while ((live < 3) && (waited < 60000)) begin
+    @(posedge clk);
+    waited++;
+    live = 0;
+    for (int s = 0; s < 8; s++) begin
+      live += int'(slot_live[s]);
+    end
+  end
+  if (live < 3) fail("fewer than three candidates in flight");
+  abort_status = JobAborted;
+  terminate_expected = 1'b1;
+  abort_at = rel_cycle + 2;
+  wait_cycles(4);
+  for (int n = 0; n < 200; n++) begin
+    @(posedge clk);
+    if (win_open_valid) fail("window opened after the abort");
+  end
+  wait_completions(1, 20000);
+  wait_idle(2000);
+  if (last_counts[4] < 3) fail("fewer than three candidates aborted");
+endtask
+
+// abort around the completion decision of a one-period job
+task automatic case_abort_decision();
+  job_t j;
+  longint decision;
+  int offsets[4];
+  offsets = '{-2, -1, 0, 1};
+  start_phase("abort decision baseline", 32'hdec1_0000);
+  enable_block();
+  j = near_job(16'h500, 1, 1, 0);
+  post_job(j);
+  wait_completions(1, 30000);
+  decision = valid_rise - 1;
+  wait_idle(2000);
+  for (int i = 0; i < 4; i++) begin
+    start_phase($sformatf("abort at decision %0d", offsets[i]), 32'hdec1_0000);
+    enable_block();
+    j = near_job(16'h500, 1, 1, 0);
+    post_job(j);
+    abort_at = decision + offsets[i];
+    abort_status = (offsets[i] < 0) ? JobAborted : JobOk;
+    wait_completions(1, 30000);
+    if (valid_rise - 1 != decision) begin
+      fail($sformatf("replay decided at %0d, baseline %0d", valid_rise - 1, decision));
+    end
+    wait_idle(2000);
+  end
+endtask
+
+// ENABLE cleared with a prefetched descriptor and with a read outstanding
+task automatic case_enable();
+  job_t a;
+  job_t b;
+  job_t c;
+  ff_ring_index_t b_index;
+  int fetches;
+  int waited;
+  start_phase("enable with prefetch", 32'h0e0e_0001);
+  enable_block();
+  a = near_job(16'h600, 1, 2, 0);
+  b = near_job(16'h601, 1, 1, 0);
+  b.half_frame = a.half_frame + 2 * 19200;
+  post_job(a);
+  b_index = ctrl.job_pi;
+  post_job(b);
+  waited = 0;
+  while (!(active && prefetched) && (waited < 5000)) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!(active && prefetched)) fail("second job not prefetched");
+  disable_block();
+  wait_completions(1, 60000);
+  fetches = fetch_count;
+  wait_cycles(400);
+  if (prefetched) fail("prefetched descriptor kept with ENABLE clear and no job");
+  if (active) fail("job started with ENABLE clear");
+  if (fetch_count != fetches) fail("descriptor fetched with ENABLE clear");
+  if (ctrl.job_ci != b_index) fail("JOB_CI moved past the discarded descriptor");
+  // the discarded job is fetched again once enabled, well past its old schedule
+  b = head_job();
+  b.half_frame = longint'(timebase) + setup_lead(b) + 3000 - longint'(ssb_table[0]);
+  expected[expected_head%32] = b;
+  stage_desc(b);
+  store(int'(b_index));
+  enable_block();
+  wait_completions(2, 60000);
+  wait_idle(2000);
+
+  // read outstanding while ENABLE clears, no job active
+  fetch_latency = 60;
+  c = tracking_job(16'h602, 1, 1, 0, 0);
+  c.tracking = 1'b0;
+  c.status = JobUnsupported;
+  fetches = fetch_count;
+  post_job(c);
+  waited = 0;
+  while ((fetch_count == fetches) && (waited < 2000)) begin
+    @(posedge clk);
+    waited++;
+  end
+  disable_block();
+  wait_cycles(150);
+  if (prefetched || active || (completions != 2)) fail("descriptor kept after ENABLE cleared");
+  fetch_latency = 5;
+  enable_block();
+  wait_completions(3, 3000);
+  wait_idle(2000);
+
+  // ENABLE cleared and set again while a read is outstanding, after firmware
+  // moved JOB_CI past the entry, so the late descriptor must not run
+  fetch_latency = 60;
+  c.job_id = 16'h603;
+  fetches = fetch_count;
+  post_job(c);
+  waited = 0;
+  while ((fetch_count == fetches) && (waited < 2000)) begin
+    @(posedge clk);
+    waited++;
+  end
+  disable_block();
+  wait_cycles(5);
+  @(negedge clk);
+  ctrl.job_ci = ctrl.job_pi;
+  expected_head++;
+  c.job_id = 16'h604;
+  fetch_latency = 5;
+  post_job(c);
+  enable_block();
+  wait_completions(4, 3000);
+  wait_idle(2000);
+endtask
+
+// the first period on both sides of the setup lead
+task automatic case_first_period();
+  job_t   j;
+  longint predicted_start;
+  start_phase("first period", 32'hf157_0001);
+  fetch_ready_pct = 100;
+  cmpl_ready_pct  = 100;
+  for (int side = 0; side < 2; side++) begin
+    j = tracking_job(16'ha00 + side, 1, 1, 0, 0);
+    // Enable two samples after the post and start about ten cycles later.
+    // Period 1 lies 10 samples short of the lead or 250 past it.
+    predicted_start = longint'(timebase) + 4 + 24;
+    j.half_frame = predicted_start + setup_lead(j) - longint'(ssb_table[0]) +
+        ((side == 0) ? -10 : 250) - ((side == 0) ? 0 : period_samples(j));
+    post_job(j);
+    enable_block();
+    wait_completions(side + 1, 40000);
+    if (model_first_period_k != 1) begin
+      fail($sformatf("first period %0d on side %0d of the setup lead", model_first_period_k, side));
+    end
+    disable_block();
+    wait_idle(2000);
+  end
+endtask
+
+// the completion record write fails
+task automatic case_fatal();
+  job_t j;
+  ff_ring_index_t ci;
+  int fetches;
+  start_phase("completion write failure", 32'hfa7a_0001);
+  enable_block();
+  j = tracking_job(16'h700, 1, 1, 0, 0);
+  j.tracking = 1'b0;
+  j.status = JobUnsupported;
+  cmpl_fail_next = 1'b1;
+  post_job(j);
+  j.job_id = 16'h701;
+  post_job(j);
+  post_job(j);
+  wait_completions(1, 3000);
+  wait_cycles(100);
+  ci = ctrl.job_ci;
+  fetches = fetch_count;
+  if (!fatal || (fatal_events != 1)) fail("FATAL not reported");
+  for (int n = 0; n < 1500; n++) begin
+    @(posedge clk);
+    if (cmpl_valid || fetch_valid || job_ci_advance) fail("engine ran after FATAL");
+  end
+  if ((ctrl.job_ci != ci) || (fetch_count != fetches) || !fatal) fail("FATAL state left");
+endtask
+
+// a cell record write fails while other candidates are in flight
+task automatic case_record_error();
+  job_t j;
+  start_phase("record bus error", 32'hb0b0_0001);
+  latency_low  = '{400, 200, 200, 100, 50};
+  latency_high = '{700, 300, 300, 150, 60};
+  enable_block();
+  j = near_job(16'h800, 4, 2, 0);
+  for (int c = 0; c < 4; c++) begin
+    ssb_table[cell_index(c)] = 20'(1000 + 300 * c);
+  end
+  j = near_job(16'h800, 4, 2, 0);
+  plan_code[0][0] = PlanBusError;
+  // cell 0 fails its record while cells 1 to 3 are still in the pipeline
+  abort_status = JobBusError;
+  terminate_expected = 1'b1;
+  post_job(j);
+  wait_completions(1, 60000);
+  wait_idle(2000);
+  if (bus_error_events != 1) fail("BUS_ERROR event for a record write error");
+  if (last_counts[4] < 2) fail("no other candidate in flight at the record bus error");
+endtask
+
+// datapath enables over whole periods at the real sample rate of 15 kHz
+// with no halfband stage, 96 cycles per input sample
+task automatic case_power();
+  job_t j;
+  longint start_cycles;
+  longint start_active;
+  longint span;
+  real share;
+  start_phase("tracking power", 32'h5a5a_0001);
+  sample_gap   = 192;
+  latency_low  = '{1200, 800, 1300, 1300, 200};
+  latency_high = '{1500, 1000, 1500, 1500, 400};
+  enable_block();
+  j = near_job(16'h900, 1, 1, 0);
+  j.period_code = 2;
+  start_cycles = total_cycles;
+  start_active = active_cycles;
+  span = period_samples(j) * 96;
+  post_job(j);
+  wait_completions(1, int'(span));
+  while (total_cycles - start_cycles < span) begin
+    @(posedge clk);
+  end
+  share = 100.0 * real'(active_cycles - start_active) / real'(total_cycles - start_cycles);
+  $display("tracking power: enables active in %0.3f%% of %0d cycles", share,
+           total_cycles - start_cycles);
+  if (share > 3.0) fail($sformatf("tracking enables active in %0.3f%% of cycles", share));
+  wait_idle(2000);
+endtask
+
+initial begin
+  errors = 0;
+  cycle = 0;
+  rst_n = 1'b0;
+  timebase_origin = 64'd1 << 40;
+  watchdog_limit = $test$plusargs("power") ? 64'd40_000_000 : 64'd3_000_000;
+  set_defaults();
+  ctrl = '0;
+  rejected_events = 0;
+  bus_error_events = 0;
+  fatal_events = 0;
+  empty_events = 0;
+  overrun_events = 0;
+  active_cycles = 0;
+  total_cycles = 0;
+  stale_answers = 0;
+  last_end_time = 0;
+  if ($test$plusargs("power")) begin
+    case_power();
+  end else begin
+    case_rejects();
+    if (HasTrack) begin
+      set_defaults();
+      case_track_one(0, $test$plusargs("quick") ? 4 : 11, 1'b0);
+      set_defaults();
+      case_abort_decision();
+      set_defaults();
+      case_enable();
+      set_defaults();
+      case_first_period();
+      if (!$test$plusargs("quick")) begin
+        set_defaults();
+        case_track_one(1, 3, 1'b1);
+        set_defaults();
+        case_track_one(6, 2, 1'b0);
+        set_defaults();
+        case_track_eight();
+        set_defaults();
+        case_abort_flight();
+        set_defaults();
+        case_record_error();
+      end
+    end
+    set_defaults();
+    case_fatal();
+  end
+  wait_cycles(10);
+  if (errors == 0) begin
+    $display("TEST PASSED");
+  end else begin
+    $display("TEST FAILED %0d errors, first: %s", errors, first_error);
+  end
+  $finish;
+end
