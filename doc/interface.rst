@@ -312,7 +312,7 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
      - 0
      - [19:0] PSS useful-part start of SSB index i within the half frame, in SSB-rate samples; i from 0 to 63 (0 to 7 without FR2)
 
-The ID and BUILD registers identify the block and its options to firmware. JOB_CI and RES_PI are advanced by the block and written by firmware only to resume a ring after a hard reset. The thresholds are in the metric formats of the microarchitecture specification.
+The ID and BUILD registers identify the block and its options to firmware. STATUS.IDLE is set when no job is active, no descriptor is prefetched and no descriptor read is in flight. SSB_TABLE, FINE_SYNC and the thresholds are read by the block while a job runs, so firmware must change them only while no job is active. JOB_CI and RES_PI are advanced by the block and written by firmware only to resume a ring after a hard reset. The thresholds are in the metric formats of the microarchitecture specification.
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
@@ -337,7 +337,7 @@ A cause bit in IRQ_STATUS is set by its event and stays set until firmware write
      - a record is waiting because the result ring is full
    * - 3
      - JOB_EMPTY
-     - the block became idle with ENABLE set and the job ring empty
+     - ENABLE, STATUS.IDLE and an empty job ring first hold together (so setting ENABLE on an empty ring raises it once)
    * - 4
      - BEAT_DROP
      - an input beat was dropped
@@ -529,7 +529,7 @@ A descriptor is 32 little-endian 32-bit words. Words 0 to 5 are common to every 
      - WINDOW_LENGTH
      - length of the timing window in SSB-rate samples
 
-Every word not listed is reserved and must be zero.
+Every word not listed is reserved and must be zero. In a tracking job the three words of each cell at and above NUM_CELLS are ignored.
 
 A descriptor is malformed, and completes with status malformed and no candidate, when: JOB_TYPE is not 1, 2 or 3; a reserved bit is set; SCS is 2, 5, 6 or 7; DEC_STAGES is 7; LMAX is 3; PERIOD is 6 or 7; NUM_PERIODS is zero; NUM_CELLS is 0 or above 8 in a tracking job; RASTER_COUNT is zero in an initial job; or an SSB_INDEX is not below the SSB table length. A well-formed descriptor completes with status unsupported when it asks for an option the build removed: a tracking job without TRACK, or SCS 3 or 4 without FR2. Initial and neighbour jobs are decoded and counted like the others but complete with status unsupported until the PSS search and candidate manager are built.
 
@@ -545,7 +545,7 @@ A tracking job skips the PSS search. For each cell c and burst period k from 0 t
 
 Each cell keeps its own timing estimate. After a candidate of the cell is reported, the cell's next expected timing is its measured fine timing plus P plus its drift. When two consecutive periods of a cell are both reported, the difference between the measured timing and the expected timing is added, divided by 4 (arithmetic shift right by 2, rounding toward minus infinity), to the cell's drift per period, which then advances every later expectation. A period without a report advances the timing by P plus the drift. The drift starts at zero and is limited to ±63 input samples per period.
 
-A window that cannot be opened because its first block has already been overwritten yields no candidate. It is counted in the completion's SKIPPED field.
+HALF_FRAME must lie within 2^47 input samples of the timebase. A window that cannot be opened because its first block has already been overwritten yields no candidate. It is counted in the completion's SKIPPED field.
 
 Every reported tracking candidate writes a cell record. The duplicate rule applies to search jobs only.
 
@@ -811,6 +811,12 @@ Where two requests meet on one register, index or resource in the same cycle, th
      - the window is checked against the block being overwritten and the candidate is not created
    * - a unit ends a candidate in the cycle the sequencer kills it
      - the kill wins and the candidate ends as dropped or aborted
+   * - firmware clears and sets CTRL.ENABLE again while a descriptor read is outstanding
+     - the descriptor is discarded when it arrives and is fetched again
+   * - the ring drops a candidate's window in the cycle an abort kills it
+     - the candidate ends as dropped
+   * - a unit ends a candidate in the cycle the ring drops its window
+     - the candidate ends with the unit's end code
    * - firmware reads TIMEBASE_LO in the cycle the timebase advances
      - the value before the advance is returned with its matching upper bits
 
