@@ -44,8 +44,11 @@ rtl/ff_dmrs_chan.sv
 rtl/ff_dmrs_eq.sv
 rtl/ff_dmrs_gold.sv
 rtl/ff_dmrs_jump.sv
+rtl/ff_dmrs_pack.sv
 rtl/ff_dmrs_pilot.sv
 rtl/ff_dmrs_read.sv
+rtl/ff_dmrs_smooth.sv
+rtl/ff_dmrs_sss.sv
 rtl/ff_fft.sv
 rtl/ff_fft_butterfly.sv
 rtl/ff_fft_commutator.sv

@@ -40,7 +40,11 @@ module ff_dmrs #(
   localparam int unsigned GoldW = 31;
   localparam int unsigned SlotCntW = 8;
   localparam int unsigned PilotSlots = 208;
-  localparam int unsigned ChanSlots = 120;
+  localparam int unsigned ChanLastPos = 29;
+  localparam int unsigned EdgeLow = 6;
+  localparam int unsigned EdgeHigh = 24;
+  localparam int unsigned DenseLast = 22;
+  localparam int unsigned SumW = 20;
   localparam int unsigned EqPositions = 72;
   localparam int unsigned EqPeriod = 8;
   localparam int unsigned DrainCycles = 16;
@@ -48,11 +52,7 @@ module ff_dmrs #(
   localparam int unsigned HypPowerW = 2 * KW;
   localparam int unsigned RatioNumW = 56;
   localparam int unsigned RatioDenW = 48;
-  localparam int unsigned SoftPerBeat = ff_pkg::SoftBitsPerBeat;
   localparam int unsigned SoftW = ff_pkg::SoftBitW;
-  localparam int unsigned NumBeats = ff_pkg::SoftBeats;
-  localparam int unsigned FifoDepth = 4;
-  localparam int unsigned CreditW = 8;
   localparam int unsigned ValuesPerPosition = 12;
   localparam int unsigned CfoMult = 7654;
   localparam int unsigned CfoShift = 18;
@@ -118,6 +118,7 @@ module ff_dmrs #(
   logic [2:0] phase_q;
   logic [4:0] wait_q;
   logic [3:0] hyp_q;
+  logic [2:0] best_hyp_q;
   logic kill_cand;
   logic kill_now;
   logic accept;
@@ -143,6 +144,7 @@ module ff_dmrs #(
   logic [4:0] nw_pos_q;
   logic nw_ant_q;
   logic [1:0] nw_sym_q;
+  logic nw_last_q;
   nword_t nw_word_q;
 
   always_comb begin
@@ -184,6 +186,7 @@ module ff_dmrs #(
       .out_pos_o    (nw_pos_q),
       .out_ant_o    (nw_ant_q),
       .out_sym_o    (nw_sym_q),
+      .out_last_o   (nw_last_q),
       .out_word_o   (nw_word_q)
   );
 
@@ -195,19 +198,27 @@ module ff_dmrs #(
 
   // sequences of the eight hypotheses
   logic [GoldW-1:0] jump_sym1;
+  logic [GoldW-1:0] jump_sym2;
   logic [GoldW-1:0] jump_sym3;
+  logic [2:0] jump_hyp;
   logic [GoldW-1:0] x2_sym1_q[NumHyp];
   logic [GoldW-1:0] x2_sym3_q[NumHyp];
   logic gen_load;
   logic gen_step_sym1;
+  logic gen_step_sym2;
   logic gen_step_sym3;
   logic [NumHyp-1:0][3:0] gen_sym1;
   logic [NumHyp-1:0][3:0] gen_sym3;
+  logic [3:0] gen_sym2;
+
+  // the symbol-2 generator of the channel sweep starts from the selected hypothesis
+  assign jump_hyp = (state_q == StSetup) ? hyp_q[2:0] : best_hyp_q;
 
   ff_dmrs_jump u_jump (
       .nid_i    (cand_q.nid),
-      .issb_i   (hyp_q[2:0]),
+      .issb_i   (jump_hyp),
       .sym1_x2_o(jump_sym1),
+      .sym2_x2_o(jump_sym2),
       .sym3_x2_o(jump_sym3)
   );
 
@@ -222,9 +233,11 @@ module ff_dmrs #(
       || (state_q == StRotate && state_d == StChan);
   assign gen_step_sym1 = nw_valid_q && !gen_load && ((nw_sweep_q == SweepPilot
       && ((nw_part_q == 2'd0 && nw_slot_q == 2'd3) || (nw_part_q == 2'd1 && nw_slot_q == 2'd1)))
-      || (nw_sweep_q == SweepChan && nw_slot_q == 2'd3));
-  assign gen_step_sym3 = nw_valid_q && !gen_load && ((nw_sweep_q == SweepPilot
-      && nw_part_q == 2'd0 && nw_slot_q == 2'd3) || (nw_sweep_q == SweepChan && nw_slot_q == 2'd3));
+      || (nw_sweep_q == SweepChan && nw_part_q == 2'd0 && nw_slot_q == 2'd3));
+  assign gen_step_sym3 = nw_valid_q && !gen_load && (nw_sweep_q == SweepPilot
+      || nw_sweep_q == SweepChan) && nw_part_q == 2'd0 && nw_slot_q == 2'd3;
+  assign gen_step_sym2 = nw_valid_q && !gen_load && nw_sweep_q == SweepChan && nw_part_q == 2'd1
+      && nw_slot_q == 2'd1;
 
   for (genvar h = 0; h < NumHyp; h++) begin : g_gen
     ff_dmrs_gold u_sym1 (
@@ -247,6 +260,16 @@ module ff_dmrs #(
         .bits_o(gen_sym3[h])
     );
   end
+
+  ff_dmrs_gold u_sym2 (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .load_i(gen_load),
+      .x1_i  (ff_dmrs_gold_pkg::GoldX1At1720),
+      .x2_i  (jump_sym2),
+      .step_i(gen_step_sym2),
+      .bits_o(gen_sym2)
+  );
 
   // hypothesis test and phase drift terms
   logic [NumHyp-1:0][1:0][CorrW-1:0] corr;
@@ -286,7 +309,6 @@ module ff_dmrs #(
   logic [HypPowerW-1:0] sq_re_q;
   logic [HypPowerW-1:0] sq_im_q;
   logic [HypPowerW:0] best_power_q;
-  logic [2:0] best_hyp_q;
   logic best_valid_q;
   logic [NumHyp-1:0] allowed;
   logic [HypPowerW:0] sq_power;
@@ -408,8 +430,10 @@ module ff_dmrs #(
   logic signed [RotW-1:0] cordic_out_y;
   ff_pkg::ff_phase_t cordic_out_phase;
   logic cordic_tag;
+  logic cordic_tag_in;
   ff_pkg::ff_phase_t angle_q;
   logic [1:0][RotW-1:0] rot_q;
+  logic [1:0][RotW-1:0] rot0_q;
   logic signed [FieldW-1:0] cfo_product;
   ff_pkg::ff_cfo_t cfo_q;
 
@@ -431,12 +455,15 @@ module ff_dmrs #(
   end
 
   assign drift_shift = (drift_width > 5'(CordicInW - 1)) ? drift_width - 5'(CordicInW - 1) : '0;
-  assign cordic_valid = (state_q == StVector || state_q == StRotate) && wait_q == '0 && !kill_cand;
+  // the rotation state issues w (tag 0) and then w0 (tag 1)
+  assign cordic_valid = ((state_q == StVector && wait_q == '0)
+      || (state_q == StRotate && wait_q < 5'd2)) && !kill_cand;
+  assign cordic_tag_in = wait_q[0];
   assign cordic_vector = state_q == StVector;
   assign cordic_x      = (state_q == StVector) ? CordicInW'(drift_re >>> drift_shift)
       : CordicInW'(RotUnit);
   assign cordic_y = (state_q == StVector) ? CordicInW'(drift_im >>> drift_shift) : '0;
-  assign cordic_phase = ff_pkg::ff_phase_t'($signed(angle_q) >>> 1);
+  assign cordic_phase = (wait_q == '0) ? ff_pkg::ff_phase_t'($signed(angle_q) >>> 1) : angle_q;
 
   ff_cordic #(
       .InW (CordicInW),
@@ -450,7 +477,7 @@ module ff_dmrs #(
       .in_x_i     (cordic_x),
       .in_y_i     (cordic_y),
       .in_phase_i (cordic_phase),
-      .in_tag_i   (1'b0),
+      .in_tag_i   (cordic_tag_in),
       .out_valid_o(cordic_out_valid),
       .out_x_o    (cordic_out_x),
       .out_y_o    (cordic_out_y),
@@ -468,9 +495,12 @@ module ff_dmrs #(
     if (state_q == StVector && cordic_out_valid) begin
       angle_q <= cordic_out_phase;
     end
-    if (state_q == StRotate && cordic_out_valid) begin
+    if (state_q == StRotate && cordic_out_valid && !cordic_tag) begin
       rot_q <= {cordic_out_y, cordic_out_x};
       cfo_q <= ff_pkg::ff_cfo_t'(cfo_product >>> CfoShift);
+    end
+    if (state_q == StRotate && cordic_out_valid && cordic_tag) begin
+      rot0_q <= {cordic_out_y, cordic_out_x};
     end
   end
 
@@ -478,22 +508,49 @@ module ff_dmrs #(
   logic [1:0][59:0][1:0][ValW-1:0] h_est;
   logic [PowerW-1:0] signal_sum;
   logic [PowerW-1:0] noise_sum;
+  logic chan_start;
+  logic group_valid;
+  logic [4:0] group_pos;
+  logic [1:0][1:0][1:0][SumW-1:0] group_sum;
+  logic chan_done;
+
+  assign chan_start = gen_load && state_q == StRotate;
 
   ff_dmrs_chan u_chan (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (gen_load && state_q == StRotate),
+      .flush_i     (kill_cand),
+      .clear_i     (chan_start),
       .v_i         (v),
+      .nid_i       (cand_q.nid),
       .rot_i       (rot_q),
+      .rot0_i      (rot0_q),
       .in_valid_i  (nw_valid_q && nw_sweep_q == SweepChan),
+      .in_part_i   (nw_part_q),
       .in_slot_i   (nw_slot_q),
       .in_pos_i    (nw_pos_q),
+      .in_last_i   (nw_last_q),
       .in_word_i   (nw_word_q),
       .gen_sym1_i  (gen_sym1[best_hyp_q]),
+      .gen_sym2_i  (gen_sym2),
       .gen_sym3_i  (gen_sym3[best_hyp_q]),
-      .h_o         (h_est),
+      .sum_valid_o (group_valid),
+      .sum_pos_o   (group_pos),
+      .sum_o       (group_sum),
       .signal_sum_o(signal_sum),
       .noise_sum_o (noise_sum)
+  );
+
+  ff_dmrs_smooth u_smooth (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (kill_cand || chan_start),
+      .v_i       (v),
+      .in_valid_i(group_valid),
+      .in_pos_i  (group_pos),
+      .in_sum_i  (group_sum),
+      .h_o       (h_est),
+      .done_o    (chan_done)
   );
 
   logic [5:0] power_len;
@@ -524,7 +581,7 @@ module ff_dmrs #(
   logic idle_q;
   logic set_result;
 
-  assign set_result = state_q == StChanDrain && wait_q == 5'(DrainCycles - 1) && !kill_cand;
+  assign set_result = state_q == StChanDrain && chan_done && !kill_cand;
 
   always_ff @(posedge clk_i) begin
     if (set_result) begin
@@ -543,20 +600,9 @@ module ff_dmrs #(
   // equalization and soft bits
   logic eq_out_valid;
   logic [1:0][SoftW-1:0] eq_out_soft;
-  logic [CreditW-1:0] credit_q;
-  logic [3:0] pack_count_q;
-  logic [5:0] beat_count_q;
-  logic [SoftPerBeat-1:0][SoftW-1:0] pack_q;
-  logic [SoftPerBeat-1:0][SoftW-1:0] pack_next;
-  soft_beat_t push_beat;
-  logic push_valid;
-  logic fifo_ready;
-  logic fifo_valid;
-  logic fifo_pop;
-  logic [2:0] fifo_count;
   logic issue_position;
+  logic pack_done;
 
-  assign credit_ok = 32'(credit_q) + ValuesPerPosition <= FifoDepth * SoftPerBeat;
   assign issue_position = state_q == StEqual && phase_q == 3'd0 && credit_ok && !kill_cand;
 
   ff_dmrs_eq u_eq (
@@ -577,62 +623,36 @@ module ff_dmrs #(
       .out_soft_o   (eq_out_soft)
   );
 
-  // values enter at the top and move down, so the first of a beat ends in value[0]
-  assign pack_next = {eq_out_soft, pack_q[SoftPerBeat-1:2]};
-
-  always_comb begin
-    push_beat       = '0;
-    push_beat.value = pack_next;
-    push_beat.last  = beat_count_q == 6'(NumBeats - 1);
-  end
-
-  assign push_valid = eq_out_valid && pack_count_q == 4'(SoftPerBeat - 2) && !kill_cand;
-  assign fifo_pop   = fifo_valid && soft_ready_i && res_taken_q;
-
-  always_ff @(posedge clk_i) begin
-    if (eq_out_valid) begin
-      pack_q <= pack_next;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q     <= '0;
-      pack_count_q <= '0;
-      beat_count_q <= '0;
-    end else if (accept || kill_cand) begin
-      credit_q     <= '0;
-      pack_count_q <= '0;
-      beat_count_q <= '0;
-    end else begin
-      credit_q <= credit_q + (issue_position ? CreditW'(ValuesPerPosition) : '0)
-          - (fifo_pop ? CreditW'(SoftPerBeat) : '0);
-      if (eq_out_valid) begin
-        pack_count_q <= pack_count_q + 4'd2;
-      end
-      if (push_valid) begin
-        beat_count_q <= beat_count_q + 6'd1;
-      end
-    end
-  end
-
-  ff_fifo #(
-      .T    (soft_beat_t),
-      .Depth(FifoDepth)
-  ) u_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (kill_cand || accept),
-      .in_valid_i (push_valid),
-      .in_ready_o (fifo_ready),
-      .in_data_i  (push_beat),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(soft_ready_i && res_taken_q),
-      .out_data_o (soft_o),
-      .count_o    (fifo_count)
+  ff_dmrs_pack #(
+      .beat_t           (soft_beat_t),
+      .ValuesPerPosition(ValuesPerPosition)
+  ) u_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (accept || kill_cand),
+      .issue_i     (issue_position),
+      .in_valid_i  (eq_out_valid),
+      .in_soft_i   (eq_out_soft),
+      .out_enable_i(res_taken_q),
+      .out_valid_o (soft_valid_o),
+      .out_ready_i (soft_ready_i),
+      .out_o       (soft_o),
+      .credit_ok_o (credit_ok),
+      .done_o      (pack_done)
   );
 
-  assign soft_valid_o = fifo_valid && res_taken_q;
+  // last slot of each channel sweep group
+  logic [2:0] chan_group_last;
+
+  always_comb begin
+    if (pos_q < 7'(EdgeLow) || pos_q >= 7'(EdgeHigh)) begin
+      chan_group_last = 3'd5;
+    end else if (pos_q <= 7'(DenseLast)) begin
+      chan_group_last = 3'd7;
+    end else begin
+      chan_group_last = 3'd3;
+    end
+  end
 
   // control
   always_comb begin
@@ -656,16 +676,16 @@ module ff_dmrs #(
           end
         end
         StVector: if (cordic_out_valid) state_d = StRotate;
-        StRotate: if (cordic_out_valid) state_d = StChan;
-        StChan: if (slot_q == SlotCntW'(ChanSlots - 1)) state_d = StChanDrain;
-        StChanDrain: if (wait_q == 5'(DrainCycles - 1)) state_d = StEqual;
+        StRotate: if (cordic_out_valid && cordic_tag) state_d = StChan;
+        StChan: if (pos_q == 7'(ChanLastPos) && phase_q == chan_group_last) state_d = StChanDrain;
+        StChanDrain: if (chan_done) state_d = StEqual;
         StEqual: begin
           if (pos_q == 7'(EqPositions - 1) && phase_q == 3'(EqPeriod - 1)) begin
             state_d = StEqDrain;
           end
         end
         StEqDrain: begin
-          if (beat_count_q == 6'(NumBeats) && fifo_count == '0 && !res_valid_q) begin
+          if (pack_done && !res_valid_q) begin
             state_d = StIdle;
           end
         end
@@ -693,6 +713,12 @@ module ff_dmrs #(
       end else begin
         if (rd_active && state_q != StEqual) begin
           slot_q <= slot_q + SlotCntW'(1);
+        end
+        if (state_q == StChan) begin
+          phase_q <= (phase_q == chan_group_last) ? '0 : phase_q + 3'd1;
+          if (phase_q == chan_group_last) begin
+            pos_q <= pos_q + 7'd1;
+          end
         end
         if (state_q == StEqual && (phase_q != 3'd0 || credit_ok)) begin
           phase_q <= phase_q + 3'd1;
@@ -761,7 +787,7 @@ module ff_dmrs #(
   assign end_o = end_q;
   assign rebuf_free_o = free_q;
   assign idle_o = idle_q;
-  assign unused = ^{pack_q[1:0], thr_i, job_i, cordic_tag, fifo_ready, kill_now, drift_width};
+  assign unused = ^{thr_i, job_i, kill_now, drift_width};
 
   // assertions
   a_res_stable :
@@ -776,22 +802,13 @@ module ff_dmrs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !soft_valid_o || res_taken_q)
   else $error("soft bits offered before the result was taken");
 
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_valid || fifo_ready)
-  else $error("soft-bit beat pushed into a full fifo");
-
-  a_beat_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_count_q <= 6'(NumBeats))
-  else $error("more than 54 soft-bit beats");
-
-  a_last_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(push_valid && push_beat.last) || beat_count_q == 6'(NumBeats - 1))
-  else $error("last flag on the wrong beat");
-
   a_free_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_q & (free_q - NumBufs'(1))) == '0)
   else $error("more than one RE buffer freed");
+
+  a_chan_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StChanDrain || wait_q != 5'h1f)
+  else $error("channel estimate not finished within 31 cycles of the last read");
 
   a_ready_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !in_ready_o || state_q == StIdle)

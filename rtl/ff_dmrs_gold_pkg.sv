@@ -6,6 +6,7 @@ package ff_dmrs_gold_pkg;
   typedef logic [GoldW*GoldW-1:0] gold_matrix_t;
 
   localparam logic [GoldW-1:0] GoldX1At1600 = 31'h5e485840;
+  localparam logic [GoldW-1:0] GoldX1At1720 = 31'h40dbcc52;
   localparam logic [GoldW-1:0] GoldX1At1768 = 31'h28d8e460;
 
   localparam gold_matrix_t GoldJump1600 = {
@@ -40,6 +41,40 @@ package ff_dmrs_gold_pkg;
     31'h02644438,
     31'h0132221c,
     31'h0099110e
+  };
+
+  localparam gold_matrix_t GoldJump1720 = {
+    31'h007b97a8,
+    31'h003dcbd4,
+    31'h001ee5ea,
+    31'h000f72f5,
+    31'h4007b97d,
+    31'h6003dcb9,
+    31'h7001ee5b,
+    31'h7800f72a,
+    31'h3c007b95,
+    31'h5e003dcd,
+    31'h6f001ee1,
+    31'h77800f77,
+    31'h7bc007bc,
+    31'h3de003de,
+    31'h1ef001ef,
+    31'h4f7800f0,
+    31'h27bc0078,
+    31'h13de003c,
+    31'h09ef001e,
+    31'h04f7800f,
+    31'h427bc000,
+    31'h213de000,
+    31'h109ef000,
+    31'h084f7800,
+    31'h0427bc00,
+    31'h0213de00,
+    31'h0109ef00,
+    31'h0084f780,
+    31'h00427bc0,
+    31'h00213de0,
+    31'h00109ef0
   };
 
   localparam gold_matrix_t GoldJump1768 = {

@@ -24,6 +24,7 @@ module ff_dmrs_read #(
     output logic             [4:0]                out_pos_o,
     output logic                                  out_ant_o,
     output logic             [1:0]                out_sym_o,
+    output logic                                  out_last_o,
     output logic             [7:0][1:0][ValW-1:0] out_word_o
 );
 
@@ -32,6 +33,12 @@ module ff_dmrs_read #(
   localparam int unsigned Sym2Slots = 24;
   localparam int unsigned ReadLatency = 2;
   localparam int signed NormTarget = 13;
+  localparam int unsigned EdgeLow = 6;
+  localparam int unsigned EdgeHigh = 24;
+  localparam int unsigned DenseLast = 22;
+  localparam int unsigned Sym2Base = 32;
+  localparam int unsigned PssBase = 96;
+  localparam int unsigned FirstSssWord = 7;
   localparam logic [1:0] SweepScan = 2'd0;
   localparam logic [1:0] SweepPilot = 2'd1;
   localparam logic [1:0] SweepChan = 2'd2;
@@ -61,15 +68,23 @@ module ff_dmrs_read #(
   logic [4:0] rd_pos;
   logic rd_ant;
   logic [1:0] rd_sym;
+  logic rd_last;
+  logic rd_real;
   logic [7:0] rd_addr;
   logic [7:0] inter_index;
   logic [7:0] sym2_index;
   logic [7:0] sss_index;
   logic [6:0] eq_index;
+  logic chan_edge;
+  logic chan_dense;
 
   assign inter_index = slot_i;
   assign sym2_index  = slot_i - 8'(InterSlots);
   assign sss_index   = slot_i - 8'(InterSlots + Sym2Slots);
+
+  // channel sweep groups: symbols 1 and 3, then symbol 2 at the edges or the next SSS and PSS words
+  assign chan_edge   = pos_i < 7'(EdgeLow) || pos_i >= 7'(EdgeHigh);
+  assign chan_dense  = !chan_edge && pos_i <= 7'(DenseLast);
 
   always_comb begin
     rd_active = 1'b0;
@@ -78,6 +93,8 @@ module ff_dmrs_read #(
     rd_pos    = '0;
     rd_ant    = 1'b0;
     rd_sym    = 2'd1;
+    rd_last   = 1'b0;
+    rd_real   = 1'b1;
     rd_addr   = '0;
     eq_index  = '0;
     rd_sweep  = sweep_i;
@@ -106,10 +123,31 @@ module ff_dmrs_read #(
       end
       SweepChan: begin
         rd_active = active_i;
-        rd_slot   = slot_i[1:0];
-        rd_pos    = slot_i[6:2];
-        rd_ant    = slot_i[1];
-        rd_addr   = {rd_ant, slot_i[0], 6'(rd_pos)};
+        rd_pos    = pos_i[4:0];
+        if (phase_i < 3'd4) begin
+          rd_part = 2'd0;
+          rd_slot = phase_i[1:0];
+          rd_ant  = phase_i[1];
+          rd_addr = {rd_ant, phase_i[0], 6'(pos_i)};
+          rd_last = !chan_edge && !chan_dense && phase_i == 3'd3;
+        end else if (chan_edge) begin
+          rd_part = 2'd1;
+          rd_ant  = phase_i[0];
+          rd_slot = {1'b0, rd_ant};
+          rd_addr = {rd_ant, 7'(Sym2Base) + 7'(pos_i)};
+          rd_last = phase_i == 3'd5;
+        end else begin
+          // the SSS word of the next position and the PSS-estimate word of the same subcarriers
+          rd_part = 2'd2;
+          rd_ant = phase_i[1];
+          rd_slot = {rd_ant, phase_i[0]};
+          rd_addr = {
+            rd_ant,
+            phase_i[0] ? 7'(PssBase + 1 - FirstSssWord) + 7'(pos_i) : 7'(Sym2Base + 1) + 7'(pos_i)
+          };
+          rd_last = phase_i == 3'd7;
+          rd_real = pos_i != 7'(DenseLast);
+        end
       end
       default: begin
         rd_active = active_i && ((phase_i == 3'd0 && credit_ok_i) || phase_i == 3'd1);
@@ -131,7 +169,7 @@ module ff_dmrs_read #(
     endcase
   end
 
-  assign rebuf_valid_o = rd_active && !flush_i && (Rx2 || !rd_ant);
+  assign rebuf_valid_o = rd_active && !flush_i && rd_real && (Rx2 || !rd_ant);
   assign rebuf_addr_o  = rd_addr;
   assign rd_active_o   = rd_active;
 
@@ -143,6 +181,8 @@ module ff_dmrs_read #(
   logic [4:0] tag_pos_q[ReadLatency];
   logic tag_ant_q[ReadLatency];
   logic [1:0] tag_sym_q[ReadLatency];
+  logic tag_last_q[ReadLatency];
+  logic tag_real_q[ReadLatency];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,15 +201,19 @@ module ff_dmrs_read #(
     tag_pos_q[0]   <= rd_pos;
     tag_ant_q[0]   <= rd_ant;
     tag_sym_q[0]   <= rd_sym;
+    tag_last_q[0]  <= rd_last;
+    tag_real_q[0]  <= rd_real;
     tag_sweep_q[1] <= tag_sweep_q[0];
     tag_part_q[1]  <= tag_part_q[0];
     tag_slot_q[1]  <= tag_slot_q[0];
     tag_pos_q[1]   <= tag_pos_q[0];
     tag_ant_q[1]   <= tag_ant_q[0];
     tag_sym_q[1]   <= tag_sym_q[0];
+    tag_last_q[1]  <= tag_last_q[0];
+    tag_real_q[1]  <= tag_real_q[0];
   end
 
-  // arriving word, antenna 1 reads as zero without RX2
+  // arriving word, antenna 1 without RX2 and the slots past the last SSS word read as zero
   logic arr_valid;
   logic arr_real;
   ff_pkg::ff_iq16_t [7:0] arr_word;
@@ -181,7 +225,7 @@ module ff_dmrs_read #(
   logic signed [4:0] norm_shift;
 
   assign arr_valid = tag_valid_q[ReadLatency-1];
-  assign arr_real  = Rx2 || !tag_ant_q[ReadLatency-1];
+  assign arr_real  = tag_real_q[ReadLatency-1] && (Rx2 || !tag_ant_q[ReadLatency-1]);
   assign arr_word  = arr_real ? rebuf_rdata_i : '0;
 
   for (genvar e = 0; e < 8; e++) begin : g_elem
@@ -226,6 +270,7 @@ module ff_dmrs_read #(
   logic [4:0] nw_pos_q;
   logic nw_ant_q;
   logic [1:0] nw_sym_q;
+  logic nw_last_q;
   nword_t nw_word_q;
 
   always_ff @(posedge clk_i) begin
@@ -238,6 +283,7 @@ module ff_dmrs_read #(
     nw_pos_q   <= tag_pos_q[ReadLatency-1];
     nw_ant_q   <= tag_ant_q[ReadLatency-1];
     nw_sym_q   <= tag_sym_q[ReadLatency-1];
+    nw_last_q  <= tag_last_q[ReadLatency-1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,6 +304,7 @@ module ff_dmrs_read #(
   assign out_pos_o    = nw_pos_q;
   assign out_ant_o    = nw_ant_q;
   assign out_sym_o    = nw_sym_q;
+  assign out_last_o   = nw_last_q;
   assign out_word_o   = nw_word_q;
 
   // assertions

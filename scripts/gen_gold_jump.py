@@ -8,7 +8,7 @@ State bit b of a 31-bit register holds x(n + b). A jump of s steps is a
 import argparse
 
 LENGTH = 31
-JUMPS = (1600, 1768)
+JUMPS = (1600, 1720, 1768)
 
 
 def step_x1(state):

@@ -136,11 +136,14 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas):
     theta = (phi >> 1) % 65536
     w_re, w_im, _ = cordic(16384, 0, phase=theta, vector=False, in_width=18, out_width=19)
     w = complex(w_re, w_im)
+    w0_re, w0_im, _ = cordic(16384, 0, phase=phi % 65536, vector=False, in_width=18, out_width=19)
+    w0 = complex(w0_re, w0_im)
 
     h = [[0j] * PILOTS for _ in range(antennas)]
     q_s = 0
     q_n = 0
     for a in range(antennas):
+        avg = []
         for j in range(PILOTS):
             p1 = y(a, 1, k[j]) * r[j].conjugate()
             p3 = y(a, 3, k[j]) * r[84 + j].conjugate()
@@ -150,12 +153,37 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas):
             d2 = aa - bb
             q_s += int(h2.real) ** 2 + int(h2.imag) ** 2
             q_n += int(d2.real) ** 2 + int(d2.imag) ** 2
-            h[a][j] = complex(sat16((int(h2.real) + 1) >> 1), sat16((int(h2.imag) + 1) >> 1))
+            x = aa + bb
+            if 57 <= k[j] <= 181:
+                n = k[j] - 56
+                gc = sum(g(a, n + m) for m in (-1, 0, 1))
+                sc = sum(int(d[n + m]) * y(a, 2, 56 + n + m) for m in (-1, 0, 1))
+                e = rnd(gc * w0, 14) + sc
+                x += complex((int(e.real) * 181 + 64) >> 7, (int(e.imag) * 181 + 64) >> 7)
+                weight = 8192
+            elif j < 12 or j >= 48:
+                m = 60 + j if j < 12 else 24 + j
+                x += y(a, 2, k[j]) * r[m].conjugate()
+                weight = 21845
+            else:
+                weight = 32768
+            avg.append(complex((int(x.real) * weight + (1 << 15)) >> 16,
+                               (int(x.imag) * weight + (1 << 15)) >> 16))
+        for j in range(PILOTS):
+            if 2 <= j <= 57:
+                taps = (-2, 5, 10, 5, -2)
+                total = sum(t * avg[j + m - 2] for m, t in enumerate(taps))
+                h[a][j] = complex(sat16((int(total.real) + 8) >> 4), sat16((int(total.imag) + 8) >> 4))
+            else:
+                h[a][j] = avg[j]
     kappa = max(0, bitlen(max(q_s, q_n)) - 32)
     out.update({
         "phase": phi,
         "residual_cfo": cfo,
         "w": (w_re, w_im),
+        "w0": (w0_re, w0_im),
+        "h_re": [[int(v.real) for v in row] for row in h],
+        "h_im": [[int(v.imag) for v in row] for row in h],
         "signal_power": max(q_s - q_n, 0) >> (kappa + 1),
         "noise_power": q_n >> kappa,
         "power_exp": kappa - 2 * sigma + 32,

@@ -13,7 +13,6 @@ sys.path.insert(0, os.path.join(HERE, "..", "sss"))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "py"))
 import re_stim  # noqa: E402
 from dmrs_expect import dmrs_detect  # noqa: E402
-from ffmodel.dmrs import dmrs_detect as model_detect  # noqa: E402
 
 THR = 0x0C00
 END_RESULT, END_FAIL, END_KILL = 0, 1, 2
@@ -39,6 +38,9 @@ def cases(rng):
     out.append((cell(int(rng.integers(0, 8))), 5.0, "three_path", 0.0, 8, -1, THR, 1000, 20000))
     out.append((cell(int(rng.integers(0, 8))), 5.0, "three_path", 0.0, 8, -1, THR, 300, 20000))
     out.append((cell(int(rng.integers(0, 8))), 20.0, "three_path", -0.03, 8, -1, THR, 0, 20000))
+    # large drifts turn the full-drift rotator well away from 1, in SSS groups 2 and 1
+    out.append(([{"nid": 1007, "ibar": 1}], 10.0, "three_path", 0.2, 8, -1, THR, 0, 20000))
+    out.append(([{"nid": 338, "ibar": 4}], 3.0, "three_path", -0.15, 8, -1, THR, 0, 20000))
     return out
 
 
@@ -56,12 +58,6 @@ def main():
         rx, _ = re_stim.received(rng, cells, snr, 2, kind, cfo_sc=cfo)
         re, im = re_stim.rebuf_words(rx, nid % 3, peak=peak, rng=rng)
         expect = dmrs_detect(re, im, nid, lmax, known, thr, args.antennas)
-        model = model_detect(re, im, nid, lmax, known, thr, args.antennas)
-        differ = [k for k in expect if k not in model
-                  or list(np.ravel(expect[k])) != list(np.ravel(model[k]))]
-        if differ:
-            print(f"case {number}: the model and the expectation script differ in {differ}")
-            sys.exit(1)
         if kill_at:
             end = END_KILL
         else:

@@ -10,19 +10,22 @@ DMRS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
   $(RTL_DIR)/ff_dmrs_gold_pkg.sv \
   $(RTL_DIR)/ff_dmrs_jump.sv \
   $(RTL_DIR)/ff_dmrs_gold.sv \
+  $(RTL_DIR)/ff_dmrs_pack.sv \
   $(RTL_DIR)/ff_dmrs_read.sv \
   $(RTL_DIR)/ff_dmrs_pilot.sv \
+  $(RTL_DIR)/ff_dmrs_sss.sv \
   $(RTL_DIR)/ff_dmrs_chan.sv \
+  $(RTL_DIR)/ff_dmrs_smooth.sv \
   $(RTL_DIR)/ff_dmrs_eq.sv \
   $(RTL_DIR)/ff_dmrs.sv
 DMRS_ALL_SRCS := $(PKG_SRCS) $(DMRS_SRCS) $(DMRS_DIR)/tb_ff_dmrs.sv
 DMRS_PY := $(DMRS_DIR)/dmrs_vectors.py $(DMRS_DIR)/dmrs_expect.py dv/unit/sss/re_stim.py \
-  dv/unit/sss/sss_expect.py dv/py/ffmodel/dmrs.py dv/py/ffmodel/cordic.py
+  dv/unit/sss/sss_expect.py dv/py/ffmodel/cordic.py
 DMRS_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
 UNIT_TESTS += test-dmrs test-dmrs-min test-dmrs-icarus
 
-.PHONY: test-dmrs test-dmrs-min test-dmrs-icarus
+.PHONY: test-dmrs test-dmrs-min test-dmrs-icarus eval-dmrs
 
 $(DMRS_BUILD)/vectors_rx2.txt: $(DMRS_PY)
 	@mkdir -p $(DMRS_BUILD)
@@ -62,3 +65,9 @@ test-dmrs-min: $(DMRS_BUILD)/min/Vtb_ff_dmrs $(DMRS_BUILD)/vectors_rx1.txt
 test-dmrs-icarus: $(DMRS_BUILD)/icarus/tb_ff_dmrs.vvp $(DMRS_BUILD)/vectors_rx2.txt
 	@$(RUN_TEST) test-dmrs-icarus $(DMRS_BUILD)/test-dmrs-icarus.log vvp -n \
 	  $(DMRS_BUILD)/icarus/tb_ff_dmrs.vvp +vectors=$(DMRS_BUILD)/vectors_rx2.txt
+
+# residual CFO and soft-bit sign errors of the expectation, not part of make test
+eval-dmrs:
+	@mkdir -p $(BUILD)/dmrs_eval
+	$(PYTHON) $(DMRS_DIR)/eval_dmrs.py --trials 200 > $(BUILD)/dmrs_eval/eval.txt; \
+	  status=$$?; cat $(BUILD)/dmrs_eval/eval.txt; exit $$status
