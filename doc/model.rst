@@ -39,8 +39,8 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas)``, ``ratio(n, d)`` and ``sss_sequence(nid)``
      - ``sss_detect_float(y, h, nid2, exclude_nid1, known_nid)``
    * - ``dmrs``
-     - ``dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas)`` and ``dmrs_sequence(nid, issb)``
-     - ``dmrs_detect_float(res, h_pss, nid, lmax, ssb_index)``
+     - ``dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas)``, which also returns the channel estimate ``h_re``, ``h_im`` and the rotators ``w`` and ``w0``, and ``dmrs_sequence(nid, issb)``
+     - ``dmrs_detect_float(res, h_pss, nid, lmax, ssb_index)``, which returns the estimate ``h`` at the RE scale
    * - ``meas``
      - ``MeasTable(antennas)`` with ``update(ssb, job, commit=True)`` returning ``(rsrp, rssi, sinr, count)``, ``instant(ssb, antennas)`` and ``db(x, e)``
      - ``instant_float(signal, rssi, sinr)``
@@ -48,12 +48,12 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``process(x_re, x_im, exps, first, cand, settings)`` runs one candidate from fine sync to the DMRS detector and returns its end and every unit's result
      - ``process_float(x, first, cand, settings)``, which adds the three measurements
 
-The floating-point functions take complex samples at the ingress output scale. Their metrics are in the units of the bit-accurate fields (Q8.8 metrics, CFO in 2^-12 subcarrier) but unrounded, so the two modes can be compared field by field.
+The floating-point functions take complex samples at the ingress output scale. Their metrics are in the units of the bit-accurate fields (Q8.8 metrics, CFO in 2^-12 subcarrier) but unrounded, so the two modes can be compared field by field. In the DMRS channel estimate the floating-point mode uses √2 where the unit multiplies by 181/128, and exact weights of 1/8, 1/3 and 1/2 for the averages.
 
 Block model
 -----------
 
-``block.BlockModel(program, base_dir)`` takes the program that ``ffwave`` writes (build options, register writes, descriptors in ring order and the beat file) and returns the records, soft bits and final register values that the block must produce. It applies the register writes with their access rules, decodes each descriptor, and completes it as malformed, unsupported or done with the rules of the interface specification. A tracking job follows the schedule of the sequencer section: the first period of each cell, the window and coarse timing of each period, the issue order by window completion with the lowest slot first, and the timing and drift update after each end. For every window the model runs the ingress from the warm-up deadline of the window's first block, takes the window through the ring and passes the candidate through the chain. Each reported candidate updates the measurement table, which is kept across jobs as in the block, and gives a cell record and its soft bits. The completion follows the job's cell records.
+``block.BlockModel(program, base_dir)`` takes the program that ``ffwave`` writes (build options, register writes, descriptors in ring order and the beat file) and returns the records, soft bits and final register values that the block must produce. It applies the register writes with their access rules, decodes each descriptor, and completes it as malformed, unsupported or done with the rules of the interface specification. A tracking job follows the schedule of the sequencer section: the first period of each cell, the window and coarse timing of each period, the issue order by window completion with the lowest slot first, the late skip, and the timing and drift update after each end. For every window the model runs the ingress from the warm-up deadline of the window's first block, takes the window through the ring and passes the candidate through the chain. Each reported candidate updates the measurement table, which is kept across jobs as in the block, and gives a cell record and its soft bits. The completion follows the job's cell records.
 
 The command line runs the model on a case folder:
 
@@ -62,6 +62,8 @@ The command line runs the model on a case folder:
    python -m ffmodel DIR/program.json --out DIR/expected [--verbose]
 
 It writes ``records.hex`` and ``soft.hex`` in the format of the verification section, and two further files. ``registers.hex`` holds the expected register values after the last job, one line per register with its offset, value and mask in hex. ``notes.txt`` lists the reason of every rejected job. The command exits with status 1, and writes nothing, when the program asks for something the model cannot predict.
+
+TIMING extends the 32-bit fine timing around the SSB-rate time of the candidate's window, as the result DMA extends it around the timebase. The expected registers are JOB_CI, RES_PI, the four counters and STATUS, which holds only IDLE once every posted job has completed.
 
 Record fields that depend on cycle timing are masked. They are END_TIME in every completion, and CNT_SATURATION among the registers, because the ingress presents samples after a window's last one for a number of cycles that the model does not know. SLOT is the cell number, as the sequencer assigns it.
 
@@ -74,9 +76,11 @@ The model predicts what the stream and the program determine. It assumes the fol
 - no window is overwritten before its last read, which a result ring left full for long can cause,
 - no AXI response is an error,
 - no job is aborted, and ENABLE stays set,
-- the first period of a tracking cell does not depend on the exact cycle in which its job starts.
+- the first period of a tracking cell does not depend on the exact cycle in which its schedule is set up,
+- HALF_FRAME lies within 2^47 input samples of the timebase,
+- whether a tracking window is skipped as late does not depend on the exact cycle in which the cell's previous period ends.
 
-The model bounds that cycle in input samples. The earliest is 0 for the first job and the end of the previous job's last window for a later one. The latest is 1,024 samples after the earliest for the first job (1,536 cycles of the fastest stream), 16,384 after a tracking job (its completion follows its last window by up to the latency target) and 1,024 more for each rejected job in between. When the two bounds give different first periods, the model stops with an error instead of guessing.
+The model bounds the timebase at a job start. The earliest is 0 for the first job and the end of the previous job's last window for a later one. The latest follows the earliest by 1,536 cycles for the first job, by 24,576 cycles after a tracking job (its completion follows its last window by up to the latency target) and by 1,536 more cycles for each rejected job in between. Cell c is set up within 8 + 100 (c + 1) cycles of the job start. Cycles are converted to input samples at the job's input rate, 256 × SCS × 2^D per second, rounded up, and a burst of 8 beats (16 samples) is added to the latest bound. The end of a period falls between the completion of its window and 24,576 cycles later. When the bounds give different first periods or different skip decisions, the model stops with an error instead of guessing.
 
 Initial and neighbour jobs complete as unsupported, as the interface specification states while the PSS search and the candidate manager are not built, and the model has no search path.
 
@@ -105,13 +109,15 @@ Self-tests
      - an aligned noiseless PSS gives a PSS metric of exactly 127 for every N_ID2, one and two antennas, random channel phases and levels, window advances and symbol phases
    * - ``detect``
      - N_ID, i_SSB, timing and every PBCH bit on noiseless SSBs built with py3gpp for a sample of cell IDs and all eight i_SSB, the tracking rules, the half-frame bit with L_max of 4, the total CFO, and the stated noise averages of the three metrics
+   * - ``dmrs``
+     - The channel estimate on RE buffers built from py3gpp SSBs behind a noiseless flat channel. With h = 128 m (1 + j) no rounding is left, and every pilot must hold exactly 181 m (1 + j) with φ = 0 and both rotators at (2^14, 0). Random channels, with σ on both sides of 0 and with a phase step between symbols, must give the channel at the phase of symbol 2 within 3ε + 2 + \|H\| / 2,048 per component, where ε is the input rounding in the normalized scale. The group also checks the exact floating-point estimate, the band and edge pilots of every v, and the stated gain (0.875 to 1.07 up to 16 samples of delay) and noise factor (0.62) of the filter
    * - ``float``
-     - the two modes agree on clean SSBs at 10 and 30 dB SNR: the same timing, N_ID and i_SSB, 0.5 dB on the three metrics, RSRP and RSSI (and the SINR at 10 dB), 3 units of 2^-12 subcarrier on the CFO, and a soft-bit correlation above 0.99
+     - the two modes agree on clean SSBs at 10 and 30 dB SNR: the same timing, N_ID and i_SSB, 0.5 dB on the three metrics, RSRP and RSSI (and the SINR at 10 dB), 3 units of 2^-12 subcarrier on the CFO, an RMS difference of the channel estimates below 2 %, and a soft-bit correlation above 0.99
    * - ``meas``
      - the logarithm, the antenna offsets, the zero cases, the averaging steps, count saturation, both key forms with the phase tolerance and its wrap, replacement of the oldest entry, an uncommitted update, and RSRP, RSSI and SINR of an SSB of known level
    * - ``meas_log``
-     - the logarithm against 256 × 10 log10 within the 0.01 dB that the measurement section states
+     - the logarithm against 256 × 10 log10 within the 0.0125 dB that the measurement section states
    * - ``tracking``
-     - the period, the window and coarse timing of a cell, the first-period bound on both sides and the error when it is ambiguous, the drift and expectation rule over eight periods with one missed report, and the issue order within one ring word and across words
+     - the period, the window and coarse timing of a cell, the first-period bound on both sides and the error when it is ambiguous, the later set-up of higher cells, a HALF_FRAME 10^11 samples old, the 2^47 range, the late skip and its ambiguity, the cell words above NUM_CELLS, the drift and expectation rule over eight periods with one missed report, and the issue order within one ring word and across words
    * - ``block``
-     - a generated case with tracking, malformed and unsupported jobs: one completion per job in ring order, the count identity, REPORTED against the cell records, CREATED + SKIPPED against cells times periods, the cell records against the waveform's truth, and the reduced build
+     - a generated case with tracking, malformed and unsupported jobs: one completion per job in ring order, the count identity, REPORTED against the cell records, CREATED + SKIPPED against cells times periods, the cell records against the waveform's truth, the final STATUS, JOB_CI and RES_PI, and the reduced build

@@ -1,5 +1,5 @@
 MODEL_BUILD := $(BUILD)/model
-MODEL_TESTS := fft cordic tables ingress fine_sync pss_invariant detect float meas meas_log tracking block
+MODEL_TESTS := fft cordic tables ingress fine_sync pss_invariant detect dmrs float meas meas_log tracking block
 MODEL_RUN := env PYTHONPATH=dv/py $(PYTHON) -m ffmodel
 
 UNIT_TESTS += $(addprefix test-model-,$(MODEL_TESTS))

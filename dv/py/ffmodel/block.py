@@ -10,13 +10,14 @@ from .records import cell_record, completion_record, soft_bytes, status_name
 from .registers import REGISTERS, RegisterFile
 
 FULL = 0xFFFF_FFFF
+STATUS_IDLE = 0x10
 
-# how far, in input samples, a job may start after the earliest time it can
-# start: after ENABLE, after a rejected job, and after a tracking job, whose
-# completion follows its last window by up to the latency target
-FIRST_JOB_SLACK = 1024
-REJECTED_JOB_SLACK = 1024
-TRACKING_JOB_SLACK = 16384
+# how many cycles after the earliest time it can start a job may start: after
+# ENABLE, after a rejected job, and after a tracking job, whose completion
+# follows its last window by up to the latency target
+FIRST_JOB_CYCLES = 1536
+REJECTED_JOB_CYCLES = 1536
+TRACKING_JOB_CYCLES = tracking.TURN_CYCLES
 
 
 @dataclass
@@ -88,7 +89,7 @@ class BlockModel:
         self.saturation_seen = 0
         self.rejected = 0
         self.start_low = 0
-        self.start_high = FIRST_JOB_SLACK
+        self.start_cycles = FIRST_JOB_CYCLES
         self.meas_table = meas.MeasTable(self.antennas)
 
     def settings(self, job):
@@ -121,7 +122,7 @@ class BlockModel:
             self.rejected += 1
             self.expected.notes.append(f"job {job.job_id} at ring index {job.ring_index}: "
                                        f"{status_name(job.status)} ({job.reason})")
-            self.start_high += REJECTED_JOB_SLACK
+            self.start_cycles += REJECTED_JOB_CYCLES
         else:
             self.run_tracking(job, counts)
         values, masks = completion_record(job, counts)
@@ -132,14 +133,19 @@ class BlockModel:
         settings = self.settings(job)
         headroom = self.registers.get("INGRESS") & 0x7
         try:
+            start_high = self.start_low + tracking.input_samples(job, self.start_cycles) + tracking.BURST_SAMPLES
             schedule = tracking.Schedule(job, self.registers.ssb_table, settings.half_range,
-                                         self.start_low, self.start_high)
+                                         self.start_low, start_high)
+            self.run_schedule(job, schedule, settings, headroom, counts)
         except tracking.ScheduleError as error:
             raise ModelError(str(error)) from error
-        last_sample = self.start_low
+        counts["skipped"] += schedule.skipped
+        self.start_low = max(self.start_low, schedule.last_sample)
+        self.start_cycles = TRACKING_JOB_CYCLES
+
+    def run_schedule(self, job, schedule, settings, headroom, counts):
         for cand in schedule.candidates():
             counts["created"] += 1
-            last_sample = max(last_sample, cand.window_last << job.dec_stages)
             held = self.stream.window(job, headroom, cand.window_first, cand.window_last)
             self.saturation_seen += held["saturated"]
             if held["status"] == "dropped":
@@ -156,7 +162,7 @@ class BlockModel:
             counts["reported"] += 1
             fine = out["sync"]["fine_timing"]
             schedule.outcome(cand, fine)
-            timing = ((fine << job.dec_stages) - ingress.group_delay(job.dec_stages)) & ((1 << 48) - 1)
+            timing = record_timing(fine, cand.extra["expected"], job.dec_stages)
             rsrp, rssi, sinr, count = self.meas_table.update(measurement_input(cand, out),
                                                               measurement_job(job))
             fields = {"rsrp": rsrp, "rssi": rssi, "sinr": sinr, "count": count}
@@ -164,9 +170,6 @@ class BlockModel:
             self.expected.records.append((values, masks))
             self.expected.soft.append(soft_bytes(out["dmrs"]["soft"]))
             self.res_index = (self.res_index + 1) % self.registers.get("RES_SIZE")
-        counts["skipped"] += schedule.skipped
-        self.start_low = last_sample
-        self.start_high = last_sample + TRACKING_JOB_SLACK
 
     def finish(self, job_size, job_ci):
         posted = len(self.program.get("jobs", []))
@@ -176,9 +179,19 @@ class BlockModel:
         final.append(("CNT_BEAT_DROP", 0, FULL))
         final.append(("CNT_OVERRUN", self.counters["CNT_OVERRUN"], FULL))
         final.append(("CNT_BUS_ERROR", 0, FULL))
+        # no job held, nothing prefetched or in flight once every posted job has completed
+        final.append(("STATUS", STATUS_IDLE, FULL))
         # the ingress runs longer than the windows by a cycle-dependent margin
         final.append(("CNT_SATURATION", self.saturation_seen, 0))
         self.expected.registers = final
+
+
+def record_timing(fine, expected, stages):
+    """TIMING from the 32-bit fine timing, extended around the SSB-rate time of the window."""
+    delay = ingress.group_delay(stages)
+    around = (expected + delay) >> stages
+    extended = around + tracking.signed32(fine - around)
+    return ((extended << stages) - delay) & tracking.TIME_MASK
 
 
 def measurement_input(cand, out):

@@ -1,5 +1,7 @@
 """PSS, SSS and PBCH DMRS sequences written out from their definitions."""
 
+import functools
+
 import numpy as np
 
 PSS_LEN = 127
@@ -54,12 +56,19 @@ def dmrs_c_init(nid, issb):
     return (1 << 11) * (issb + 1) * (int(nid) // 4 + 1) + (1 << 6) * (issb + 1) + int(nid) % 4
 
 
+@functools.lru_cache(maxsize=1024)
+def _dmrs_bits(nid, issb):
+    bits = gold(dmrs_c_init(nid, issb), 288)
+    bits.flags.writeable = False
+    return bits
+
+
 def dmrs_bits(nid, issb):
     """c(0) to c(287) of the PBCH DMRS of hypothesis i_SSB."""
-    return gold(dmrs_c_init(nid, issb), 288)
+    return _dmrs_bits(int(nid), int(issb)).copy()
 
 
 def dmrs_symbols(nid, issb):
     """r(m) x sqrt(2) as integer pairs (re, im), m = 0 to 143."""
-    c = dmrs_bits(nid, issb)
+    c = _dmrs_bits(int(nid), int(issb))
     return 1 - 2 * c[0::2], 1 - 2 * c[1::2]

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from . import ingress
+from . import ingress, jobs
 from .chain import Candidate
 
 CP = 18
@@ -11,7 +11,17 @@ SSB_LAST = 1077
 DRIFT_LIMIT = 63
 FIRST_PERIOD_MARGIN = 96
 OPEN_LEAD = 32
+LATE_LIMIT = 32
 INDEX_MASK = 0xFFFF_FFFF
+TIME_MASK = (1 << 48) - 1
+HALF_RANGE_48 = 1 << 47
+CLOCK_KHZ = 368_640
+SETUP_START_CYCLES = 8
+SETUP_CELL_CYCLES = 100
+BURST_SAMPLES = 16
+# a candidate ends within the latency target after its window, and the
+# sequencer's next turn for the cell follows its end
+TURN_CYCLES = 24576
 
 
 class ScheduleError(Exception):
@@ -21,6 +31,21 @@ class ScheduleError(Exception):
 def signed32(value):
     value &= INDEX_MASK
     return value - (1 << 32) if value >> 31 else value
+
+
+def signed48(value):
+    value &= TIME_MASK
+    return value - (1 << 48) if value >> 47 else value
+
+
+def input_samples(job, cycles):
+    """Input samples that the stream of a job carries in a number of cycles, rounded up.
+
+    The stream carries 256 x SCS x 2^D samples per second. A source that has
+    been idle may run ahead of that by one burst of 8 beats (BURST_SAMPLES).
+    """
+    rate = jobs.SCS_KHZ[job.scs] * 256 << job.dec_stages
+    return -(-cycles * rate // CLOCK_KHZ)
 
 
 @dataclass
@@ -33,13 +58,15 @@ class CellState:
     periods_done: int = 0
     drift: int = 0
     reported_last: bool = False
+    turn: int = None
 
 
 class Schedule:
     """Candidates of a tracking job in issue order, fed back with each outcome.
 
-    start_low and start_high bound the timebase at which the cells' schedules
-    are set up; the first period of a cell must be the same for both.
+    start_low and start_high bound the timebase at the job start. Cell c is set
+    up within 8 + 100 (c + 1) cycles after that, and its first period must be
+    the same for every timebase in the range.
     """
 
     def __init__(self, job, ssb_table, half_range, start_low, start_high):
@@ -49,24 +76,33 @@ class Schedule:
         self.delay = ingress.group_delay(self.stages)
         self.warmup = ingress.warmup_samples(self.stages)
         self.period = 19200 << (job.period_code + job.mu + self.stages)
+        self.turn_samples = input_samples(job, TURN_CYCLES) + BURST_SAMPLES
         self.skipped = 0
+        self.last_sample = 0
         self.cells = []
         for number, cell in enumerate(job.cells):
-            base = cell.half_frame + (ssb_table[cell.ssb_index] << self.stages)
-            first_low = self.first_period(base, start_low)
-            first_high = self.first_period(base, start_high)
+            base = (cell.half_frame + (ssb_table[cell.ssb_index] << self.stages)) & TIME_MASK
+            setup_low = start_low
+            setup_high = start_high + input_samples(job, SETUP_START_CYCLES + SETUP_CELL_CYCLES * (number + 1))
+            for t0 in (setup_low, setup_high):
+                if abs(cell.half_frame - t0) >= HALF_RANGE_48:
+                    raise ScheduleError(f"job {job.job_id} cell {number}: HALF_FRAME {cell.half_frame} is not "
+                                        f"within 2^47 input samples of the timebase {t0}")
+            first_low = self.first_period(base, setup_low)
+            first_high = self.first_period(base, setup_high)
             if first_low != first_high:
                 raise ScheduleError(
                     f"job {job.job_id} cell {number}: the first period is {first_low} or {first_high} "
-                    f"depending on when the job starts (timebase {start_low} to {start_high})")
+                    f"depending on when the cell is set up (timebase {setup_low} to {setup_high})")
             self.cells.append(CellState(number, cell.nid, cell.ssb_index, cell.cfo,
-                                        expected=(base + first_low * self.period) & ((1 << 48) - 1)))
+                                        expected=(base + first_low * self.period) & TIME_MASK))
 
     def first_period(self, base, start):
         bound = start + ((SYMBOL + self.half_range) << self.stages) + self.warmup - self.delay + FIRST_PERIOD_MARGIN
-        if base >= bound:
+        distance = signed48(base - bound)
+        if distance >= 0:
             return 0
-        return -((base - bound) // self.period)
+        return -(distance // self.period)
 
     def window(self, expected):
         coarse = ((expected + self.delay) >> self.stages) & INDEX_MASK
@@ -80,6 +116,9 @@ class Schedule:
         while True:
             pending = []
             for cell in self.cells:
+                while cell.periods_done < self.job.num_periods and self.late(cell):
+                    self.skipped += 1
+                    self.advance(cell, cell.expected, None)
                 if cell.periods_done >= self.job.num_periods:
                     continue
                 coarse, first, last = self.window(cell.expected)
@@ -102,10 +141,28 @@ class Schedule:
             cand = min(pending, key=lambda c: (c.window_last >> 3, c.extra["slot"]))
             yield cand
 
+    def late(self, cell):
+        """Whether the next window of a cell has been open for too long when its turn comes."""
+        if cell.turn is None:
+            return False
+        _, first, _ = self.window(cell.expected)
+        opened = self.open_time(first)
+        if cell.turn + self.turn_samples <= opened + LATE_LIMIT:
+            return False
+        if cell.turn > opened + LATE_LIMIT:
+            return True
+        raise ScheduleError(f"job {self.job.job_id} cell {cell.index}: the window of period {cell.periods_done} "
+                            f"opens at {opened}, which may have passed when the previous period ends")
+
     def outcome(self, cand, fine_timing):
         """Advance the cell after its candidate ends; fine_timing is None unless reported."""
         cell = self.cells[cand.extra["cell"]]
-        expected = cand.extra["expected"]
+        self.advance(cell, cand.extra["expected"], fine_timing)
+        # the next turn comes after the completion of this window, by up to turn_samples
+        cell.turn = cand.window_last << self.stages
+        self.last_sample = max(self.last_sample, cell.turn)
+
+    def advance(self, cell, expected, fine_timing):
         if fine_timing is None:
             cell.expected = expected + self.period + cell.drift
             cell.reported_last = False
@@ -116,5 +173,5 @@ class Schedule:
                 cell.drift = max(-DRIFT_LIMIT, min(DRIFT_LIMIT, cell.drift + (error >> 2)))
             cell.expected = expected + self.period + cell.drift + error
             cell.reported_last = True
-        cell.expected &= (1 << 48) - 1
+        cell.expected &= TIME_MASK
         cell.periods_done += 1

@@ -14,11 +14,19 @@ def pbch_indices(nid):
     return np.asarray(py3gpp.nrPBCHIndices(nid))
 
 
-def ssb_grid(nid, ibar, bits):
+@functools.lru_cache(maxsize=128)
+def reference_grid(nid, ibar):
+    """PSS, SSS and PBCH DMRS of one SSB, flattened, read only."""
     grid = np.zeros(240 * 4, dtype=complex)
     grid[np.asarray(py3gpp.nrPSSIndices())] = py3gpp.nrPSS(nid)
     grid[np.asarray(py3gpp.nrSSSIndices())] = py3gpp.nrSSS(nid)
     grid[np.asarray(py3gpp.nrPBCHDMRSIndices(nid))] = py3gpp.nrPBCHDMRS(nid, ibar)
+    grid.flags.writeable = False
+    return grid
+
+
+def ssb_grid(nid, ibar, bits):
+    grid = reference_grid(int(nid), int(ibar)).copy()
     pairs = np.asarray(bits).reshape(-1, 2)
     grid[pbch_indices(nid)] = ((1 - 2 * pairs[:, 0]) + 1j * (1 - 2 * pairs[:, 1])) / np.sqrt(2)
     return grid.reshape(4, 240)
@@ -68,3 +76,21 @@ def quantize(values, exponent):
     im = np.clip(np.round(scaled.imag), -512, 511).astype(np.int64)
     exps = np.full(values.shape[-1], exponent, dtype=np.int64)
     return re, im, exps
+
+
+def rebuf_words(res, nid2):
+    """RE buffer words [antennas x 128][8] of integer REs [antenna, symbol 0..3, 240].
+
+    Symbols 1 to 3 go to words 32 (l - 1) + k / 8 and the PSS channel estimate
+    d(n) R(56 + n) of symbol 0 to words 96 + n / 8, as the demodulator writes them.
+    """
+    res = np.asarray(res)
+    antennas = res.shape[0]
+    words = np.zeros((antennas, 128, 8), dtype=complex)
+    for symbol in (1, 2, 3):
+        words[:, 32 * (symbol - 1):32 * (symbol - 1) + 30] = res[:, symbol].reshape(antennas, 30, 8)
+    estimate = np.zeros((antennas, 128), dtype=complex)
+    estimate[:, :127] = np.asarray(py3gpp.nrPSS(nid2)) * res[:, 0, 56:183]
+    words[:, 96:112] = estimate.reshape(antennas, 16, 8)
+    words = words.reshape(antennas * 128, 8)
+    return words.real.astype(np.int64), words.imag.astype(np.int64)

@@ -134,6 +134,14 @@ class BlockTest(unittest.TestCase):
             cell = [c for c in CASE["wave"]["cells"] if c["nid"] == nid][0]
             self.assertLess(abs(cfo / 4096.0 - cell["cfo_sc"]), 0.01)
 
+    def test_final_registers(self):
+        with open(os.path.join(self.folder, "expected", "registers.hex"), encoding="ascii") as handle:
+            rows = {int(offset, 16): (int(value, 16), int(mask, 16))
+                    for offset, value, mask in (line.split() for line in handle if line.strip())}
+        self.assertEqual(rows[0x00C], (0x10, 0xFFFF_FFFF))
+        self.assertEqual(rows[0x020], (len(CASE["jobs"]) % 8, 0xFFFF_FFFF))
+        self.assertEqual(rows[0x030][0], self.values.shape[0] % 16)
+
     def test_soft_file_size(self):
         cells = sum(1 for r in range(self.values.shape[0]) if self.values[r, 0] & 0xF == 1)
         self.assertEqual(len(self.soft), 864 * cells)

@@ -7,6 +7,7 @@ from ffmodel import chain, meas
 from ffmodel.block import measurement_input
 
 MAX_LOSS_DB = 0.5
+MAX_ESTIMATE_ERROR = 0.02
 
 
 def db(value):
@@ -42,6 +43,11 @@ class FloatAgreementTest(unittest.TestCase):
             total_fixed = fixed["sync"]["cfo"] + fixed["dmrs"]["residual_cfo"]
             total_ideal = ideal["sync"]["cfo"] + ideal["dmrs"]["residual_cfo"]
             self.assertLess(abs(total_fixed - total_ideal), 3.0)
+            # the estimate at the RE scale, H x 2^(re_exp - sigma), against the unrounded one
+            estimate = ((fixed["dmrs"]["h_re"] + 1j * fixed["dmrs"]["h_im"])
+                        * 2.0 ** (fixed["demod"]["re_exp"] - fixed["dmrs"]["sigma"]))
+            spread = np.mean(np.abs(estimate - ideal["dmrs"]["h"]) ** 2) / np.mean(np.abs(ideal["dmrs"]["h"]) ** 2)
+            self.assertLess(np.sqrt(spread), MAX_ESTIMATE_ERROR, trial)
             soft_fixed = fixed["dmrs"]["soft"]
             soft_ideal = np.clip(ideal["dmrs"]["soft"], -31, 31)
             self.assertGreater(np.corrcoef(soft_fixed, soft_ideal)[0, 1], 0.99)
