@@ -47,16 +47,23 @@ module ff_cell_search #(
   logic rebuf_clk;
   logic rebuf_en;
 
+  // Every gate stays open while the block is in reset, so each unit sees reset
+  // edges and no flop or assertion history of a unit starts undefined at its
+  // first enable.
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
   for (genvar gate = 0; gate < NumGates; gate++) begin : g_gate
     ff_clock_gate u_clock_gate (
         .clk_i      (clk_i),
-        .en_i       (gate_en[gate]),
+        .en_i       (gate_en[gate] || in_reset),
         .test_mode_i(test_mode_i),
         .clk_o      (unit_clk[gate])
     );
   end
 
-  assign rebuf_en = gate_en[GateDemod] || gate_en[GateSss] || gate_en[GateDmrs];
+  assign rebuf_en = gate_en[GateDemod] || gate_en[GateSss] || gate_en[GateDmrs] || in_reset;
 
   ff_clock_gate u_rebuf_clock_gate (
       .clk_i      (clk_i),
