@@ -16,22 +16,22 @@ The architecture was reviewed before design work by reviewers who had no part in
      - At 15 kHz a block lasts 24,576 cycles. A candidate issued only when the last block of its window is full can wait 24,480 cycles after the SSB ends, which with the ingress delay exceeds the 20,000-cycle latency target. 30 kHz also fails.
      - serious
      - A window carries its last sample index, and the candidate is issued as soon as the ring's write index (in 8-sample words) passes it.
-     - ``top_latency`` at every numerology with the SSB end early, mid and late in a block (planned)
+     - ``top_latency_15k``, ``top_latency_30k``, ``top_latency_120k`` and ``top_latency_240k``, with four candidates queued
    * - 2
      - A window opened before its samples arrive is judged by per-position counts of the older blocks that still occupy those positions. The candidate is dropped as an overrun, or under the other reading the future window is unprotected and stale samples are served.
      - serious
      - The count of the block about to be overwritten is the number of open windows whose absolute range covers that block, from eight parallel range compares.
-     - ``ring_window_ahead`` and ``ring_wrap_held`` ring unit tests, ``top_track_ahead`` (planned)
+     - ``test-ring`` (phases window ahead and wrap), and every tracking test, whose windows are opened ahead of their samples
    * - 3
      - Two cells with the same N_ID2, 3 dB apart at nearly the same timing, give one peak and one list entry. With only the best N_ID1 reported, the entry is confirmed and the weaker cell is never reported.
      - serious
      - The SSS detector reports its best two N_ID1. When the second passes the threshold within the dominance ratio, the entry is retried once with the first N_ID1 excluded.
-     - ``sss_exclude`` unit test; top-level corner case with two cells in one overlap-save block (planned, needs the PSS search)
+     - ``test-sss`` (two cells 3 dB apart with and without the exclusion); the top-level case with two cells in one overlap-save block needs the PSS search
    * - 4
      - A soft reset with job A active and job B prefetched writes no completion for A and can lose B.
      - serious
      - There is no soft reset. Abort writes an aborted completion, clearing ENABLE stops fetching, and JOB_CI advances only when a completion has been written, so a prefetch lost to a hard reset is fetched again.
-     - ``top_reset_mid_job`` with an APB access in the first cycle after reset, ``top_abort_in_flight`` (planned)
+     - ``top_reset_mid_job`` and ``top_reset_min`` with an APB access in the first cycle after reset, ``top_abort_in_flight``, ``test-seq``
    * - 5
      - An entry crosses the dispatch threshold while all 8 slots are busy. With dispatch on the crossing only, it is never dispatched in a later burst.
      - serious
@@ -41,7 +41,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - With retries the completion counts do not add up, and retries pending at the job end are in no count.
      - serious
      - Counts are per candidate, every failure end is counted, and pending retries are counted with the retired entries.
-     - the scoreboard checks created = reported + failed + duplicate + dropped + aborted on every completion of every top-level test; ``seq_counts`` unit test
+     - the top-level scoreboard checks created = reported + failed + duplicate + dropped + aborted on every completion; ``test-seq`` and its SymbiYosys proof ``test-seq-formal``
    * - 7
      - A CFAR threshold over the noise floor alone lets a strong cell's sidelobes and leakage into the other N_ID2 lists fill all three lists, so a weak neighbour is never admitted and a sidelobe is reported with wrong timing.
      - serious
@@ -51,12 +51,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - In FR2 search only the 3 LSBs of the SSB index are known, so two beams of one cell whose indices differ in the MSBs share one measurement entry and its RSRP is wrong by up to 12 dB.
      - moderate
      - In FR2 search jobs the measurement key is N_ID with the timing phase in the burst period. Tracking and L_max of 4 or 8 use the full index.
-     - ``meas_fr2_beams`` unit test at 120 kHz (planned)
+     - ``test-meas`` (two beams at 120 kHz whose indices differ in the MSBs)
    * - 9
      - Tracking at 15 kHz with a 6-block window and two warm-up blocks uses 2.87% of cycles, leaving almost no margin to 3%.
      - moderate
      - The ingress runs from one block before the window's first block to the window's last sample, about 2.2%.
-     - ``top_power_track`` at 15 kHz with a 20 ms period (planned)
+     - ``test-seq-power`` (one 20 ms period at 15 kHz with stand-in units); the top-level power test is planned
    * - 10
      - The ring slack at 240 kHz is about 15,400 cycles, not 17,700. Holding windows until candidates end leaves no margin for 8 queued candidates.
      - moderate
@@ -66,22 +66,22 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A dropped input beat before a window is opened leaves a gap in a block that a later window covers.
      - minor
      - Each ring block has a bad flag, checked when its window completes, which ends the candidate as dropped.
-     - ``ring_bad_block`` unit test, ``top_beat_drop`` (planned)
+     - ``test-ring`` (phase bad block), ``test-ingress`` (dropped beats and bad flags), ``top_beat_drop``
    * - R1
      - An NR transmitter restarts the carrier phase at every symbol, so after a continuous-phase shift to DC the SSB symbols carry a phase step that depends on the absolute SSB frequency. On most raster points coherent SSS and DMRS detection fail and the residual CFO is biased.
      - serious
      - The descriptor carries the per-symbol phase step (SYMBOL_PHASE, with a per-raster-point increment in initial jobs), and the demodulator removes it. The waveform generator builds SSBs with the standard's per-symbol phase.
-     - ``demod_symbol_phase`` unit test, top-level tracking tests with the per-symbol phase on (planned)
+     - ``test-demod`` and ``test-fine-sync`` (carrier phase on and off), ``top_ffwave_selfcheck`` (the generator's per-symbol phase), and the top-level tracking tests, whose waveforms carry the per-symbol phase
    * - R2
      - A candidate dispatched long after its peak opens a window on samples already overwritten, and, because overrun is checked only when a block is about to be overwritten, it is served newer samples.
      - serious
-     - The ring checks a window's first block when it is opened and answers stale if that block has been or is being overwritten. No candidate is created; a tracking occurrence is counted as skipped.
-     - ``ring_stale_open`` unit test
+     - The ring checks a window's first block when it is opened and answers stale if that block has been or is being overwritten. No candidate is created, and a tracking occurrence is counted as skipped.
+     - ``test-ring`` (phase stale, including an open in the cycle of the overwrite)
    * - R3
      - After the ingress has been stopped for a multiple of 16 blocks, the block number derived from the write index names an older block than the one stored at that ring position, so a held window is overwritten without a drop.
      - serious
      - Each ring position stores the absolute block number it holds, and the overwrite check compares the open windows with that number.
-     - ``ring_restart_gap`` unit test
+     - ``test-ring`` (phase stop for 300 blocks)
    * - R4
      - A new peak may replace a list entry whose candidate is in flight. The outcome of that candidate is then applied to the new cell, which is never searched.
      - serious
@@ -91,9 +91,9 @@ The architecture was reviewed before design work by reviewers who had no part in
      - In tracking the sample clock drifts with the oscillator, up to 6 samples per 20 ms period at 240 kHz, so windows opened at the descriptor's timing lose the SSB after a few periods.
      - serious
      - Each tracked cell keeps its own timing and drift, updated from every reported fine timing.
-     - ``seq_track_drift`` unit test, top-level drift test (planned)
+     - ``test-seq`` (one cell over 11 periods reaching both drift limits); a top-level test with a drifting sample clock is planned
    * - R6
      - The duplicate rule ends every tracking candidate after the first, so averaged measurements are never reported.
      - moderate
      - The duplicate rule applies to search jobs only, and every reported tracking candidate writes a record with the running average of its cell and SSB index.
-     - top-level tracking test over several periods (planned)
+     - ``top_track_15k`` to ``top_track_240k``, each over several periods with one record per reported candidate
