@@ -312,7 +312,7 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
      - 0
      - [19:0] PSS useful-part start of SSB index i within the half frame, in SSB-rate samples; i from 0 to 63 (0 to 7 without FR2)
 
-The ID and BUILD registers identify the block and its options to firmware. STATUS.IDLE is set when no job is active, no descriptor is prefetched and no descriptor read is in flight. SSB_TABLE, FINE_SYNC and the thresholds are read by the block while a job runs, so firmware must change them only while no job is active. JOB_CI and RES_PI are advanced by the block and written by firmware only to resume a ring after a hard reset. The thresholds are in the metric formats of the microarchitecture specification.
+The ID and BUILD registers identify the block and its options to firmware. STATUS.IDLE is set when no job is active, no descriptor is prefetched and no descriptor read is in flight. SSB_TABLE, FINE_SYNC and the thresholds are read by the block while a job runs, so firmware must change them only while no job is active. JOB_CI and RES_PI are advanced by the block and written by firmware only to resume a ring after a hard reset. A new JOB_SIZE or RES_SIZE is not checked against the current indices, so firmware must bring every index of a ring below its size before it sets ENABLE. The thresholds are in the metric formats of the microarchitecture specification.
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~

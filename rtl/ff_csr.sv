@@ -546,11 +546,17 @@ module ff_csr #(
   a_error_reads_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !apb_rsp_o.pslverr || rdata_q == '0);
 
+  // firmware may shrink a ring below its indices while the block is stopped,
+  // so only the block's own advances are checked
   a_job_ci_stays_in_ring :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(job_ci_in_ring) || job_ci_in_ring);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      job_ci_in_ring && stat_i.job_ci_advance
+  ) || job_ci_in_ring);
 
   a_res_pi_stays_in_ring :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(res_pi_in_ring) || res_pi_in_ring);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      res_pi_in_ring && stat_i.res_pi_advance
+  ) || res_pi_in_ring);
 
   a_irq_from_causes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_q == |(irq_status_q & irq_enable_q));

@@ -1,4 +1,4 @@
-"""Build the beat file, truth and testbench event list of one case file."""
+"""Build the beat file, truth, testbench inputs and model program of one case file."""
 
 import argparse
 import json
@@ -6,6 +6,7 @@ import os
 import sys
 
 from . import beats
+from .program import Program
 from .waveform import generate
 
 
@@ -45,6 +46,11 @@ def main(argv=None):
     with open(os.path.join(args.out, "truth.json"), "w", encoding="utf-8") as handle:
         json.dump(truth, handle, indent=1)
     write_events(os.path.join(args.out, "ssbs.txt"), truth)
+
+    program = Program(case)
+    with open(os.path.join(args.out, "program.json"), "w", encoding="utf-8") as handle:
+        json.dump(program.model_view(), handle, indent=1)
+    program.write_testbench(os.path.join(args.out, "program.txt"))
     if truth["saturated"]:
         print(f"ffwave: {truth['saturated']} saturated sample components", file=sys.stderr)
     return 0

@@ -1,0 +1,290 @@
+Verification
+============
+
+The top-level testbench ``ff_tb_top`` drives ``ff_cell_search`` through its ports with bus-functional models and checks every record the block writes against the transaction-level reference model. Waveforms are built at test time by the generator ``ffwave`` (``dv/py/ffwave``) from case files in ``dv/tests/cases``. The model (``dv/py/ffmodel``) reads the same stream and program and writes the expected records. Unit testbenches cover the hardest units on their own and are described with those units.
+
+Testbench
+---------
+
+One Verilator binary is built per build (default and reduced), and the test is selected with ``+test=NAME``. The testbench is module-based SystemVerilog with tasks and runs in Verilator and Icarus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module or file
+     - Function
+   * - ``ff_tb_axis_source``
+     - replays a beat file with rate control: an average of one beat every ``interval`` cycles, bursts of up to ``depth`` back-to-back beats and random idle cycles; logs the cycle in which each beat was accepted
+   * - ``ff_tb_apb_manager``
+     - APB4 read and write tasks, with PSLVERR checked against the expected value and the wait states limited to one
+   * - ``ff_tb_axi_mem``
+     - AXI4 subordinate of 128-bit data over a sparse byte memory, with random latency, random ready or valid on every channel, error responses on an address range per channel, and logs of every completed burst
+   * - ``ff_tb_top``
+     - DUT, clock (2,713 ps period), reset, cycle watchdog, firmware tasks, scoreboard and tests
+   * - ``ff_tb_pkg``
+     - register map, record fields and failure reporting
+
+The AXI memory checks the manager side of the protocol: INCR bursts of 16-byte beats, aligned addresses, no burst across a 4 KB boundary, the attributes and IDs of the interface specification, WLAST on the last beat only, all strobes set, at most 4 reads and 4 writes outstanding, write data no further ahead of its address than that limit, requests held stable until ready, and no valid in reset or in the two cycles after it.
+
+Every test prints exactly one final line, ``TEST PASSED`` or ``TEST FAILED`` with the first error, and ends with ``$finish``. The watchdog fails a test that runs past its cycle limit.
+
+Waveforms
+---------
+
+The generator builds each SSB with py3gpp (``nrPSS``, ``nrSSS``, ``nrPBCHDMRS`` and the PBCH and DMRS index functions) and fills the 432 PBCH data REs with QPSK of 864 random bits. Every RE has unit power. The grid is OFDM-modulated at the input rate (256 × SCS × 2^D) with the normal cyclic prefix, and symbols are placed with the frame timing of TS 38.211, section 5.3.1, including the longer cyclic prefix of the first symbol of every 0.5 ms. The SSB positions in the half frame follow TS 38.213, section 4.1 (cases A to E).
+
+The following impairments are applied in order:
+
+1. the per-symbol carrier phase of TS 38.211, section 5.4: symbol l is multiplied by exp(−j2π·f0·t_l), where f0 is the absolute frequency of SSB subcarrier 120 and t_l is the useful-part start counted from stream sample 0 (computed exactly in integers),
+2. the frequency offset of the SSB centre from the stream centre (``ssb_offset_hz``),
+3. per antenna, the channel: none, or three equal-power paths at 0, 1 and 12 SSB-rate samples, each with its own uniform random phase, fixed for the case,
+4. the carrier frequency offset in subcarriers, a continuous rotation from stream sample 0,
+5. complex white Gaussian noise, independent per antenna.
+
+The SNR is the SSB power per RE over the noise power in one subcarrier, per antenna, for a cell at 0 dB ``power_db``. The samples are scaled so that the expected RMS magnitude over the SSB symbols (signal and noise) is ``level`` times 32,768, rounded, and saturated to 16 bits, and the number of saturated I and Q values is recorded.
+
+The self-check ``top_ffwave_selfcheck`` compares the generated PSS with ``nrPSS`` and with the m-sequence of TS 38.211 written out independently, the SSS, DMRS and PBCH bits with their sources, the frame timing with a Tc-based computation, the per-symbol phase with an exact rational computation, the frequency offset with a cyclic-prefix estimate, the noise power on noise-only runs, and the beat file layout.
+
+Case files
+----------
+
+A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the descriptors. Fields not given take the defaults shown.
+
+.. list-table:: Case file, top level
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``name``, ``seed``
+     - case name and the seed of every random draw of the generator
+   * - ``build``
+     - ``default`` or ``min``
+   * - ``wave``
+     - stream parameters (next table)
+   * - ``stream``
+     - ``interval`` (cycles per beat at the input rate of the case), ``depth`` (1) and ``idle_pct`` (0) of the stream source
+   * - ``rings``
+     - ``job_base``, ``job_size``, ``job_first``, ``res_base``, ``res_size``, ``res_first``, ``soft_base``
+   * - ``registers``
+     - register writes by name, made after the ring set-up
+   * - ``jobs``
+     - descriptors in ring order (third table)
+
+.. list-table:: Case file, ``wave``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``scs_khz``, ``decimation``
+     - subcarrier spacing and D
+   * - ``ssb_case``, ``lmax``
+     - SSB pattern (default A, C, D and E for 15, 30, 120 and 240 kHz) and L_max (8, or 64 above 6 GHz)
+   * - ``antennas``, ``samples``
+     - 1 or 2 antennas, stream length in input samples
+   * - ``frame_start``, ``period_ms``, ``burst_half_frame``
+     - input sample of a frame start, SSB burst period, half frame of the burst within the period
+   * - ``f0_hz``, ``symbol_phase``
+     - absolute SSB centre frequency, and whether the per-symbol phase is applied (true)
+   * - ``ssb_offset_hz``
+     - SSB centre relative to the stream centre
+   * - ``channel``, ``snr_db``, ``level``
+     - ``none`` or ``three_path``, SNR (no noise when absent), RMS level as a fraction of full scale
+   * - ``cells``
+     - per cell: ``nid``, ``ssb_indices``, ``power_db``, ``cfo_sc``, ``delay`` (input samples added to the frame start)
+
+.. list-table:: Case file, ``jobs`` entry
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``type``
+     - ``tracking``, ``initial``, ``neighbour``, or ``raw`` for a descriptor given only by ``words``
+   * - ``job_id``, ``num_periods``, ``retry``, ``cells_wanted``, ``exp_floor``, ``start``
+     - common descriptor fields; SCS, DEC_STAGES, LMAX, PERIOD, NCO_STEP and SYMBOL_PHASE come from ``wave``
+   * - ``cells``
+     - tracking cells: ``cell`` (index into ``wave.cells``), ``ssb_index``, ``timing_error`` (input samples), ``cfo_error_sc``; HALF_FRAME is the first burst half-frame whose SSB starts at or after input sample ``lead`` (0)
+   * - ``words``, ``set_bits``
+     - descriptor words replaced or ORed in after encoding, by word number, to build malformed descriptors
+
+Generated files
+---------------
+
+``python -m ffwave CASE --out DIR`` writes the following files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - File
+     - Content
+   * - ``beats.hex``
+     - one line per beat in hex, 32 digits with two antennas and 16 with one, in the ``tdata`` layout of the interface specification
+   * - ``truth.json``
+     - the parameters, the scale and saturation count, the path phases, and per SSB its cell, N_ID, SSB index, half frame, DMRS index, PSS useful-part start and last sample in input samples, per-symbol phases in turns, and the 864 PBCH bits in PBCH RE order
+   * - ``ssbs.txt``
+     - the complete SSBs for the testbench: cell, N_ID, SSB index, PSS start and last sample, in decimal
+   * - ``program.json``
+     - the model's program (below)
+   * - ``program.txt``
+     - the same program for the testbench
+   * - ``expected/``
+     - written by the model (below)
+
+``program.json`` holds ``build`` (the three options as booleans), ``antennas``, ``beats`` (the beat file, relative to the program), ``registers`` (pairs of register offset and value, written in order after reset), and ``jobs`` (per job its ``ring_index`` and its 32 descriptor ``words``). After the registers, firmware writes the descriptors, sets JOB_PI past the last job and sets CTRL.ENABLE. The stream starts after ENABLE, so the timebase of the first beat is 0. Every job's first tracked occurrence lies far enough ahead that its first period is period 0.
+
+Expected output
+---------------
+
+The model is run as ``python -m ffmodel DIR/program.json --out DIR/expected`` and writes two files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - File
+     - Content
+   * - ``records.hex``
+     - every record in result ring order, cell records and completions alike, as 16 lines per record, one per 32-bit word from word 0; each line is the value and a mask, both as 8 hex digits separated by a space
+   * - ``soft.hex``
+     - for every cell record in the same order, 864 lines of 2 hex digits, the soft-bit bytes as written to memory
+
+A mask bit is set where the specification determines the bit from the stream and the program. It is clear in a completion's END_TIME and wherever else the outcome depends on cycle timing, and the testbench checks those fields by rule instead.
+
+Scoreboard
+----------
+
+Firmware reads RES_PI on every interrupt and at least every 2,000 cycles, reads each new record and its soft bits from memory, and then advances RES_CI. Every record is checked as follows:
+
+- against ``records.hex`` under its mask, and its soft bits against ``soft.hex``, byte for byte,
+- every soft-bit byte is a sign-extended 6-bit value, and RESULT_INDEX equals the record's ring position,
+- the records of a job carry its JOB_ID, and jobs complete in ring order with the right JOB_INDEX,
+- exactly one completion per fetched job, and none for a job that was not posted,
+- CREATED = REPORTED + FAILED + DUPLICATE + DROPPED + ABORTED on every completion, REPORTED equals the number of the job's cell records, and in a tracking job that completed normally CREATED + SKIPPED equals cells × periods,
+- END_TIME does not decrease from one completion to the next and does not exceed the samples sent,
+- ordering rules 1, 2 and 4 of the interface specification from the AXI memory's write log and the APB reads of RES_PI and JOB_CI,
+- no write outside the result ring entries and the first 864 bytes of their soft-bit slots.
+
+Tests
+-----
+
+Every top-level test runs with assertions on and from random initial state (``--x-initial unique --x-assign unique`` at build, ``+verilator+rand+reset+2`` at run). The stream always carries the input rate of the case, 256 × SCS × 2^D samples per second, which is one beat every 192 / 2^D, 96 / 2^D, 24 / 2^D and 12 / 2^D cycles at 15, 30, 120 and 240 kHz. An SSB-rate sample therefore takes 96, 48, 12 and 6 cycles whatever D is, so most cases use D = 0 to keep the beat files short, and the control tests use 240 kHz, the fastest numerology. Only the latency tests run at the full input rate of 245.76 Msps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - Checks
+   * - ``top_ffwave_selfcheck``
+     - none
+     - the waveform generator (see Waveforms)
+   * - ``top_regs``, ``top_regs_min``
+     - default, reduced
+     - reset value of every register, read-write fields, PSLVERR for an unmapped address, a read-only register, a partial strobe, a locked register while enabled, out-of-range ring values and SSB_TABLE entries 8 to 63 without FR2, write-to-clear counters, TOTAL_CYCLES and ACTIVE_CYCLES with CG_OVERRIDE, JOB_EMPTY with ``irq_o`` and write one to clear, the timebase against the samples sent
+   * - ``top_regs_iverilog``
+     - default
+     - ``top_regs`` in Icarus
+   * - ``top_track_15k``, ``_30k``, ``_120k``, ``_240k``
+     - default
+     - tracking of three entries with two antennas on the three-path channel, SNR from 2 to 12 dB, offsets of ±0.25 and ±1.25 subcarriers, firmware timing and frequency errors, two cells overlapping in time at 15 and 30 kHz, the per-symbol phase on and a bursty stream; every record, the soft bits and the final registers against the model
+   * - ``top_track_240k_eight``
+     - default
+     - eight entries of one cell on the eight back-to-back SSBs of a 240 kHz burst, all queued at once, with no overrun; every record against the model
+   * - ``top_latency_15k``, ``_30k``, ``_120k``, ``_240k``
+     - default
+     - three jobs of four candidates whose windows complete within 6 SSB-rate samples of each other, with the SSB end early, mid and late in a block; every record against the model and its latency against 20,000 cycles
+   * - ``top_reset_mid_job``
+     - default
+     - hard reset after the first cell record with a job active and the next prefetched and the stream running; ``tready`` and ``pready`` low in reset and for two cycles after, no AXI valid; a write in the first cycle after that; reset values, timebase restarted; both jobs rerun to the model's records
+   * - ``top_reset_min``
+     - reduced
+     - the same reset after the second completion of six rejected jobs, then firmware resumes behind the last completion it read, and every job completes exactly once
+   * - ``top_abort_in_flight``
+     - default
+     - ABORT 1,500 cycles after the first tracked SSB with a second window pending: status aborted, ABORTED at least one, earlier records against the model, the prefetched job runs afterwards, and a second ABORT with no job is discarded
+   * - ``top_enable_clear``
+     - default
+     - ENABLE cleared in the first job: it completes, no descriptor is fetched and no job starts while ENABLE is clear, JOB_CI stops behind it, and after ENABLE is set again the remaining jobs complete as the model says
+   * - ``top_job_ring_wrap``
+     - default
+     - seven jobs through a 4-entry job ring refilled as JOB_CI advances, five of them malformed in different fields
+   * - ``top_job_ring_empty``
+     - default
+     - one job posted, the ring runs empty (JOB_EMPTY, IRQ_RAW, ACTIVE clear), then refilled; JOB_EMPTY is raised again at the end
+   * - ``top_result_ring_full``
+     - default
+     - six records through a 4-entry result ring that firmware leaves unread until RESULT_FULL: RES_PI stops one behind RES_CI, RESULT_WAIT and IRQ_RAW are set, and after the drain every record matches with no overrun
+   * - ``top_axi_stress``
+     - default
+     - ready and valid withheld on AW, W, AR, B and R at random (40 to 50%), latency of 1 to 40 cycles; every record against the model
+   * - ``top_err_descriptor``
+     - default
+     - SLVERR on beats 1 to 7 of one descriptor (JOB_ID kept) and DECERR on every beat of the next (JOB_ID 0): bus-error completions with no candidate, BUS_ERROR and CNT_BUS_ERROR, the jobs around them as the model says
+   * - ``top_err_record``, ``top_err_soft``
+     - default
+     - SLVERR on the second cell record write, or DECERR on one soft-bit burst of the first: that record never becomes visible, the completion takes its entry with status bus error, its candidate counts as aborted, CNT_BUS_ERROR is one
+   * - ``top_err_completion``
+     - default
+     - SLVERR on a completion write: FATAL in STATUS and IRQ_STATUS with ``irq_o``, no further fetch or write, RES_PI and JOB_CI unchanged, until a hard reset clears it
+   * - ``top_beat_drop``
+     - default
+     - 64 back-to-back beats just before an SSB: CNT_BEAT_DROP, BEAT_DROP and OVERRUN, the candidate over the bad block ends as dropped, and the timebase counts the dropped beats
+   * - ``top_unsupported_min``
+     - reduced
+     - tracking and 120 kHz descriptors complete as unsupported, an SSB index of 9, nine cells and job type 4 as malformed, each against the model
+
+A test that expects records from the model fails when the model has not run or wrote no files.
+
+Latency
+-------
+
+The latency of a cell record is counted from the cycle in which the stream source delivered the beat holding the candidate's last SSB sample (the last sample of SSB symbol 3 on the direct path, from ``ssbs.txt``) to the end of the APB read that first shows RES_PI past the record. RES_PI is read back to back during the latency tests, so the figure is at most a few cycles above the true one. Each record is matched to its SSB by N_ID and timing. ``make latency`` runs the four latency tests, prints the largest latency of each, and fails when a record takes longer than 20,000 cycles or a test fails.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Test
+   * - every numerology tracked and reported, with two antennas
+     - ``top_track_*``, ``top_latency_*``
+   * - offsets of +0.25, −0.25, +1.25 and −1.25 subcarriers
+     - ``top_track_15k``, ``top_track_120k``, ``top_track_240k``, ``top_track_30k``
+   * - SSB end in the first, middle and last quarter of a block
+     - ``top_latency_*``
+   * - four candidates queued
+     - ``top_latency_*``
+   * - a tracked entry that ends in a failure
+     - ``top_track_15k``
+   * - job ring wrap, empty and refilled; result ring full and drained
+     - ``top_job_ring_wrap``, ``top_job_ring_empty``, ``top_result_ring_full``
+   * - each malformed and each unsupported reason of the interface specification
+     - ``top_job_ring_wrap``, ``top_unsupported_min``
+   * - backpressure on AW, W, AR, B and R; SLVERR and DECERR on reads and writes
+     - ``top_axi_stress``, ``top_err_*``
+   * - a stream burst of 8 beats, and one of 64
+     - ``top_track_15k``, ``top_beat_drop``
+   * - abort in flight and with no job; ENABLE cleared with a prefetched job
+     - ``top_abort_in_flight``, ``top_enable_clear``
+   * - hard reset with a job active and one prefetched, access in the first cycle after it
+     - ``top_reset_mid_job``, ``top_reset_min``
+   * - each of the ten interrupt causes
+     - all tests together, from the causes each test reports at its end
+
+Not covered yet
+---------------
+
+Search jobs, and with them review cases 3, 5 and 7, wait for the PSS search and the candidate manager. Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target (one SSB per 20 ms at 15 kHz, 7.4 million cycles per period) have no top-level test in ``make test``.
+
+Runs
+----
+
+All top-level tests were built and run with ``make top-tests`` against the integrated RTL of this landing, in Verilator for both builds and with ``top_regs_iverilog`` in Icarus. Only ``top_ffwave_selfcheck`` and ``top_regs_iverilog`` passed. Every Verilator test failed in cycle 0, because the AXI manager drives W valid high at the first clock edge of the power-on reset. With that check turned into a note and the RTL assertions compiled out, in a debugging build that is not part of the suite, every top-level test passed in both builds, and the latency tests measured at most 11,601, 10,149, 9,039 and 8,851 cycles at 15, 30, 120 and 240 kHz against the target of 20,000. With assertions on, the ingress assertion ``a_job_stable`` fails when the ingress starts for the first window of every tracking test, and the demodulator assertion ``a_res_hold`` fails in ``top_regs``. In Icarus, which skips the concurrent assertions, ``top_program`` on the 240 kHz tracking case, ``top_abort_in_flight``, ``top_err_record`` and ``top_job_ring_wrap`` also passed.

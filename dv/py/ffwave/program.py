@@ -1,0 +1,233 @@
+"""Register writes and job descriptors of a case, for the testbench and the reference model."""
+
+from fractions import Fraction
+
+from .frame import Numerology
+
+REGISTERS = {
+    "CTRL": 0x008,
+    "JOB_BASE_LO": 0x010,
+    "JOB_BASE_HI": 0x014,
+    "JOB_SIZE": 0x018,
+    "JOB_PI": 0x01C,
+    "JOB_CI": 0x020,
+    "RES_BASE_LO": 0x024,
+    "RES_BASE_HI": 0x028,
+    "RES_SIZE": 0x02C,
+    "RES_PI": 0x030,
+    "RES_CI": 0x034,
+    "SOFT_BASE_LO": 0x038,
+    "SOFT_BASE_HI": 0x03C,
+    "IRQ_ENABLE": 0x044,
+    "CG_OVERRIDE": 0x060,
+    "THR_PSS_QUALITY": 0x080,
+    "THR_SSS": 0x084,
+    "THR_DMRS": 0x088,
+    "FINE_SYNC": 0x08C,
+    "INGRESS": 0x090,
+    "SEARCH_CFAR": 0x094,
+    "SEARCH_DISPATCH": 0x098,
+    "SEARCH_DOMINANCE": 0x09C,
+    "SEARCH_MERGE": 0x0A0,
+}
+SSB_TABLE = 0x100
+CLOCK_HZ = 368_640_000
+FINE_SYNC_RESET = 0x0004_1080
+
+BUILDS = {
+    "default": {"rx2": True, "fr2": True, "track": True},
+    "min": {"rx2": False, "fr2": False, "track": False},
+}
+SCS_CODE = {15: 0, 30: 1, 120: 3, 240: 4}
+LMAX_CODE = {4: 0, 8: 1, 64: 2}
+PERIOD_CODE = {5: 0, 10: 1, 20: 2, 40: 3, 80: 4, 160: 5}
+JOB_TYPE = {"initial": 1, "neighbour": 2, "tracking": 3}
+
+RING_DEFAULTS = {
+    "job_base": 0x0001_0000,
+    "job_size": 8,
+    "job_first": 0,
+    "res_base": 0x0002_0000,
+    "res_size": 16,
+    "res_first": 0,
+    "soft_base": 0x0010_0000,
+}
+
+
+def nco_step(offset_hz, sample_rate):
+    """Turns per input sample x 2^32 that move an SSB at offset_hz to DC."""
+    if abs(offset_hz) >= sample_rate / 2:
+        raise ValueError("SSB offset outside the stream bandwidth")
+    return round(-offset_hz * (1 << 32) / sample_rate) & 0xFFFF_FFFF
+
+
+def symbol_phase_step(f_ssb_hz, scs_hz):
+    """SYMBOL_PHASE: 2^16 x frac(f_SSB x 274 / (256 x scs)), rounded."""
+    turns = Fraction(f_ssb_hz * 274, 256 * scs_hz)
+    fraction = turns - (turns.numerator // turns.denominator)
+    return int(fraction * (1 << 16) + Fraction(1, 2)) & 0xFFFF
+
+
+def signed_field(value, bits):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    if not low <= value <= high:
+        raise ValueError(f"{value} does not fit {bits} signed bits")
+    return value & ((1 << bits) - 1)
+
+
+class Program:
+    def __init__(self, case):
+        self.case = case
+        wave = case["wave"]
+        self.build_name = case.get("build", "default")
+        self.build = BUILDS[self.build_name]
+        self.num = Numerology(int(wave["scs_khz"]), int(wave.get("decimation", 0)),
+                              wave.get("ssb_case"), wave.get("lmax"))
+        self.wave = wave
+        self.rings = dict(RING_DEFAULTS)
+        self.rings.update(case.get("rings", {}))
+        self.registers = []
+        self.jobs = []
+        self._registers()
+        first = self.rings["job_first"]
+        for number, job in enumerate(case.get("jobs", [])):
+            index = (first + number) % self.rings["job_size"]
+            self.jobs.append({"ring_index": index, "words": self._descriptor(job)})
+
+    def _registers(self):
+        rings = self.rings
+        write = self.registers.append
+        write((REGISTERS["JOB_BASE_LO"], rings["job_base"] & 0xFFFF_FF80))
+        write((REGISTERS["JOB_BASE_HI"], (rings["job_base"] >> 32) & 0xFF))
+        write((REGISTERS["JOB_SIZE"], rings["job_size"]))
+        write((REGISTERS["JOB_CI"], rings["job_first"]))
+        write((REGISTERS["RES_BASE_LO"], rings["res_base"] & 0xFFFF_FFC0))
+        write((REGISTERS["RES_BASE_HI"], (rings["res_base"] >> 32) & 0xFF))
+        write((REGISTERS["RES_SIZE"], rings["res_size"]))
+        write((REGISTERS["RES_PI"], rings["res_first"]))
+        write((REGISTERS["RES_CI"], rings["res_first"]))
+        write((REGISTERS["SOFT_BASE_LO"], rings["soft_base"] & 0xFFFF_FC00))
+        write((REGISTERS["SOFT_BASE_HI"], (rings["soft_base"] >> 32) & 0xFF))
+        for name, value in self.case.get("registers", {}).items():
+            write((REGISTERS[name], int(value)))
+        table_len = 64 if self.build["fr2"] else 8
+        for index in range(min(table_len, len(self.num.ssb_first_symbols))):
+            offset = self.num.pss_offset(index) // self.num.oversample
+            write((SSB_TABLE + 4 * index, offset))
+
+    def fine_half_range(self):
+        value = FINE_SYNC_RESET
+        for offset, written in self.registers:
+            if offset == REGISTERS["FINE_SYNC"]:
+                value = written
+        return (value >> 8) & 0x3F
+
+    def _common(self, job, words):
+        wave = self.wave
+        num = self.num
+        words[0] = JOB_TYPE[job["type"]] | (int(job.get("job_id", 0)) << 16)
+        words[1] = (SCS_CODE[num.scs_khz]
+                    | (num.decimation << 4)
+                    | (LMAX_CODE[num.lmax] << 8)
+                    | (PERIOD_CODE[int(wave.get("period_ms", 20))] << 10)
+                    | (int(job.get("retry", 0)) << 16)
+                    | (int(job.get("num_periods", 1)) << 24))
+        offset_hz = float(wave.get("ssb_offset_hz", 0.0)) + float(job.get("nco_error_hz", 0.0))
+        words[2] = nco_step(offset_hz, num.sample_rate)
+        f_ssb = int(wave.get("f0_hz", 0))
+        words[3] = (symbol_phase_step(f_ssb, num.scs_hz)
+                    | (int(job.get("exp_floor", 0)) << 16)
+                    | (int(job.get("cells_wanted", 0)) << 24))
+        start = int(job.get("start", 0))
+        words[4] = start & 0xFFFF_FFFF
+        words[5] = (start >> 32) & 0xFFFF
+
+    def half_frame_start(self, cell, ssb_index, lead):
+        """First burst half-frame of a cell whose SSB lies at least lead input samples into the stream."""
+        wave = self.wave
+        num = self.num
+        period = int(wave.get("period_ms", 20)) // 5
+        origin = int(wave.get("frame_start", 0)) + int(cell.get("delay", 0))
+        origin += int(wave.get("burst_half_frame", 0)) * num.half_frame
+        step = period * num.half_frame
+        start = origin - ((origin + num.pss_offset(ssb_index) - lead) // step) * step
+        while start + num.pss_offset(ssb_index) < lead:
+            start += step
+        return start
+
+    def _tracking(self, job, words):
+        num = self.num
+        cells = job["cells"]
+        if not 1 <= len(cells) <= 8 and not job.get("allow_bad_count"):
+            raise ValueError("a tracking job lists 1 to 8 cells")
+        words[6] = len(cells) & 0xF
+        lead = int(job.get("lead", 0))
+        wave_cells = self.wave.get("cells", [])
+        for c, entry in enumerate(cells):
+            source = wave_cells[entry["cell"]] if "cell" in entry else {}
+            nid = int(entry.get("nid", source.get("nid", 0)))
+            ssb_index = int(entry.get("ssb_index", 0))
+            if "half_frame" in entry:
+                half_frame = int(entry["half_frame"])
+            else:
+                half_frame = self.half_frame_start(source, ssb_index, lead)
+            half_frame += int(entry.get("timing_error", 0))
+            if half_frame < 0:
+                raise ValueError("half-frame start before the stream; move frame_start later")
+            cfo = float(entry.get("cfo_sc", source.get("cfo_sc", 0.0))) + float(entry.get("cfo_error_sc", 0.0))
+            words[8 + 3 * c] = nid | (ssb_index << 16)
+            words[9 + 3 * c] = half_frame & 0xFFFF_FFFF
+            words[10 + 3 * c] = ((half_frame >> 32) & 0xFFFF) | (signed_field(round(cfo * 4096), 16) << 16)
+
+    def _descriptor(self, job):
+        words = [0] * 32
+        if job["type"] != "raw":
+            self._common(job, words)
+            if job["type"] == "tracking":
+                self._tracking(job, words)
+            elif job["type"] == "initial":
+                words[6] = int(job.get("raster_count", 1)) & 0xFFFF
+                words[7] = int(job.get("raster_nco_step", 0)) & 0xFFFF_FFFF
+                words[8] = int(job.get("raster_phase_step", 0)) & 0xFFFF
+            elif job["type"] == "neighbour":
+                words[6] = int(job.get("window_offset", 0)) & 0xFF_FFFF
+                words[7] = int(job.get("window_length", 0)) & 0xFF_FFFF
+        for index, value in job.get("words", {}).items():
+            words[int(index)] = int(value) & 0xFFFF_FFFF
+        for index, value in job.get("set_bits", {}).items():
+            words[int(index)] |= int(value) & 0xFFFF_FFFF
+        return words
+
+    def model_view(self, beats_name="beats.hex"):
+        return {
+            "build": self.build,
+            "antennas": 2 if self.build["rx2"] else 1,
+            "beats": beats_name,
+            "registers": [[offset, value] for offset, value in self.registers],
+            "jobs": self.jobs,
+        }
+
+    def beat_interval(self):
+        """Cycles of the 368.64 MHz clock per beat at the input rate of the case."""
+        cycles, remainder = divmod(CLOCK_HZ * 2, self.num.sample_rate)
+        if remainder or cycles < 3:
+            raise ValueError(f"input rate {self.num.sample_rate} is not a beat every 3 or more whole cycles")
+        return cycles
+
+    def write_testbench(self, path):
+        stream = self.case.get("stream", {})
+        interval = int(stream.get("interval", self.beat_interval()))
+        with open(path, "w", encoding="ascii") as handle:
+            handle.write(f"build {self.build_name}\n")
+            handle.write(f"rings {self.rings['job_base']:x} {self.rings['job_size']} {self.rings['job_first']} "
+                         f"{self.rings['res_base']:x} {self.rings['res_size']} {self.rings['res_first']} "
+                         f"{self.rings['soft_base']:x}\n")
+            handle.write(f"stream {interval} {int(stream.get('depth', 1))} {int(stream.get('idle_pct', 0))}\n")
+            handle.write(f"oversample {self.num.oversample}\n")
+            for offset, value in self.registers:
+                handle.write(f"reg {offset:x} {value:x}\n")
+            for job in self.jobs:
+                words = " ".join(f"{w:08x}" for w in job["words"])
+                handle.write(f"job {job['ring_index']} {words}\n")
+            handle.write("end\n")

@@ -1,0 +1,540 @@
+// reset with the port checks of the interface specification
+task automatic hard_reset(input int unsigned hold_cycles);
+  @(negedge clk);
+  #400;
+  rst_n = 1'b0;
+  repeat (hold_cycles) begin
+    @(posedge clk);
+    if (axis_rsp.tready !== 1'b0) tb_error("tready not low in reset");
+    if (apb_rsp.pready !== 1'b0) tb_error("pready not low in reset");
+  end
+  @(negedge clk);
+  #700;
+  rst_n = 1'b1;
+  for (int e = 1; e <= 2; e++) begin
+    @(posedge clk);
+    if (axis_rsp.tready !== 1'b0) tb_error($sformatf("tready not low %0d edges after reset release", e));
+    if (apb_rsp.pready !== 1'b0) tb_error($sformatf("pready not low %0d edges after reset release", e));
+  end
+endtask
+
+// case inputs, read once before the test starts
+task automatic prepare_case(input bit need_expected);
+  load_program({case_dir, "/program.txt"});
+  u_stream.load({case_dir, "/beats.hex"});
+  load_ssbs({case_dir, "/ssbs.txt"});
+  if (need_expected) load_expected(expect_dir);
+  u_stream.configure(stream_interval, stream_depth, stream_idle, seed);
+endtask
+
+function automatic bit uses_model(input string name);
+  return !(name == "top_regs" || name == "top_beat_drop" || name == "top_err_completion");
+endfunction
+
+task automatic start_session();
+  fw_setup(1);
+  u_stream.start();
+  fw_start();
+endtask
+
+task automatic finish_session(input bit counters_zero);
+  wait_completions(num_jobs);
+  fw_final_checks(counters_zero);
+  if (expected_loaded && all_exact() && sb_records != expected_value.size() && errors == 0)
+    tb_error($sformatf("%0d records read, the model wrote %0d", sb_records, expected_value.size()));
+endtask
+
+function automatic bit all_exact();
+  for (int j = 0; j < num_jobs; j++) if (job_mode[j] != ModeExact) return 0;
+  return 1;
+endfunction
+
+// the program as given, every record against the model
+task automatic test_program();
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  hard_reset(8);
+  start_session();
+  finish_session(1);
+  check_model_registers();
+endtask
+
+task automatic test_latency();
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  hard_reset(8);
+  latency_seen = res_first;
+  start_session();
+  latency_poll = 1;
+  wait_completions(num_jobs);
+  latency_poll = 0;
+  fw_final_checks(1);
+  if (latency_count == 0 || latency_count != sb_cells)
+    tb_error($sformatf("latency measured for %0d of %0d cell records", latency_count, sb_cells));
+  $display("LATENCY max %0d cycles over %0d records, target %0d", latency_max, latency_count, LatencyTarget);
+endtask
+
+task automatic test_axi_stress();
+  u_mem.set_ready(50, 40, 50, 50, 40);
+  u_mem.set_latency(1, 40, seed + 23);
+  test_program();
+endtask
+
+// hard reset in mid-traffic, then the jobs without a completion run again
+task automatic test_reset(input bit on_first_cell);
+  logic [31:0] value;
+  int unsigned beats_at_release;
+  bit slverr;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  hard_reset(8);
+  start_session();
+  if (on_first_cell) begin
+    while (sb_cells == 0 && errors == 0) @(posedge clk);
+    if (sb_completions != 0) tb_error("reset point missed: a job had already completed");
+    u_apb.read(RegStatus, value);
+    if (!value[StatusActive]) tb_error("reset point missed: no job active");
+  end else begin
+    while (sb_completions < 2 && errors == 0) @(posedge clk);
+  end
+  fw_stop();
+  tb_info($sformatf("hard reset after %0d completions and %0d cell records", sb_completions, sb_cells));
+
+  // the stream keeps running through the reset
+  hard_reset(5);
+  beats_at_release = u_stream.next_beat;
+  u_apb.transfer(1, RegJobBaseLo, 32'h0000_1080, 4'hf, value, slverr, 1);
+  if (slverr) tb_error("PSLVERR on the write in the first cycle after reset");
+  u_stream.stop();
+  u_apb.check(RegJobBaseLo, 32'h0000_1080, 32'hffff_ffff, "write in the first cycle after reset");
+  u_apb.check(RegId, IdValue, 32'hffff_ffff, "ID after reset");
+  u_apb.check(RegCtrl, 32'h0, 32'hffff_ffff, "CTRL after reset");
+  u_apb.check(RegStatus, 32'h0, 32'hffff_000f, "STATUS after reset");
+  u_apb.check(RegJobCi, 32'h0, 32'hffff_ffff, "JOB_CI after reset");
+  u_apb.check(RegResPi, 32'h0, 32'hffff_ffff, "RES_PI after reset");
+  u_apb.check(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after reset");
+  repeat (20) @(posedge clk);
+  u_apb.check(RegTimebaseLo, 32'(2 * (u_stream.next_beat - beats_at_release)), 32'hffff_ffff,
+              "timebase restarted at reset");
+  if (u_mem.outstanding() != 0) tb_error("AXI transactions left open by the reset");
+
+  // resume from the beginning of the stream, so the rerun jobs see the same samples
+  hard_reset(4);
+  u_stream.rewind();
+  fw_resume();
+  u_stream.start();
+  fw_start();
+  finish_session(1);
+endtask
+
+// abort while candidates are in flight, then a job that follows
+task automatic test_abort();
+  int unsigned aborted_job;
+  int unsigned records_before;
+  logic [31:0] value;
+  aborted_job = 0;
+  job_mode[0] = ModePrefix;
+  job_status[0] = StatusAborted;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  hard_reset(8);
+  start_session();
+  u_stream.wait_samples(ssb_last[0] + 1);
+  repeat (1500) @(posedge clk);
+  if (sb_completions != 0) tb_error("abort point missed: the job had already completed");
+  u_apb.write(RegCtrl, 32'h3);
+  wait_completions(num_jobs);
+  if (rec_aborted(completion_record[aborted_job]) == 0) tb_error("aborted job counts no aborted candidate");
+
+  // an abort with no job active is discarded
+  records_before = sb_records;
+  u_apb.write(RegCtrl, 32'h3);
+  repeat (3000) @(posedge clk);
+  fw_sync();
+  if (sb_records != records_before) tb_error("an abort with no job active wrote a record");
+  u_apb.read(RegCtrl, value);
+  if (value[CtrlAbort]) tb_error("CTRL.ABORT reads back as one");
+  fw_final_checks(1);
+endtask
+
+// ENABLE cleared in a job: it finishes, the prefetched job waits for ENABLE again
+task automatic test_enable_clear();
+  int unsigned reads_at_end;
+  logic [31:0] value;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  hard_reset(8);
+  start_session();
+  u_stream.wait_samples(ssb_pss[0]);
+  u_apb.read(RegStatus, value);
+  if (!value[StatusActive]) tb_error("no job active when ENABLE is cleared");
+  u_apb.write(RegCtrl, 32'h0);
+  wait_completions(1);
+  repeat (100) @(posedge clk);
+  reads_at_end = u_mem.read_log_size();
+  repeat (3000) @(posedge clk);
+  u_apb.read(RegStatus, value);
+  if (value[StatusActive]) tb_error("a job started with ENABLE clear");
+  if (u_mem.read_log_size() != reads_at_end) tb_error("descriptor fetched with ENABLE clear");
+  if (sb_completions != 1) tb_error("a second job completed with ENABLE clear");
+  u_apb.check(RegJobCi, 32'((job_first + 1) % job_size), 32'hffff_ffff, "JOB_CI after the first job");
+  u_apb.write(RegCtrl, 32'h1);
+  finish_session(1);
+endtask
+
+// firmware posts one job, lets the ring run empty, then refills it
+task automatic test_job_ring_empty();
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  fw_post_limit = 1;
+  hard_reset(8);
+  start_session();
+  wait_completions(1);
+  while (!irq_seen[IrqJobEmpty] && errors == 0) fw_sync();
+  u_apb.check(RegIrqRaw, 32'h8, 32'h8, "IRQ_RAW job ring empty");
+  u_apb.check(RegStatus, 32'h0, 32'h1, "STATUS.ACTIVE with the ring empty");
+  irq_seen = 0;
+  fw_post_limit = MaxJobs;
+  fw_sync();
+  finish_session(1);
+  if (!irq_seen[IrqJobEmpty]) tb_error("JOB_EMPTY not raised again after the refilled ring ran empty");
+endtask
+
+// firmware stops reading until the block waits on a full result ring
+task automatic test_result_ring_full();
+  logic [31:0] value;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  fw_hold = 1;
+  hard_reset(8);
+  start_session();
+  while (!irq_seen[IrqResultFull] && errors == 0) fw_sync();
+  u_apb.read(RegStatus, value);
+  if (!value[StatusResultWait]) tb_error("STATUS.RESULT_WAIT clear with the result ring full");
+  u_apb.read(RegResPi, value);
+  if ((value[11:0] + 1) % res_size != fw_res_ci)
+    tb_error($sformatf("RES_PI %0d with RES_CI %0d and the ring full", value[11:0], fw_res_ci));
+  u_apb.check(RegIrqRaw, 32'h4, 32'h4, "IRQ_RAW result ring full");
+  fw_hold = 0;
+  finish_session(1);
+endtask
+
+// bus errors on descriptor reads: beats 1 to 7 of job 1, every beat of job 2
+task automatic test_err_descriptor();
+  logic [31:0] value;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqFatal);
+  job_mode[1] = ModeRule;
+  job_status[1] = StatusBusError;
+  job_mode[2] = ModeRule;
+  job_status[2] = StatusBusError;
+  job_id_expected[2] = 0;
+  u_mem.inject_error(0, descriptor_addr(job_ring_index[1]) + 40'd16,
+                     descriptor_addr(job_ring_index[1]) + 40'(DescriptorBytes - 1), 0, ff_pkg::AxiRespSlverr, -1);
+  u_mem.inject_error(1, descriptor_addr(job_ring_index[2]), descriptor_addr(job_ring_index[2]) + 40'(DescriptorBytes - 1),
+                     0, ff_pkg::AxiRespDecerr, -1);
+  hard_reset(8);
+  start_session();
+  finish_session(0);
+  if (!irq_seen[IrqBusError]) tb_error("BUS_ERROR cause not raised");
+  u_apb.read(RegCntBusError, value);
+  if (value != u_mem.errors_injected)
+    tb_error($sformatf("CNT_BUS_ERROR %0d with %0d error responses", value, u_mem.errors_injected));
+endtask
+
+// bus error on a cell record write (second record) or a soft-bit write (first record)
+task automatic test_err_result(input bit on_soft);
+  logic [31:0] value;
+  int unsigned entry;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqFatal);
+  job_mode[0] = ModePrefix;
+  job_status[0] = StatusBusError;
+  sb_soft_on_completion_ok = 1;
+  if (on_soft) begin
+    entry = res_first;
+    u_mem.inject_error(0, soft_addr(entry) + 40'd256, soft_addr(entry) + 40'd511, 1, ff_pkg::AxiRespDecerr, 1);
+  end else begin
+    entry = (res_first + 1) % res_size;
+    u_mem.inject_error(0, entry_addr(entry), entry_addr(entry) + 40'(RecordBytes - 1), 1, ff_pkg::AxiRespSlverr, 1);
+  end
+  hard_reset(8);
+  start_session();
+  finish_session(0);
+  if (u_mem.errors_injected != 1) tb_error($sformatf("%0d error responses given, expected 1", u_mem.errors_injected));
+  if (rec_aborted(completion_record[0]) == 0) tb_error("the failed record's candidate is not counted as aborted");
+  if (!irq_seen[IrqBusError]) tb_error("BUS_ERROR cause not raised");
+  u_apb.check(RegCntBusError, 32'h1, 32'hffff_ffff, "CNT_BUS_ERROR");
+endtask
+
+// bus error on a completion write stops the engine until a hard reset
+task automatic test_err_completion();
+  logic [31:0] value;
+  int unsigned reads;
+  int unsigned writes;
+  u_mem.inject_error(0, entry_addr(res_first), entry_addr(res_first) + 40'(RecordBytes - 1), 1,
+                     ff_pkg::AxiRespSlverr, 1);
+  hard_reset(8);
+  fw_setup(1);
+  while (u_mem.errors_injected == 0 && errors == 0) @(posedge clk);
+  repeat (200) @(posedge clk);
+  u_apb.read(RegStatus, value);
+  if (!value[StatusFatal]) tb_error("STATUS.FATAL clear after a failed completion write");
+  u_apb.read(RegIrqStatus, value);
+  if (!value[IrqFatal]) tb_error("FATAL cause not raised");
+  if (!irq) tb_error("irq_o low with FATAL enabled");
+  reads = u_mem.read_log_size();
+  writes = u_mem.write_log_size();
+  repeat (5000) @(posedge clk);
+  if (u_mem.read_log_size() != reads) tb_error("descriptor fetched after the engine stopped");
+  if (u_mem.write_log_size() != writes) tb_error("memory written after the engine stopped");
+  u_apb.check(RegResPi, 32'(res_first), 32'hffff_ffff, "RES_PI after the failed completion");
+  u_apb.check(RegJobCi, 32'(job_first), 32'hffff_ffff, "JOB_CI after the failed completion");
+  hard_reset(4);
+  u_apb.check(RegStatus, 32'h0, 32'h0000_000f, "STATUS after the hard reset");
+  u_apb.check(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the hard reset");
+endtask
+
+// input FIFO overflow just before the first SSB
+task automatic test_beat_drop();
+  logic [31:0] value;
+  job_mode[0] = ModeRule;
+  job_status[0] = StatusDone;
+  irq_forbidden = (1 << IrqBusError) | (1 << IrqFatal);
+  hard_reset(8);
+  start_session();
+  u_stream.wait_samples(ssb_pss[0] - 16 * oversample);
+  u_stream.flood(64);
+  finish_session(0);
+  while (!u_stream.finished()) @(posedge clk);
+  repeat (50) @(posedge clk);
+  u_apb.check(RegTimebaseLo, 32'(u_stream.samples_sent()), 32'hffff_ffff, "timebase counts dropped beats");
+  u_apb.read(RegCntBeatDrop, value);
+  if (value == 0) tb_error("no beat dropped by a 64-beat burst");
+  u_apb.read(RegCntOverrun, value);
+  if (value == 0) tb_error("no candidate dropped over the bad block");
+  if (!irq_seen[IrqBeatDrop] || !irq_seen[IrqOverrun]) tb_error("BEAT_DROP or OVERRUN cause not raised");
+  if (rec_dropped(completion_record[0]) == 0) tb_error("the completion counts no dropped candidate");
+endtask
+
+// register map, access rules and reset values
+task automatic test_regs();
+  logic [31:0] value;
+  logic [31:0] first;
+  logic [31:0] build;
+  logic [11:0] locked[7];
+  logic [11:0] unmapped[9];
+  hard_reset(8);
+  build = {16'h0001, 8'(SsbTableLen), 5'b0, BuildTrack, BuildFr2, BuildRx2};
+
+  // reset values
+  u_apb.check(RegId, IdValue, 32'hffff_ffff, "ID");
+  u_apb.check(RegBuild, build, 32'hffff_ffff, "BUILD");
+  u_apb.check(RegCtrl, 32'h0, 32'hffff_ffff, "CTRL reset");
+  u_apb.check(RegStatus, 32'h0, 32'hffff_ffef, "STATUS reset");
+  u_apb.check(RegJobSize, 32'd2, 32'hffff_ffff, "JOB_SIZE reset");
+  u_apb.check(RegResSize, 32'd2, 32'hffff_ffff, "RES_SIZE reset");
+  u_apb.check(RegThrPssQuality, 32'h0800, 32'hffff_ffff, "THR_PSS_QUALITY reset");
+  u_apb.check(RegThrSss, 32'h0b00, 32'hffff_ffff, "THR_SSS reset");
+  u_apb.check(RegThrDmrs, 32'h0800, 32'hffff_ffff, "THR_DMRS reset");
+  u_apb.check(RegFineSync, 32'h0004_1080, 32'hffff_ffff, "FINE_SYNC reset");
+  u_apb.check(RegIngress, 32'h1, 32'hffff_ffff, "INGRESS reset");
+  u_apb.check(RegSearchCfar, 32'h0c00, 32'hffff_ffff, "SEARCH_CFAR reset");
+  u_apb.check(RegSearchDispatch, 32'h1000, 32'hffff_ffff, "SEARCH_DISPATCH reset");
+  u_apb.check(RegSearchDominance, 32'h0a, 32'hffff_ffff, "SEARCH_DOMINANCE reset");
+  u_apb.check(RegSearchMerge, 32'h0f, 32'hffff_ffff, "SEARCH_MERGE reset");
+  foreach (locked[i]) locked[i] = 12'h0;
+  for (logic [11:0] a = RegJobBaseLo; a <= RegSoftBaseHi; a += 4)
+    if (a != RegJobSize && a != RegResSize) u_apb.check(a, 32'h0, 32'hffff_ffff, "ring register reset");
+  for (logic [11:0] a = RegIrqStatus; a <= RegCgStatus; a += 4)
+    if (a != 12'h04C) u_apb.check(a, 32'h0, 32'hffff_ffff, "interrupt and counter reset");
+  for (int i = 0; i < SsbTableLen; i++) u_apb.check(RegSsbTable + 12'(4 * i), 32'h0, 32'hffff_ffff, "SSB_TABLE reset");
+
+  // read-write fields
+  write_read(RegJobBaseLo, 32'hffff_ffff, 32'hffff_ff80);
+  write_read(RegJobBaseHi, 32'h0000_00a5, 32'h0000_00a5);
+  write_read(RegResBaseLo, 32'h1234_5678, 32'h1234_5640);
+  write_read(RegResBaseHi, 32'h0000_005a, 32'h0000_005a);
+  write_read(RegSoftBaseLo, 32'hffff_ffff, 32'hffff_fc00);
+  write_read(RegSoftBaseHi, 32'h0000_00ff, 32'h0000_00ff);
+  write_read(RegJobSize, 32'd4096, 32'd4096);
+  write_read(RegJobPi, 32'd4095, 32'd4095);
+  write_read(RegJobCi, 32'd17, 32'd17);
+  write_read(RegResSize, 32'd4096, 32'd4096);
+  write_read(RegResCi, 32'd4095, 32'd4095);
+  write_read(RegResPi, 32'd33, 32'd33);
+  write_read(RegIrqEnable, 32'h0000_03ff, 32'h0000_03ff);
+  write_read(RegThrPssQuality, 32'h0000_ffff, 32'h0000_ffff);
+  write_read(RegThrSss, 32'hffff_a5a5, 32'h0000_a5a5);
+  write_read(RegThrDmrs, 32'h0000_5a5a, 32'h0000_5a5a);
+  write_read(RegFineSync, 32'h001f_3fff, 32'h001f_3fff);
+  write_read(RegIngress, 32'h7, 32'h7);
+  write_read(RegSearchCfar, 32'h0000_ffff, 32'h0000_ffff);
+  write_read(RegSearchDispatch, 32'h0000_1234, 32'h0000_1234);
+  write_read(RegSearchDominance, 32'h0000_00ff, 32'h0000_00ff);
+  write_read(RegSearchMerge, 32'h0000_0081, 32'h0000_0081);
+  for (int i = 0; i < SsbTableLen; i += 7)
+    write_read(RegSsbTable + 12'(4 * i), 32'(20'hf_0000 + i), 32'(20'hf_0000 + i));
+  write_read(RegSsbTable + 12'(4 * (SsbTableLen - 1)), 32'h000f_ffff, 32'h000f_ffff);
+
+  // out-of-range ring values, with the indices inside the smaller rings first
+  u_apb.write(RegJobPi, 32'd0);
+  u_apb.write(RegJobCi, 32'd0);
+  u_apb.write(RegResCi, 32'd0);
+  u_apb.write(RegResPi, 32'd0);
+  u_apb.write(RegJobSize, 32'd1, 1);
+  u_apb.write(RegJobSize, 32'd0, 1);
+  u_apb.write(RegJobSize, 32'd4097, 1);
+  u_apb.write(RegResSize, 32'd1, 1);
+  u_apb.write(RegResSize, 32'd4097, 1);
+  u_apb.write(RegJobSize, 32'd8);
+  u_apb.write(RegResSize, 32'd8);
+  u_apb.write(RegJobPi, 32'd8, 1);
+  u_apb.write(RegResCi, 32'd8, 1);
+  u_apb.write(RegJobCi, 32'd8, 1);
+  u_apb.write(RegResPi, 32'd8, 1);
+  u_apb.write(RegJobPi, 32'h0000_1001, 1);
+  u_apb.write(RegResCi, 32'h8000_0001, 1);
+  u_apb.write(RegJobSize, 32'h0000_2004, 1);
+  u_apb.check(RegJobSize, 32'd8, 32'hffff_ffff, "JOB_SIZE after refused writes");
+  u_apb.check(RegJobPi, 32'd0, 32'hffff_ffff, "JOB_PI after a refused write");
+  u_apb.write(RegJobPi, 32'd7);
+  u_apb.write(RegJobPi, 32'd0);
+
+  // unmapped, read-only and partial writes
+  unmapped[0] = 12'h002;
+  unmapped[1] = 12'h04c;
+  unmapped[2] = 12'h078;
+  unmapped[3] = 12'h07c;
+  unmapped[4] = 12'h0a4;
+  unmapped[5] = 12'h0fc;
+  unmapped[6] = 12'h200;
+  unmapped[7] = 12'h400;
+  unmapped[8] = 12'hffc;
+  foreach (unmapped[i]) begin
+    u_apb.read(unmapped[i], value, 1);
+    u_apb.write(unmapped[i], 32'hffff_ffff, 1);
+  end
+  u_apb.write(RegId, 32'h0, 1);
+  u_apb.write(RegBuild, 32'h0, 1);
+  u_apb.write(RegStatus, 32'hffff_ffff, 1);
+  u_apb.write(RegIrqRaw, 32'hffff_ffff, 1);
+  u_apb.write(RegCgStatus, 32'hffff_ffff, 1);
+  u_apb.write(RegTotalCycles, 32'h0, 1);
+  u_apb.write(RegTimebaseLo, 32'h0, 1);
+  u_apb.write(RegTimebaseHi, 32'h0, 1);
+  u_apb.check(RegId, IdValue, 32'hffff_ffff, "ID after a refused write");
+  u_apb.write_strobe(RegThrSss, 32'h0000_0123, 4'h7, 1);
+  u_apb.write_strobe(RegThrSss, 32'h0000_0123, 4'h0, 1);
+  u_apb.check(RegThrSss, 32'h0000_a5a5, 32'hffff_ffff, "THR_SSS after partial-strobe writes");
+  if (SsbTableLen < 64) begin
+    for (int i = SsbTableLen; i < 64; i += 5) begin
+      u_apb.read(RegSsbTable + 12'(4 * i), value, 1);
+      u_apb.write(RegSsbTable + 12'(4 * i), 32'h1, 1);
+    end
+  end
+
+  // counters clear on any write
+  u_apb.write(RegCntBeatDrop, 32'h0);
+  u_apb.write(RegCntSaturation, 32'h0);
+  u_apb.write(RegCntOverrun, 32'h0);
+  u_apb.write(RegCntBusError, 32'h0);
+
+  // cycle counters and the clock-gate override
+  u_apb.read(RegTotalCycles, first);
+  repeat (100) @(posedge clk);
+  u_apb.read(RegTotalCycles, value);
+  if (value - first < 100 || value - first > 110)
+    tb_error($sformatf("TOTAL_CYCLES advanced by %0d over about 104 cycles", value - first));
+  u_apb.write(RegCgOverride, 32'h0000_03ff);
+  u_apb.check(RegCgOverride, 32'h0000_03ff, 32'hffff_ffff, "CG_OVERRIDE");
+  u_apb.check(RegCgStatus, 32'h0000_03ff, 32'h0000_03ff, "CG_STATUS with every enable forced");
+  u_apb.write(RegActiveCycles, 32'h0);
+  repeat (50) @(posedge clk);
+  u_apb.read(RegActiveCycles, first);
+  u_apb.read(RegTotalCycles, value);
+  if (first < 50 || value < first || value > 70)
+    tb_error($sformatf("ACTIVE_CYCLES %0d, TOTAL_CYCLES %0d about 55 cycles after clearing with gates forced", first,
+                       value));
+  u_apb.write(RegCgOverride, 32'h0);
+  repeat (20) @(posedge clk);
+  u_apb.write(RegActiveCycles, 32'h0);
+  u_apb.read(RegActiveCycles, value);
+  if (value > 8) tb_error($sformatf("ACTIVE_CYCLES %0d while idle", value));
+
+  // locked registers and the empty-ring interrupt
+  locked[0] = RegJobBaseLo;
+  locked[1] = RegJobSize;
+  locked[2] = RegJobCi;
+  locked[3] = RegResBaseHi;
+  locked[4] = RegResSize;
+  locked[5] = RegResPi;
+  locked[6] = RegSoftBaseLo;
+  u_apb.write(RegJobBaseLo, 32'h0001_0000);
+  u_apb.write(RegIrqStatus, 32'h0000_03ff);
+  u_apb.write(RegIrqEnable, 32'h0);
+  u_apb.write(RegCtrl, 32'h1);
+  repeat (200) @(posedge clk);
+  foreach (locked[i]) u_apb.write(locked[i], 32'h2, 1);
+  u_apb.check(RegJobBaseLo, 32'h0001_0000, 32'hffff_ffff, "locked JOB_BASE_LO");
+  u_apb.check(RegJobSize, 32'd8, 32'hffff_ffff, "locked JOB_SIZE");
+  u_apb.write(RegThrDmrs, 32'h0000_0400);
+  u_apb.write(RegResCi, 32'd1);
+  u_apb.check(RegIrqStatus, 32'h8, 32'h8, "JOB_EMPTY with ENABLE set and the ring empty");
+  u_apb.check(RegIrqRaw, 32'h8, 32'h8, "IRQ_RAW job ring empty");
+  if (irq) tb_error("irq_o high with every cause disabled");
+  u_apb.write(RegIrqEnable, 32'h8);
+  repeat (2) @(posedge clk);
+  if (!irq) tb_error("irq_o low with JOB_EMPTY set and enabled");
+  u_apb.write(RegIrqStatus, 32'h8);
+  repeat (2) @(posedge clk);
+  if (irq) tb_error("irq_o high after JOB_EMPTY was cleared");
+  u_apb.check(RegIrqStatus, 32'h0, 32'h8, "JOB_EMPTY after write one to clear");
+  u_apb.write(RegCtrl, 32'h2);
+  u_apb.check(RegCtrl, 32'h0, 32'hffff_ffff, "CTRL after an abort with no job");
+  repeat (20) @(posedge clk);
+  u_apb.write(RegJobSize, 32'd16);
+  u_apb.check(RegJobSize, 32'd16, 32'hffff_ffff, "JOB_SIZE writable with ENABLE clear");
+
+  // timebase counts the samples of the stream
+  u_stream.configure(3, 1, 0, seed);
+  u_apb.check(RegTimebaseLo, 32'h0, 32'hffff_ffff, "timebase before the stream");
+  u_stream.start();
+  while (!u_stream.finished()) @(posedge clk);
+  repeat (50) @(posedge clk);
+  u_apb.check(RegTimebaseLo, 32'(u_stream.samples_sent()), 32'hffff_ffff, "timebase after the stream");
+  u_apb.check(RegTimebaseHi, 32'h0, 32'hffff_ffff, "TIMEBASE_HI");
+endtask
+
+task automatic write_read(input logic [11:0] addr, input logic [31:0] data, input logic [31:0] expected);
+  u_apb.write(addr, data);
+  u_apb.check(addr, expected, 32'hffff_ffff, "read after write");
+endtask
+
+task automatic run_test(input string name);
+  if (name == "top_regs") begin
+    max_cycles = 200_000;
+    test_regs();
+  end else if (name == "top_program") begin
+    test_program();
+  end else if (name == "top_latency") begin
+    test_latency();
+  end else if (name == "top_axi_stress") begin
+    test_axi_stress();
+  end else if (name == "top_reset_mid_job") begin
+    test_reset(1);
+  end else if (name == "top_reset_resume") begin
+    test_reset(0);
+  end else if (name == "top_abort_in_flight") begin
+    test_abort();
+  end else if (name == "top_enable_clear") begin
+    test_enable_clear();
+  end else if (name == "top_job_ring_empty") begin
+    test_job_ring_empty();
+  end else if (name == "top_result_ring_full") begin
+    test_result_ring_full();
+  end else if (name == "top_err_descriptor") begin
+    test_err_descriptor();
+  end else if (name == "top_err_record") begin
+    test_err_result(0);
+  end else if (name == "top_err_soft") begin
+    test_err_result(1);
+  end else if (name == "top_err_completion") begin
+    test_err_completion();
+  end else if (name == "top_beat_drop") begin
+    test_beat_drop();
+  end else begin
+    tb_error($sformatf("unknown test '%s'", name));
+  end
+endtask

@@ -1,0 +1,87 @@
+TB_DIR := dv/tb
+TB_OUT := $(BUILD)/tb
+WAVE_OUT := $(BUILD)/wave
+TB_CASES := dv/tests/cases
+TB_PY := env PYTHONPATH=$(abspath dv/py) $(PYTHON)
+TB_SRCS := $(TB_DIR)/ff_tb_pkg.sv $(TB_DIR)/ff_tb_axis_source.sv $(TB_DIR)/ff_tb_apb_manager.sv \
+  $(TB_DIR)/ff_tb_axi_mem.sv $(TB_DIR)/ff_tb_top.sv
+TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.f $(RTL_DIR)/macros/*.sv)
+TB_VERILATOR_FLAGS := --timescale 1ps/1ps -Wno-lint -Wno-style -I$(TB_DIR)
+
+# A failed build leaves no binary, so every test of that build fails through RUN_TEST.
+$(TB_OUT)/default/build.stamp $(TB_OUT)/min/build.stamp: $(TB_OUT)/%/build.stamp: $(TB_DEPS)
+	@mkdir -p $(@D)
+	@rm -f $(@D)/Vff_tb_top
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TB_VERILATOR_FLAGS) \
+	  -f $(RTL_DIR)/ff_cell_search$(if $(filter min,$*),_min,).f $(TB_SRCS) \
+	  --top-module ff_tb_top -Mdir $(@D)/obj -o ../Vff_tb_top >$(@D)/build.log 2>&1 \
+	  || echo "top-level testbench ($*) did not build, see $(@D)/build.log"
+	@touch $@
+
+$(TB_OUT)/iverilog/build.stamp: $(TB_DEPS)
+	@mkdir -p $(@D)
+	@rm -f $(@D)/ff_tb_top.vvp
+	@$(IVERILOG) -g2012 -gsupported-assertions -I$(TB_DIR) -f $(RTL_DIR)/ff_cell_search.f $(TB_SRCS) -s ff_tb_top \
+	  -o $(@D)/ff_tb_top.vvp >$(@D)/build.log 2>&1 \
+	  || echo "top-level testbench (Icarus) did not build, see $(@D)/build.log"
+	@touch $@
+
+# test name, build, case file, +test value, reference model wanted
+define TB_TEST
+TOP_TESTS += $(1)
+.PHONY: $(1)
+$(1): $(TB_OUT)/$(2)/build.stamp
+	@rm -rf $(WAVE_OUT)/$(1)
+	@$$(RUN_TEST) $(1) $(TB_OUT)/$(1).log sh -c '\
+	  $(TB_PY) -m ffwave $(TB_CASES)/$(3).json --out $(WAVE_OUT)/$(1) && \
+	  $(if $(5),$(TB_PY) -m ffmodel $(WAVE_OUT)/$(1)/program.json --out $(WAVE_OUT)/$(1)/expected &&) \
+	  $(TB_OUT)/$(2)/Vff_tb_top +test=$(4) +case=$(WAVE_OUT)/$(1) $(VERILATOR_RUN_FLAGS)'
+endef
+
+TOP_TESTS += top_ffwave_selfcheck
+.PHONY: top_ffwave_selfcheck
+top_ffwave_selfcheck:
+	@$(RUN_TEST) $@ $(TB_OUT)/$@.log $(TB_PY) -m ffwave.selfcheck --out $(WAVE_OUT)/selfcheck
+
+$(eval $(call TB_TEST,top_regs,default,regs,top_regs,))
+$(eval $(call TB_TEST,top_track_15k,default,track_15k,top_program,model))
+$(eval $(call TB_TEST,top_track_30k,default,track_30k,top_program,model))
+$(eval $(call TB_TEST,top_track_120k,default,track_120k,top_program,model))
+$(eval $(call TB_TEST,top_track_240k,default,track_240k,top_program,model))
+$(eval $(call TB_TEST,top_track_240k_eight,default,track_240k_eight,top_program,model))
+$(eval $(call TB_TEST,top_latency_15k,default,latency_15k,top_latency,model))
+$(eval $(call TB_TEST,top_latency_30k,default,latency_30k,top_latency,model))
+$(eval $(call TB_TEST,top_latency_120k,default,latency_120k,top_latency,model))
+$(eval $(call TB_TEST,top_latency_240k,default,latency_240k,top_latency,model))
+$(eval $(call TB_TEST,top_reset_mid_job,default,reset_mid_job,top_reset_mid_job,model))
+$(eval $(call TB_TEST,top_abort_in_flight,default,abort,top_abort_in_flight,model))
+$(eval $(call TB_TEST,top_enable_clear,default,enable_clear,top_enable_clear,model))
+$(eval $(call TB_TEST,top_job_ring_wrap,default,job_ring_wrap,top_program,model))
+$(eval $(call TB_TEST,top_job_ring_empty,default,job_ring_empty,top_job_ring_empty,model))
+$(eval $(call TB_TEST,top_result_ring_full,default,result_ring_full,top_result_ring_full,model))
+$(eval $(call TB_TEST,top_axi_stress,default,axi_stress,top_axi_stress,model))
+$(eval $(call TB_TEST,top_err_descriptor,default,err_descriptor,top_err_descriptor,model))
+$(eval $(call TB_TEST,top_err_record,default,err_result,top_err_record,model))
+$(eval $(call TB_TEST,top_err_soft,default,err_result,top_err_soft,model))
+$(eval $(call TB_TEST,top_err_completion,default,err_completion,top_err_completion,))
+$(eval $(call TB_TEST,top_beat_drop,default,beat_drop,top_beat_drop,))
+$(eval $(call TB_TEST,top_regs_min,min,regs_min,top_regs,))
+$(eval $(call TB_TEST,top_unsupported_min,min,unsupported_min,top_program,model))
+$(eval $(call TB_TEST,top_reset_min,min,reset_min,top_reset_resume,model))
+
+TOP_TESTS += top_regs_iverilog
+.PHONY: top_regs_iverilog
+top_regs_iverilog: $(TB_OUT)/iverilog/build.stamp
+	@rm -rf $(WAVE_OUT)/$@
+	@$(RUN_TEST) $@ $(TB_OUT)/$@.log sh -c '\
+	  $(TB_PY) -m ffwave $(TB_CASES)/regs.json --out $(WAVE_OUT)/$@ && \
+	  vvp -n $(TB_OUT)/iverilog/ff_tb_top.vvp +test=top_regs +case=$(WAVE_OUT)/$@'
+
+# latency against the target, with a summary of the four numerologies
+LATENCY_TESTS := top_latency_15k top_latency_30k top_latency_120k top_latency_240k
+.PHONY: latency
+latency: results-reset $(LATENCY_TESTS)
+	@for test in $(LATENCY_TESTS); do \
+	  printf '%s: ' $$test; grep -h '^LATENCY max' $(TB_OUT)/$$test.log || echo 'not measured'; \
+	done
+	@! grep -q '^FAIL' $(RESULTS)
