@@ -10,6 +10,7 @@ export TMPDIR := /tmp
 export RESULTS := $(abspath $(BUILD))/results.txt
 
 RUN_TEST := scripts/run_test.sh
+TEST_JOBS ?= 2
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j 2 -Wno-fatal \
   --x-initial unique --x-assign unique -O2 -CFLAGS -O1
@@ -40,7 +41,7 @@ results-reset:
 
 # a recipe that fails before its test runs (a build error) fails the target too
 test: results-reset
-	@$(MAKE) -k --no-print-directory unit-tests top-tests; status=$$?; \
+	@$(MAKE) -k -j$(TEST_JOBS) --no-print-directory unit-tests top-tests; status=$$?; \
 	  pass=$$(grep -c '^PASS' $(RESULTS) 2>/dev/null); \
 	  fail=$$(grep -c '^FAIL' $(RESULTS) 2>/dev/null); \
 	  xfail=$$(grep -c '^XFAIL' $(RESULTS) 2>/dev/null); \
