@@ -1,11 +1,29 @@
 Known issues
 ============
 
-Each line names a missing feature, a failing test or a missed target, with its reason. A test listed here also appears in ``dv/known_failures.txt``, so it runs in every ``make test`` without failing the run.
+Each line names a missing feature, a failing test, a missed or unmeasured target or a weakness, with its reason. A test listed in ``dv/known_failures.txt`` runs in every ``make test`` and is reported as a known failure without failing the run.
 
 Features not built yet
 ----------------------
 
-- PSS search and candidate manager: not built yet. Initial and neighbour jobs are decoded and counted but complete with status unsupported. The FFT engine's search port is tied off.
-- Search-path review cases 3, 5 and 7 and second-review case R4 have their rules in the specification and their tests in the test plan, but cannot run until the search path exists.
-- The coverage, formal and mutant targets and the layout flow (``make pnr``, ``make synth``) are not in place yet.
+- PSS search and candidate manager: not built yet. Initial and neighbour jobs are decoded and counted but complete with status unsupported, and the FFT engine's search port is tied off.
+- Review cases 3, 5 and 7 and second-review case R4 concern the search path. Their rules are in the specification and their tests in the test plan, but they cannot run until the search path exists.
+- The coverage target is not in place yet.
+
+Tests and targets
+-----------------
+
+- Tracking over many burst periods (review cases R5 and R6 at the top level) and the 3% tracking power target have no top-level test in ``make test``. The stream must carry the job's real input rate, so one 20 ms period at 15 kHz takes 7.4 million cycles. The power figure so far comes from ``test-seq-power``, which uses stand-in units.
+- Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
+- The quantization loss, the N_ID accuracy at −3 dB and the residual CFO target are measured by separate make targets outside ``make test`` (see the performance section), not by every CI run.
+- ``make test`` takes longer than the ten minutes aimed at on a 2-core machine. Most of the time goes to the Verilator builds of the unit testbenches and of the two top-level builds.
+
+Design weaknesses
+-----------------
+
+- The FFT engine never shifts a frame left, so small input frames lose precision (samples within ±40 give about 44 dB SNR). The demodulator must fill most of the 16 bits.
+- The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.
+- Fine sync's earliest-path rule at the default fraction picked the 12-sample path of the three-path channel in one unit case, where the paths at 0 and 1 samples partly cancelled. The FFT window is then late for the first path.
+- The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
+- The measurement key by timing phase in FR2 search jobs breaks when the 32-bit SSB-rate index wraps.
+- The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
