@@ -43,10 +43,20 @@ runs the CI flow on a clean clone: it installs the Python packages into `build/v
 | `make lint` | Verilator `-Wall` and slang on the default and the reduced build |
 | `make elab` | Yosys with read_slang on both builds, failing on an unintended latch, a combinational loop or a conflicting driver |
 | `make test` | unit and top-level tests, with assertions on and random initial state |
+| `make latency` | the four latency tests, with the worst record latency per numerology |
 
 ## Measured results
 
-No target has been measured yet.
+| Target | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| record latency after the candidate's last SSB sample, four candidates queued, 15 kHz | 20,000 cycles | 11,601 cycles | `make latency` |
+| the same at 30 kHz | 20,000 cycles | 10,149 cycles | `make latency` |
+| the same at 120 kHz | 20,000 cycles | 9,039 cycles | `make latency` |
+| the same at 240 kHz | 20,000 cycles | 8,851 cycles | `make latency` |
+| tracking datapath enables, one SSB per 20 ms at 15 kHz, with stand-in units | 3% of cycles | 1.944% | `make test-seq-power` |
+| residual CFO RMS at 0 dB after fine sync, DMRS estimate alone, two antennas | 2% of the subcarrier spacing | 0.47% | `make eval-dmrs` |
+
+The latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The quantization loss and the N_ID accuracy at −3 dB have not been measured yet, and no layout has been run on the whole block.
 
 ## Known issues
 
