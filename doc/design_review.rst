@@ -96,4 +96,4 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The duplicate rule ends every tracking candidate after the first, so averaged measurements are never reported.
      - moderate
      - The duplicate rule applies to search jobs only, and every reported tracking candidate writes a record with the running average of its cell and SSB index.
-     - ``top_track_15k`` to ``top_track_240k``, each over several periods with one record per reported candidate
+     - ``top_track_15k`` to ``top_track_240k`` (one record per reported candidate), ``test-seq`` (one cell over 11 periods); a top-level test over several periods is planned

@@ -216,6 +216,13 @@ Rates and budgets
    * - tracking power
      - datapath enables active in at most 3% of cycles with one SSB per 20 ms period at 15 kHz
 
+Search path
+-----------
+
+The PSS search and the candidate manager are not built yet. The rules below bind their design, and their tests are in the test plan.
+
+The candidate manager keeps three sorted lists of 16 entries, one per N_ID2. An entry that has a candidate in flight or is waiting for a retry is never replaced by a new peak, and every outcome returns to its entry by a fixed entry tag that does not change when the list is sorted, so an outcome only ever affects the entry that was dispatched. Dispatch is level-sensitive: an entry above the dispatch threshold is dispatched on any occurrence while a slot is free. When the ring answers a window open as stale, no candidate is created and the entry waits for its next peak. The duplicate rule (same N_ID within one symbol of a cell already reported by the job) applies to search jobs only.
+
 Unit sections
 -------------
 
