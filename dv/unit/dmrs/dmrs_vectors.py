@@ -12,7 +12,8 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "sss"))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "py"))
 import re_stim  # noqa: E402
-from dmrs_expect import dmrs_detect  # noqa: E402
+from dmrs_expect import dmrs_detect as script_detect  # noqa: E402
+from ffmodel.dmrs import dmrs_detect as model_detect  # noqa: E402
 
 THR = 0x0C00
 END_RESULT, END_FAIL, END_KILL = 0, 1, 2
@@ -44,6 +45,21 @@ def cases(rng):
     return out
 
 
+def first_difference(model, script):
+    """None when every field of the designer's expectation matches the model."""
+    for key, value in script.items():
+        if key not in model:
+            return f"{key} missing from the model"
+        mine, theirs = list(np.ravel(model[key])), list(np.ravel(value))
+        if len(mine) != len(theirs):
+            return f"{key} has {len(theirs)} values, model {len(mine)}"
+        for position, (a, b) in enumerate(zip(mine, theirs)):
+            if a != b:
+                where = f"[{position}]" if len(mine) > 1 else ""
+                return f"{key}{where} {b}, model {a}"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
@@ -57,21 +73,26 @@ def main():
         nid = cells[0]["nid"] if cells else int(rng.integers(0, 1008))
         rx, _ = re_stim.received(rng, cells, snr, 2, kind, cfo_sc=cfo)
         re, im = re_stim.rebuf_words(rx, nid % 3, peak=peak, rng=rng)
-        expect = dmrs_detect(re, im, nid, lmax, known, thr, args.antennas)
+        expect = model_detect(re, im, nid, lmax, known, thr, args.antennas)
+        difference = first_difference(expect, script_detect(re, im, nid, lmax, known, thr, args.antennas))
+        if difference:
+            sys.exit(f"case {number}: the designer's script differs from the model, {difference}")
         if kill_at:
             end = END_KILL
         else:
             end = END_FAIL if expect["fail"] else END_RESULT
-        soft = expect.get("soft", [0] * 864)
+        # a failed detection has no result or soft bits to check
+        reported = ("residual_cfo", "signal_power", "noise_power", "power_exp")
+        fields = [0] * len(reported) if expect["fail"] else [expect[key] for key in reported]
+        soft = [0] * 864 if expect["fail"] else expect["soft"]
         lines.append(" ".join(str(v) for v in (
             number % 8, number % 3, nid, LMAX_CODE[lmax], int(known >= 0), max(known, 0), thr, kill_at,
-            end, expect["issb"], expect["dmrs_metric"], expect.get("residual_cfo", 0),
-            expect.get("signal_power", 0), expect.get("noise_power", 0), expect.get("power_exp", 0))))
+            end, expect["issb"], expect["dmrs_metric"], *fields)))
         lines.append(" ".join(str(v) for v in soft))
         for w in range(256):
             lines.append(" ".join(f"{int(re[w][e])} {int(im[w][e])}" for e in range(8)))
         print(f"case {number}: end {end} issb {expect['issb']} metric {expect['dmrs_metric']} "
-              f"cfo {expect.get('residual_cfo')} sigma {expect['sigma']}")
+              f"cfo {fields[0]} sigma {expect['sigma']}")
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(f"{len(all_cases)}\n")
         handle.write("\n".join(lines) + "\n")

@@ -20,13 +20,15 @@ DMRS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
   $(RTL_DIR)/ff_dmrs.sv
 DMRS_ALL_SRCS := $(PKG_SRCS) $(DMRS_SRCS) $(DMRS_DIR)/tb_ff_dmrs.sv
 DMRS_PY := $(DMRS_DIR)/dmrs_vectors.py $(DMRS_DIR)/dmrs_expect.py dv/unit/sss/re_stim.py \
-  dv/unit/sss/sss_expect.py dv/py/ffmodel/cordic.py
+  dv/unit/sss/sss_expect.py $(wildcard dv/py/ffmodel/*.py)
 DMRS_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
 UNIT_TESTS += test-dmrs test-dmrs-min test-dmrs-icarus
 
 .PHONY: test-dmrs test-dmrs-min test-dmrs-icarus eval-dmrs
 
+# expected results come from ffmodel; the vector script stops on the first field where the
+# designer's expectation differs
 $(DMRS_BUILD)/vectors_rx2.txt: $(DMRS_PY)
 	@mkdir -p $(DMRS_BUILD)
 	$(PYTHON) $(DMRS_DIR)/dmrs_vectors.py $@ --antennas 2 > $(DMRS_BUILD)/vectors_rx2.log \

@@ -2,11 +2,16 @@
 """Frames, expected results and phase settings for the FFT engine testbench."""
 
 import argparse
+import pathlib
 import sys
 
 import numpy as np
 
-import fft_model
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "py"))
+
+import fft_model  # noqa: E402
+from ffmodel import fft as reference  # noqa: E402
 
 LANES = 8
 BEATS = 32
@@ -23,13 +28,40 @@ PHASES = [
 RESET_PHASE = 4
 
 
+class VectorError(Exception):
+    pass
+
+
+def first_difference(want, second):
+    """None when the designer's script reads the frame as the model does."""
+    for name, a, b in zip(("exponent", "shift"), want[2:], second[2:]):
+        if a != b:
+            return f"{name} {b}, model {a}"
+    for k in range(fft_model.N):
+        for part, a, b in (("re", want[0], second[0]), ("im", want[1], second[1])):
+            if a[k] != b[k]:
+                return f"bin {k} {part} {b[k]}, model {a[k]}"
+    return None
+
+
 def expected_output(frame):
-    """One frame through the engine arithmetic; replaceable by the project model."""
-    out_re, out_im, out_exp, _, sats = fft_model.fft_model(
+    """One frame through the project model, with the designer's script as a second reading."""
+    out_re, out_im, out_exp, shift = reference.fft(
+        frame["re"], frame["im"], frame["exp"], bool(frame["inverse"])
+    )
+    out_exp, shift = int(out_exp), int(shift)
+    script_re, script_im, script_exp, script_shift, sats = fft_model.fft_model(
         frame["re"], frame["im"], frame["inverse"], frame["exp"]
     )
+    difference = first_difference(
+        (out_re, out_im, out_exp, shift), (script_re, script_im, script_exp, script_shift)
+    )
+    if difference:
+        raise VectorError(
+            f"frame {frame['name']}: the designer's script differs from the model, {difference}"
+        )
     if sats:
-        raise AssertionError(f"model saturated on frame {frame['name']}")
+        raise VectorError(f"frame {frame['name']}: {sats} saturations in the designer's script")
     return out_re, out_im, out_exp
 
 
@@ -134,7 +166,7 @@ def make_frames(seed):
             "client": 0,
             "tag": 63,
             "inverse": 0,
-            "exp": 63 - fft_model.shift_count(re, im),
+            "exp": 63 - int(reference.shift_count(re, im)),
             "re": re,
             "im": im,
         },
@@ -145,9 +177,10 @@ def make_frames(seed):
 def check_numpy(frame, out_re, out_im, out_exp):
     """Compare one frame with numpy.fft within the worst-case rounding bound."""
     shift = out_exp - frame["exp"]
-    exact = fft_model.exact(frame["re"], frame["im"], frame["inverse"]) / 2.0**shift
+    x = frame["re"] + 1j * frame["im"]
+    exact = (np.fft.ifft(x) * fft_model.N if frame["inverse"] else np.fft.fft(x)) / 2.0**shift
     error = np.max(np.abs(out_re + 1j * out_im - exact))
-    bound = fft_model.error_bound(shift)
+    bound = reference.error_bound(shift)
     ok = error <= bound
     if "origin" in frame:
         origin = frame["origin"]
@@ -155,7 +188,7 @@ def check_numpy(frame, out_re, out_im, out_exp):
         scaled = (out_re + 1j * out_im) * 2.0**total / fft_model.N
         round_trip = np.max(np.abs(scaled - (origin["re"] + 1j * origin["im"])))
         # the first pass error passes the inverse with gain N, the second is scaled by 2^total / N
-        first = fft_model.error_bound(frame["exp"] - origin["exp"])
+        first = reference.error_bound(frame["exp"] - origin["exp"])
         limit = first + bound * 2.0**total / fft_model.N
         ok = ok and round_trip <= limit
     return ok, error, bound
@@ -178,15 +211,20 @@ def main():
     parser.add_argument("--seed", type=int, default=33)
     args = parser.parse_args()
 
-    frames = make_frames(args.seed)
+    # nothing is written unless the designer's script agrees with the model on every frame
+    try:
+        frames = make_frames(args.seed)
+        outputs = [expected_output(frame) for frame in frames]
+    except VectorError as problem:
+        print(f"vector generation stopped: {problem}")
+        return 1
     failures = 0
     with open(f"{args.outdir}/frames.txt", "w", encoding="ascii") as frames_file, open(
         f"{args.outdir}/expected.txt", "w", encoding="ascii"
     ) as expected_file:
         frames_file.write(f"{len(frames)}\n")
         expected_file.write(f"{len(frames)}\n")
-        for frame in frames:
-            out_re, out_im, out_exp = expected_output(frame)
+        for frame, (out_re, out_im, out_exp) in zip(frames, outputs):
             ok, error, bound = check_numpy(frame, out_re, out_im, out_exp)
             if not ok:
                 failures += 1

@@ -1,17 +1,22 @@
 """Stimulus and check of the ingress unit test.
 
 gen writes the beat schedule that tb_ff_ingress replays. check reads the testbench log
-and compares every presented sample with ingress_expect, using the beats that the
-testbench saw written into the FIFO.
+and compares every presented sample with the ingress function of ffmodel, using the beats
+that the testbench saw written into the FIFO.
 """
 
 import argparse
 import os
+import pathlib
 import sys
 
 import numpy as np
 
-import ingress_expect as model
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "py"))
+
+import ingress_expect as script  # noqa: E402
+from ffmodel import ingress as model  # noqa: E402
 
 BLOCK = 256
 FIRST_BLOCK = 0x1234_56
@@ -126,26 +131,93 @@ def pack(values, num_ant, beat):
 QUICK = ("d2_240k", "drop_d2", "saturation")
 
 
+class VectorError(Exception):
+    pass
+
+
+def plain(sample):
+    """The sample with its mantissas as (I, Q) tuples of ints, one per antenna."""
+    return tuple(sample[:-1]) + ([tuple(int(x) for x in pair) for pair in sample[-1]],)
+
+
+def same_sample(a, b):
+    return plain(a) == plain(b)
+
+
+def first_difference(want, second):
+    """None when the designer's script presents what the model presents."""
+    for kind in ("ssb", "search"):
+        for position, (a, b) in enumerate(zip(want[kind], second[kind])):
+            if not same_sample(a, b):
+                return f"{kind} sample {position} {plain(b)}, model {a}"
+        if len(want[kind]) != len(second[kind]):
+            return f"{len(second[kind])} {kind} samples, model {len(want[kind])}"
+    if want["saturated"] != second["saturated"]:
+        return f"{second['saturated']} saturations, model {want['saturated']}"
+    return None
+
+
+def settings(scenario, num_ant, received, start):
+    return (first_index(scenario), scenario.dec, scenario.nco_step, scenario.floor, scenario.headroom,
+            num_ant, received, start)
+
+
+def model_output(scenario, values, num_ant, received, start):
+    want = model.ingress(values, *settings(scenario, num_ant, received, start))
+    return dict(want, ssb=[plain(v) for v in want["ssb"]], search=[plain(v) for v in want["search"]])
+
+
+def expected(scenario, values, num_ant, received, start):
+    """The model's output, read a second time by the designer's script."""
+    want = model_output(scenario, values, num_ant, received, start)
+    try:
+        second = script.ingress(values, *settings(scenario, num_ant, received, start))
+    except ValueError as problem:
+        raise VectorError(f"{scenario.name}: the designer's script stops, {problem}") from None
+    difference = first_difference(want, second)
+    if difference:
+        raise VectorError(f"{scenario.name}: the designer's script differs from the model, {difference}")
+    return want
+
+
+def nominal_stream(plan):
+    """Received and start flags of a schedule without lost beats."""
+    received = [run for _, run in plan]
+    start = [run and (beat == 0 or not received[beat - 1]) for beat, run in enumerate(received)]
+    return received, start
+
+
 def selected(quick):
     return [(n, s) for n, s in enumerate(SCENARIOS) if not quick or s.name in QUICK]
 
 
 def generate(folder, num_ant, quick):
+    # the model and the designer's script must agree on every scenario before anything is written
+    stimuli = []
+    for number, scenario in selected(quick):
+        beats = beat_count(scenario)
+        values = samples_for(scenario, num_ant, beats)
+        plan = schedule(scenario, beats)
+        try:
+            expected(scenario, values, num_ant, *nominal_stream(plan))
+        except VectorError as problem:
+            print(f"vector generation stopped: {problem}")
+            return 1
+        stimuli.append((number, scenario, values, plan))
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "stimulus.txt"), "w", encoding="ascii") as handle:
-        for number, scenario in selected(quick):
-            beats = beat_count(scenario)
-            values = samples_for(scenario, num_ant, beats)
+        for number, scenario, values, plan in stimuli:
             np.save(os.path.join(folder, f"{scenario.name}.npy"), values)
             handle.write(f"S {number} {scenario.dec} {scenario.nco_step & 0xFFFFFFFF:08x} "
                          f"{scenario.floor} {scenario.headroom}\n")
             base = first_index(scenario)
-            for beat, (idle, run) in enumerate(schedule(scenario, beats)):
+            for beat, (idle, run) in enumerate(plan):
                 handle.write(f"B {idle} {int(run)} {base + 2 * beat:012x} "
                              f"{pack(values, num_ant, beat):032x}\n")
             # a short pause without a lost beat, then the end of the scenario
             handle.write("E\n")
         handle.write("X\n")
+    return 0
 
 
 def parse_log(path, num_ant):
@@ -182,7 +254,7 @@ def compare(name, kind, got, want):
     if len(got) != len(want):
         return f"{name}: {len(got)} {kind} samples, expected {len(want)}"
     for a, b in zip(got, want):
-        if tuple(a[:3]) != tuple(b[:3]) or [tuple(v) for v in a[-1]] != [tuple(v) for v in b[-1]]:
+        if not same_sample(a, b):
             return f"{name}: {kind} sample {a} differs from expected {b}"
     return None
 
@@ -213,8 +285,11 @@ def check(folder, log, num_ant, quick):
             start.append(bool(taken) and (previous_low is None or low > previous_low))
             if taken:
                 previous_low = low
-        want = model.ingress(values, base, scenario.dec, scenario.nco_step, scenario.floor,
-                             scenario.headroom, num_ant, received, start)
+        try:
+            want = expected(scenario, values, num_ant, received, start)
+        except VectorError as problem:
+            failures.append(str(problem))
+            want = model_output(scenario, values, num_ant, received, start)
         for kind in ("ssb", "search"):
             problem = compare(scenario.name, kind, run[kind], want[kind])
             if problem:
@@ -270,8 +345,7 @@ def main(argv=None):
     parser.add_argument("--quick", action="store_true", help="the short set run in Icarus")
     args = parser.parse_args(argv)
     if args.command == "gen":
-        generate(args.folder, args.antennas, args.quick)
-        return 0
+        return generate(args.folder, args.antennas, args.quick)
     return check(args.folder, args.log, args.antennas, args.quick)
 
 

@@ -25,7 +25,9 @@ UNIT_TESTS += test-ingress test-ingress-min test-ingress-icarus test-ingress-ica
 
 INGRESS_STIMULI := $(foreach s,full min full-quick min-quick,$(INGRESS_BUILD)/stim-$(s)/stimulus.txt)
 
-$(INGRESS_STIMULI): $(INGRESS_BUILD)/stim-%/stimulus.txt: $(INGRESS_SCRIPT) $(INGRESS_DIR)/ingress_expect.py
+# gen stops on the first sample where the designer's script and ffmodel differ on the planned stream
+$(INGRESS_STIMULI): $(INGRESS_BUILD)/stim-%/stimulus.txt: $(INGRESS_SCRIPT) $(INGRESS_DIR)/ingress_expect.py \
+  dv/py/ffmodel/ingress.py dv/py/ffmodel/common.py
 	@mkdir -p $(INGRESS_BUILD)/stim-$*
 	$(PYTHON) $(INGRESS_SCRIPT) gen $(INGRESS_BUILD)/stim-$* --antennas $(call ingress_ant,$*) \
 	  $(call ingress_quick,$*) || $(call INGRESS_FAIL,ingress-stimulus-$*)
@@ -45,7 +47,8 @@ $(INGRESS_BUILD)/icarus-full.vvp $(INGRESS_BUILD)/icarus-min.vvp: \
 	  $(INGRESS_SRCS) 2> $(INGRESS_BUILD)/icarus-$*.log \
 	  || { tail -n 30 $(INGRESS_BUILD)/icarus-$*.log; $(call INGRESS_FAIL,test-ingress-icarus-$*); }
 
-# the testbench logs every beat and output, the script checks them against the expectation
+# the testbench logs every beat and output, the script checks them against ffmodel on the
+# stream the FIFO took, and fails where the designer's script reads that stream otherwise
 test-ingress: $(INGRESS_BUILD)/full/Vtb_ff_ingress $(INGRESS_BUILD)/stim-full/stimulus.txt
 	@$(RUN_TEST) test-ingress $(INGRESS_BUILD)/test-ingress.log sh -c \
 	  "$< $(VERILATOR_RUN_FLAGS) +stim=$(INGRESS_BUILD)/stim-full/stimulus.txt \
