@@ -10,6 +10,8 @@ rtl/ff_ingress_hb_pkg.sv
 rtl/ff_ingress_nco_pkg.sv
 rtl/ff_ingress_pkg.sv
 rtl/ff_meas_log_pkg.sv
+rtl/ff_pss_pkg.sv
+rtl/ff_pss_spectra_pkg.sv
 rtl/ff_regs_pkg.sv
 rtl/ff_ring_pkg.sv
 rtl/ff_seq_pkg.sv
@@ -69,6 +71,11 @@ rtl/ff_ingress_nco.sv
 rtl/ff_ingress_scale.sv
 rtl/ff_meas.sv
 rtl/ff_meas_log.sv
+rtl/ff_pss_collect.sv
+rtl/ff_pss_issue.sv
+rtl/ff_pss_lag.sv
+rtl/ff_pss_result.sv
+rtl/ff_pss_search.sv
 rtl/ff_ram_1p.sv
 rtl/ff_ram_1r1w.sv
 rtl/ff_rebuf.sv
