@@ -1,7 +1,8 @@
 `verilator_config
 
-// package constants and types serve a subset of the units each
-lint_off -rule UNUSEDPARAM -file "*/ff_pkg.sv"
+// package constants and types serve a subset of the units each, and a
+// package of a unit not yet instantiated at the top level serves none
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
 // the field name follows the register specification, and Verilator renames it in its generated C++
 lint_off -rule SYMRSVDWORD -file "*/ff_pkg.sv" -match "*abort*"
