@@ -500,4 +500,33 @@ package ff_pkg;
   localparam int unsigned DescriptorWords = 32;
   typedef logic [DescriptorWords-1:0][31:0] ff_descriptor_t;
 
+  // candidate manager and sequencer, search jobs
+  localparam int unsigned ListEntries = 16;
+  localparam int unsigned EntryTagW = 6;
+
+  typedef logic [EntryTagW-1:0] ff_entry_tag_t;
+
+  // a list entry asks for a candidate
+  typedef struct packed {
+    ff_entry_tag_t tag;
+    logic [1:0] nid2;
+    ff_sidx_t coarse_timing;
+    ff_cfo_t coarse_cfo;
+    logic [15:0] metric;
+    logic retry;
+    logic exclude_valid;
+    logic [8:0] exclude_nid1;
+  } ff_dispatch_t;
+
+  // what became of a dispatch, returned by its entry tag
+  typedef struct packed {
+    ff_entry_tag_t tag;
+    logic created;
+    ff_end_e code;
+    logic [8:0] nid1;
+    logic second_valid;
+    logic [8:0] second_nid1;
+    logic second_dominant;
+  } ff_outcome_t;
+
 endpackage
