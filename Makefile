@@ -34,6 +34,7 @@ all: lint elab test
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 -include dv/model.mk
+-include dv/perf.mk
 
 results-reset:
 	@mkdir -p $(BUILD)

@@ -15,7 +15,8 @@ Tests and targets
 
 - Tracking over many burst periods (review cases R5 and R6 at the top level) and the 3% tracking power target have no top-level test in ``make test``. The stream must carry the job's real input rate, so one 20 ms period at 15 kHz takes 7.4 million cycles. The power figure so far comes from ``test-seq-power``, which uses stand-in units.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
-- The quantization loss, the N_ID accuracy at −3 dB and the residual CFO target are measured by separate make targets outside ``make test`` (see the performance section), not by every CI run.
+- The quantization loss, the N_ID accuracy at −3 dB and the residual CFO target are measured by ``make perf`` outside ``make test``, not by every CI run. Those measurements start at the capture ring, so the halfband chain and the PSS search are not in them.
+- With one antenna the N_ID accuracy at −3 dB is 98.56% against the 99% target, at the 1% false-alarm thresholds (``make perf-detect``, which fails for this reason). Two antennas reach 100.00%.
 - ``make test`` takes longer than the ten minutes aimed at on a 2-core machine. Most of the time goes to the Verilator builds of the unit testbenches and of the two top-level builds.
 
 Design weaknesses

@@ -44,6 +44,7 @@ runs the CI flow on a clean clone: it installs the Python packages into `build/v
 | `make elab` | Yosys with read_slang on both builds, failing on an unintended latch, a combinational loop or a conflicting driver |
 | `make test` | unit and top-level tests, with assertions on and random initial state |
 | `make latency` | the four latency tests, with the worst record latency per numerology |
+| `make perf` | the quantization loss, N_ID accuracy, residual CFO and RTL bit-exactness measurements (about half an hour on 8 cores) |
 
 ## Measured results
 
@@ -54,9 +55,14 @@ runs the CI flow on a clean clone: it installs the Python packages into `build/v
 | the same at 120 kHz | 20,000 cycles | 9,039 cycles | `make latency` |
 | the same at 240 kHz | 20,000 cycles | 8,851 cycles | `make latency` |
 | tracking datapath enables, one SSB per 20 ms at 15 kHz, with stand-in units | 3% of cycles | 1.944% | `make test-seq-power` |
-| residual CFO RMS at 0 dB after fine sync, DMRS estimate alone, two antennas | 2% of the subcarrier spacing | 0.47% | `make eval-dmrs` |
+| quantization loss at 90% detection and 1% false alarm per window, two antennas, 2,000 trials per point | 0.5 dB | −0.01 dB | `make perf-quant` |
+| correct N_ID among detections at −3 dB, three-path channel, offsets across ±1.25 subcarriers, two antennas | 99% | 100.00% | `make perf-detect` |
+| the same with one antenna | 99% | 98.56%, missed | `make perf-detect` |
+| residual CFO RMS at 0 dB, two antennas | 2% of the subcarrier spacing | 0.488% | `make perf-detect` |
+| the same with one antenna | 2% of the subcarrier spacing | 0.697% | `make perf-detect` |
+| RTL bit-exact against the bit-accurate model | 100 trials | 100 of 100 | `make perf-rtl-exact` |
 
-The latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The quantization loss and the N_ID accuracy at −3 dB have not been measured yet, and no layout has been run on the whole block.
+The latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The signal-path figures run the candidate path from the ring onward; the halfband chain and the PSS search are not in them, and each candidate takes the nearest of the five search hypotheses as its coarse CFO. No layout has been run on the whole block.
 
 ## Known issues
 
