@@ -35,6 +35,7 @@ all: lint elab test
 -include dv/tb/top.mk
 -include dv/model.mk
 -include dv/perf.mk
+-include dv/coverage.mk
 
 results-reset:
 	@mkdir -p $(BUILD)

@@ -293,3 +293,186 @@ Planned tests
 -------------
 
 The candidate manager will get a directed test in which a stronger new cell arrives while the weakest entry of a list has a candidate in flight and all slots are busy. The in-flight entry must not be replaced, its outcome must return to it, and the new cell must be dispatched and reported once a slot frees. A second directed test dispatches an entry after its samples have been overwritten and checks that no candidate is created and the entry waits for its next peak.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL together with the cover points above. It builds both top-level testbenches again under ``build/coverage`` with ``--coverage-line`` and ``--coverage-user``, and runs every top-level test that runs in Verilator with the case files and plusargs of ``make test``. It also runs the unit tests listed in ``dv/coverage.mk``, each of which reaches code that no top-level test reaches. The data of the passing tests is merged with ``verilator_coverage``, and ``build/coverage/report`` receives the summary, the merged data, an lcov file, annotated sources and the list of uncovered lines and arms.
+
+The target fails when a test fails or writes no coverage data, when line or branch coverage is below 90%, when a module with procedural code has no coverage point, when an exclusion is malformed or covers no point, when code excluded as unreachable or elaboration-only was hit, or when a cover point is not hit.
+
+Verilator places a line point on each procedural statement and a branch point on each arm of an ``if``, each case item and each side of a conditional operator. A line is covered when a point on it ran. An arm is counted once per source position, over all instances and both builds. Continuous assignments without a conditional operator and the functions of packages carry no point, and ``rtl/macros`` is left out. Verilator 5.052 loses the count of an arm that ends in a ``return`` statement, so such an arm and its lines appear as missed even when they ran. The report marks them and counts them as missed, which makes the figures a lower bound.
+
+The cover points are ``cover property`` statements in ``dv/coverage_points.sv``, which is bound into ``ff_tb_top`` in the coverage builds only. Their counts are read from the merged data, because ``get_coverage()`` returns 0 in Verilator.
+
+.. list-table:: Cover statements
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Observed as
+   * - every numerology tracked and reported, with two antennas
+     - a cell record of a tracking job becomes visible, for each SCS, in the default build
+   * - offsets of ±0.25 and ±1.25 subcarriers
+     - a cell record is built with a total CFO within 0.25 subcarrier of each offset
+   * - SSB end in the first, middle and last quarter of a block
+     - a cell record whose last SSB sample, from its fine timing, falls in samples 0 to 63, 96 to 159 or 192 to 255 of a ring block
+   * - four candidates queued
+     - four slots hold live candidates with complete windows
+   * - a tracked entry that ends in a failure
+     - a slot of a tracking job ends as a failure
+   * - job ring wrap, empty and refilled, result ring full and drained
+     - JOB_CI advances from the last entry, a job starts after JOB_EMPTY, RESULT_FULL is raised, and RESULT_WAIT clears
+   * - each malformed and each unsupported reason
+     - a descriptor is decoded with each reason of the interface specification, the unsupported reasons only on well-formed descriptors that the block rejects
+   * - backpressure on AW, W, AR, B and R, SLVERR and DECERR
+     - valid without ready on AW, W and AR, a write response owed while the memory withholds B, a gap inside a read burst, and each error response on R and B
+   * - stream bursts of 8 and 64 beats
+     - 8 and 64 back-to-back accepted beats
+   * - abort in flight and with no job, ENABLE cleared with a prefetched job
+     - ABORT with a live slot, ABORT with no job active, and ENABLE falling while a job is prefetched
+   * - hard reset with a job active and one prefetched, access in the first cycle after it
+     - the reset port falls one cycle after a job was active with another prefetched, and PSEL is high in the first cycle after the block's reset ends
+   * - each of the ten interrupt causes
+     - each cause event taken by IRQ_STATUS
+
+``dv/coverage_exclusions.txt`` holds one exclusion per line, with the file and line range, a kind and the reason. Kind ``unreachable`` marks code the design cannot reach, such as the default arm of a full case. Kind ``elaboration`` marks a function that is called only for a localparam. Kind ``verification`` marks assertion-only or simulation-only code. Code of the first two kinds must show no hit.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Lines
+     - Kind
+     - Reason
+   * - ``ff_ram_1p.sv`` 25 to 88, ``ff_ram_1r1w.sv`` 22 to 73
+     - elaboration
+     - the macro choice functions set localparams only
+   * - ``ff_dmrs_sss.sv`` 34 to 54
+     - elaboration
+     - the state tables of the two m-sequences are localparams
+   * - ``ff_fft_twiddle.sv`` 32 to 44
+     - elaboration
+     - ``lane_factor`` sets a localparam of each lane
+   * - ``ff_demod.sv`` 257
+     - unreachable
+     - a request fires only in the three request states that the case lists
+   * - ``ff_dmrs.sv`` 692, ``ff_meas.sv`` 354, ``ff_seq_track.sv`` 357
+     - unreachable
+     - default arm of a case that lists every state of its enum
+
+Results
+~~~~~~~
+
+The figures come from one run of ``make coverage`` with two jobs, which took 11.4 minutes of wall time and 21.4 minutes of processor time. All 25 top-level tests and 14 unit tests passed. The run measured the RTL before the PSS search was instantiated in ``ff_cell_search``, so the ``ff_pss_*`` modules had no coverage point yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 34 24
+
+   * - Measure
+     - Target
+     - Measured
+     - Make target
+   * - line coverage
+     - 90%
+     - 99.1% (5,227 of 5,276 lines)
+     - ``make coverage``
+   * - branch coverage
+     - 90%
+     - 98.0% (1,866 of 1,905 arms)
+     - ``make coverage``
+   * - cover points
+     - 12 of 12
+     - 10 of 12
+     - ``make coverage``
+
+The target failed on the two cover points that were not hit.
+
+.. list-table:: Cover points not hit
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Cover point
+     - Not hit
+     - Test that would reach it
+   * - each malformed and each unsupported reason
+     - NUM_CELLS of zero in a tracking job, RASTER_COUNT of zero in an initial job, initial and neighbour jobs as unsupported
+     - ``top_job_ring_wrap`` or ``top_unsupported_min`` with those three descriptors added
+   * - backpressure on AW, W, AR, B and R
+     - AR never waited for ready
+     - ``top_axi_stress`` posts one job, so one descriptor read, and it met ready; several jobs or a withheld AR ready would reach it
+
+.. list-table:: Lowest files
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - File
+     - Lines
+     - Branches
+     - Missed
+   * - ``ff_fft_twiddle.sv``
+     - 88.9%
+     - 72.7%
+     - the case arms of ``low_index``, which end in a return
+   * - ``ff_demod_metric.sv``
+     - 90.7%
+     - 91.7%
+     - a zero denominator and a saturated metric
+   * - ``ff_ingress_scale.sv``
+     - 94.3%
+     - 86.7%
+     - the clamp arms, which end in a return
+   * - ``ff_fine_sync.sv``
+     - 95.2%
+     - 94.1%
+     - a positive angle wrap, CFO saturation, zero energy and a peak at or above the energy
+   * - ``ff_dmrs_eq.sv``
+     - 95.9%
+     - 86.2%
+     - the saturation arms, which end in a return
+
+Of the 49 missed lines and 39 missed arms, 30 lines and 24 arms belong to arms that end in a return. The counts around each of them show that it ran, except that for each pair of saturation arms only one of the two is known to have run. The others are real gaps.
+
+.. list-table:: Gaps
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - File
+     - Lines
+     - What would reach them
+   * - ``ff_fine_sync.sv``
+     - 542 to 543
+     - a fine-sync unit case whose split estimate leads the cyclic-prefix estimate by more than half a turn, the mirror of the case that reaches line 546
+   * - ``ff_fine_sync.sv``
+     - 552 to 555
+     - a candidate whose coarse CFO lies near the 20-bit limit, which only the PSS search or a unit case can issue, because a tracking descriptor holds 16 bits
+   * - ``ff_fine_sync.sv``
+     - 614 to 619
+     - a fine-sync unit case with an all-zero window, and one whose correlation peak reaches the window energy
+   * - ``ff_fine_sync.sv``, ``ff_demod.sv``
+     - 272, 322
+     - a beat after the last one requested, which the ring never sends, so no test reaches these default arms
+   * - ``ff_demod_metric.sv``
+     - 136 to 141
+     - a demodulator unit case with zero energy in the metric window, and one whose metric exceeds its maximum
+   * - ``ff_ingress_bfp.sv``
+     - 63 to 64
+     - an ingress unit case with a full-scale block and the largest headroom, so that the exponent is clamped
+   * - ``ff_meas.sv``
+     - 267
+     - a measurement unit case that averages more than 255 SSBs of one cell
+   * - ``ff_seq_track.sv``
+     - 408
+     - a tracking job whose first occurrence lies a whole number of periods after the warm-up bound
+   * - ``ff_seq_track.sv``
+     - 491
+     - a tracked occurrence that waits because no slot is free, as in the planned candidate-manager test
+   * - ``ff_seq_track.sv``
+     - 561 to 562
+     - an ABORT while a tracked candidate waits for its slot
+   * - ``ff_sss.sv``
+     - 171
+     - an SSS result held because the DMRS detector is not ready, from an SSS unit case with the result ready withheld
+
+In the ring's own sample count, which includes the ingress delay, the late SSB of ``top_latency_15k`` and ``top_latency_30k`` ends in the first quarter of the next block. Only the 120 and 240 kHz latency tests end an SSB in the last quarter.

@@ -1,0 +1,49 @@
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_DATA := $(COVERAGE_DIR)/data
+COVERAGE_REPORT := $(COVERAGE_DIR)/report
+COVERAGE_RESULTS := $(COVERAGE_DIR)/results.txt
+COVERAGE_POINTS := dv/coverage_points.sv
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_JOBS ?= 2
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# every top-level test that runs in Verilator, on the same case files and plusargs as make test
+COVERAGE_TOP_TESTS = $(filter-out top_ffwave_selfcheck %_iverilog,$(TOP_TESTS))
+
+# unit tests that reach lines or branch arms no top-level test reaches
+COVERAGE_UNIT_TESTS := test-seq test-dmrs test-demod test-common-fifo test-common-ram \
+  test-fine-sync test-sss-min test-fft test-meas test-ring test-dma-error test-dma-kill test-csr \
+  test-common-reset
+
+COVERAGE_TESTS = $(COVERAGE_TOP_TESTS) $(COVERAGE_UNIT_TESTS)
+
+# Each test writes its data to a file named after its make target. The top-level rules are
+# expanded once by call while $@ is still empty, so for them the name keeps a dollar sign.
+COVERAGE_FILE = +verilator+coverage+file+$(abspath $(COVERAGE_DATA))/$$(if $$@,$$@,$$$$@).dat
+
+# The coverage tables are one function per model that gcc takes many minutes to optimize, so
+# code that runs once at start is compiled without optimization.
+COVERAGE_SIM_FLAGS = $(filter-out -CFLAGS -O1,$(VERILATOR_SIM_FLAGS)) -MAKEFLAGS OPT_FAST=-O1 \
+  -MAKEFLAGS OPT_SLOW=-O0 $(COVERAGE_FLAGS)
+
+.PHONY: coverage
+
+# the tests run through their own rules, with the build directory moved under $(COVERAGE_DIR)
+coverage:
+	@rm -rf $(COVERAGE_DATA) $(COVERAGE_REPORT) $(COVERAGE_RESULTS)
+	@mkdir -p $(COVERAGE_DATA) $(COVERAGE_REPORT)
+	@$(MAKE) -k -j$(COVERAGE_JOBS) --no-print-directory BUILD=$(COVERAGE_DIR) \
+	  VERILATOR_SIM_FLAGS='$(COVERAGE_SIM_FLAGS)' TB_SRCS='$(TB_SRCS) $(COVERAGE_POINTS)' \
+	  VERILATOR_RUN_FLAGS='$(VERILATOR_RUN_FLAGS) $(COVERAGE_FILE)' \
+	  $(COVERAGE_TESTS) || true
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE_REPORT)/merged.dat --write-info $(COVERAGE_REPORT)/coverage.info \
+	  --annotate $(COVERAGE_REPORT)/annotated \
+	  $$(awk '$$1 == "PASS" {print "$(COVERAGE_DATA)/" $$2 ".dat"}' $(COVERAGE_RESULTS) 2>/dev/null | \
+	  while read f; do [ -s "$$f" ] && echo "$$f"; done) > $(COVERAGE_REPORT)/merge.log 2>&1 \
+	  || echo "coverage data not merged, see $(COVERAGE_REPORT)/merge.log"
+	@$(PYTHON) scripts/coverage_report.py --data $(COVERAGE_REPORT)/merged.dat \
+	  --filelist $(FLIST_DEFAULT) --exclusions $(COVERAGE_EXCLUSIONS) --points $(COVERAGE_POINTS) \
+	  --plan doc/verification.rst --results $(COVERAGE_RESULTS) --test-data $(COVERAGE_DATA) \
+	  --tests "$(COVERAGE_TESTS)" --uncovered $(COVERAGE_REPORT)/uncovered.txt \
+	  > $(COVERAGE_REPORT)/summary.txt; status=$$?; cat $(COVERAGE_REPORT)/summary.txt; exit $$status
