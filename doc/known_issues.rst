@@ -8,7 +8,6 @@ Features not built yet
 
 - PSS search and candidate manager: not built yet. Initial and neighbour jobs are decoded and counted but complete with status unsupported, and the FFT engine's search port is tied off.
 - Review cases 3, 5 and 7 and second-review case R4 concern the search path. Their rules are in the specification and their tests in the test plan, but they cannot run until the search path exists.
-- The coverage target is not in place yet.
 
 Tests and targets
 -----------------
@@ -17,6 +16,8 @@ Tests and targets
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
 - The quantization loss, the N_ID accuracy at −3 dB and the residual CFO target are measured by ``make perf`` outside ``make test``, not by every CI run. Those measurements start at the capture ring, so the halfband chain and the PSS search are not in them.
 - With one antenna the N_ID accuracy at −3 dB is 98.56% against the 99% target, at the 1% false-alarm thresholds (``make perf-detect``, which fails for this reason). Two antennas reach 100.00%.
+- ``make coverage`` reaches 99.1% of lines and 98.0% of branches, but 2 of the 12 cover points of the test plan are not hit: no test sends a descriptor with NUM_CELLS 0 or RASTER_COUNT 0, and no descriptor read meets AR backpressure. Coverage is not yet part of CI, because the PSS search is in the file list without being instantiated.
+- In ``top_latency_15k`` and ``top_latency_30k`` the SSB placed late in a block ends, after the ingress delay, in the first quarter of the next ring block, so only the 120 and 240 kHz latency tests exercise an SSB end late in a block.
 - ``make test`` takes longer than the ten minutes aimed at on a 2-core machine. Most of the time goes to the Verilator builds of the unit testbenches and of the two top-level builds.
 
 Design weaknesses
