@@ -36,6 +36,7 @@ all: lint elab test
 -include dv/model.mk
 -include dv/perf.mk
 -include dv/coverage.mk
+-include dv/formal.mk
 
 results-reset:
 	@mkdir -p $(BUILD)

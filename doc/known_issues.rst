@@ -23,6 +23,9 @@ Tests and targets
 Design weaknesses
 -----------------
 
+- The capture ring answers a window as neither stale nor bad when it is opened behind the samples already received but ahead of the last written word, and then reports it complete without its samples having been written. The sequencer only opens windows ahead of the stream, so no test reaches it, and the formal harness assumes it away.
+- The formal proof of the capture ring is bounded at depth 14, which never reaches a written window, so its window properties rest on the ring's testbench (``make formal``).
+
 - The FFT engine never shifts a frame left, so small input frames lose precision (samples within ±40 give about 44 dB SNR). The demodulator must fill most of the 16 bits.
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.
 - Fine sync's earliest-path rule at the default fraction picked the 12-sample path of the three-path channel in one unit case, where the paths at 0 and 1 samples partly cancelled. The FFT window is then late for the first path.

@@ -240,7 +240,7 @@ module ff_ring_read #(
     a_beat_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
         beat_valid_o[c] && !beat_ready_i[c] && !fifo_flush
-    ) || (beat_valid_o[c] && $stable(
+    ) || (beat_valid_o[c] && beat_o == $past(
         beat_o
     )))
     else $error("read beat changed while stalled");
