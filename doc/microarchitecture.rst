@@ -20,7 +20,7 @@ The block is a chain of units on one clock. The stream interface and the timebas
    m_axi <--> AXI4 manager <-- result DMA <------------------ + DMRS       |  PSS search
                                                               +------------+
 
-The PSS search is built and tested on its own, and the candidate manager is not built yet, so neither is instantiated at the top level and the FFT engine's port for the PSS search is tied off.
+The PSS search and the candidate manager are built and tested on their own but are not yet instantiated at the top level, so the FFT engine's port for the PSS search is tied off.
 
 Conventions
 -----------
@@ -219,7 +219,7 @@ Rates and budgets
 Search path
 -----------
 
-The candidate manager is not built yet. The rules below bind its design, and its tests are in the test plan.
+The rules below bind the candidate manager, whose section follows with the unit sections.
 
 The candidate manager keeps three sorted lists of 16 entries, one per N_ID2. An entry that has a candidate in flight or is waiting for a retry is never replaced by a new peak, and every outcome returns to its entry by a fixed entry tag that does not change when the list is sorted, so an outcome only ever affects the entry that was dispatched. Dispatch is level-sensitive: an entry above the dispatch threshold is dispatched on any occurrence while a slot is free. When the ring answers a window open as stale, no candidate is created and the entry waits for its next peak. The duplicate rule (same N_ID within one symbol of a cell already reported by the job) applies to search jobs only.
 
@@ -232,6 +232,7 @@ Unit sections
 .. include:: units/ring.rst
 .. include:: units/fft.rst
 .. include:: units/pss.rst
+.. include:: units/cand.rst
 .. include:: units/fine_sync.rst
 .. include:: units/demod.rst
 .. include:: units/sss.rst

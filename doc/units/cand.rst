@@ -1,0 +1,462 @@
+Candidate manager
+=================
+
+``ff_cand_mgr`` turns the lag powers of the PSS search into candidate requests for the sequencer. It keeps a running noise floor per N_ID2, reports the lags that pass the CFAR test and are local maxima, removes the echoes of stronger peaks with a dominance mask, and keeps three sorted lists of 16 entries, one per N_ID2. A peak merges into the entry at the same timing phase within the burst period, so a cell seen in several bursts builds up one entry. An entry whose accumulated metric is above the dispatch threshold is dispatched on the occurrence that updated it, and the outcome of every dispatch comes back by the entry's fixed tag.
+
+The unit runs on its own gated clock. The lags are processed one per cycle, so a block (48 beats of 8 lags) takes 384 cycles plus a few cycles per region, against 1,536 cycles per block at 240 kHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Content
+   * - ``ff_cand_mgr``
+     - top level, dispatch queue and output register, outcome queue, counts, done and idle
+   * - ``ff_cand_lag``
+     - beat intake, lag pipeline, CFAR test, local maxima, bin selection, bin maxima, block phase
+   * - ``ff_cand_floor``
+     - noise floors, region thresholds and floor update
+   * - ``ff_cand_mask``
+     - block peak buffers, bin history, dominance test, peak metric and phase
+   * - ``ff_cand_list``
+     - the three lists, peak updates, outcomes, retry scan and requests
+   * - ``ff_cand_pkg``
+     - entry, peak and request types, states and constants
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 26 42
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock, reset
+     - gated clock of the unit, internal active-low reset
+   * - ``job_i``
+     - in
+     - ``ff_job_par_t``
+     - ``retry_budget`` (RETRY) of the active job
+   * - ``ctrl_i``
+     - in
+     - ``ff_csr_ctrl_t``
+     - SEARCH_CFAR, SEARCH_DISPATCH, SEARCH_DOMINANCE and SEARCH_MERGE
+   * - ``cells_wanted_i``
+     - in
+     - ``logic [7:0]``
+     - CELLS_WANTED of the active job, 0 for no early end
+   * - ``period_i``
+     - in
+     - ``ff_sidx_t``
+     - burst period in SSB-rate samples, from 16,384 to 2^24 − 1
+   * - ``start_i``
+     - in
+     - pulse
+     - a new job: empty the lists and zero every count
+   * - ``clear_i``
+     - in
+     - pulse
+     - a new raster point: empty the lists and count the pending retries as retired
+   * - ``run_i``
+     - in
+     - level
+     - process search blocks; low between blocks flushes the last block
+   * - ``pss_valid_i``, ``pss_ready_o``, ``pss_i``
+     - in, out, in
+     - handshake, ``pss_t``
+     - lag powers from the PSS search (``ff_pss_out_t``)
+   * - ``dispatch_valid_o``, ``dispatch_ready_i``, ``dispatch_o``
+     - out, in, out
+     - handshake, ``dispatch_t``
+     - candidate request to the sequencer (``ff_dispatch_t``)
+   * - ``outcome_valid_i``, ``outcome_i``
+     - in
+     - pulse, ``outcome_t``
+     - what became of a dispatch (``ff_outcome_t``), taken in any cycle
+   * - ``done_o``
+     - out
+     - flop
+     - CELLS_WANTED is not zero and that many cells have been reported
+   * - ``retired_count_o``
+     - out
+     - ``logic [15:0]``
+     - RETIRED of the completion: entries retired plus retries pending
+   * - ``settled_o``
+     - out
+     - flop
+     - no outcome is queued or being applied, and the counts are final
+   * - ``idle_o``
+     - out
+     - flop
+     - no work in progress, no outcome queued, nothing to dispatch
+
+The module takes the types ``pss_t``, ``dispatch_t`` and ``outcome_t`` as parameters. ``dispatch_valid_o`` and ``dispatch_o`` are held until the transfer, except that ``start_i`` and ``clear_i`` withdraw the offer. No handshake is accepted while ``rst_ni`` is low, and ``pss_ready_o`` and ``dispatch_valid_o`` are low then. Outcomes have no ready and must not arrive during reset.
+
+The sequencer must keep to these rules, which the assertions check:
+
+- every dispatch it takes is answered by exactly one outcome with the same tag, and at most 16 outcomes are outstanding;
+- ``start_i`` and ``clear_i`` are given only when every dispatch taken has been answered and ``settled_o`` is high, and never in a cycle in which a dispatch is taken;
+- it reads ``retired_count_o`` for the completion only once ``settled_o`` is high after the job's last outcome;
+- it takes no dispatch while ``done_o`` is high;
+- once lowered, ``run_i`` stays low until ``idle_o`` is high.
+
+An outcome is applied three to five cycles after it arrives, later if the list engine is busy, and ``done_o`` and the counts follow one cycle after that. A dispatch taken between a reported outcome and the rise of ``done_o`` is an ordinary candidate.
+
+Normal operation
+----------------
+
+The PSS search sends, for every block, the 16 beats of N_ID2 0, then of N_ID2 1 and 2. The unit takes the whole block if ``run_i`` is high when the first beat of the block (N_ID2 0, group 0) arrives, and otherwise takes the 48 beats and discards them. A block is *contiguous* when its ``index`` is the ``index`` of the previously processed block plus 128 and no flush came in between.
+
+For each region (one block and one N_ID2) the unit computes the CFAR and clip thresholds from the floor, passes the 128 lags through the CFAR test and the local-maximum test, keeps the strongest peak of each bin of 32 lags, and updates the floor from the region's clipped mean. The strongest lag power of each bin, over all three N_ID2, goes to the bin history.
+
+A block's peaks are judged one block later, when the bins that may contain a stronger peak up to one symbol after them are known. At the end of every processed block the unit takes the peaks of the previous block through the dominance test, applies the survivors to the lists (N_ID2 0 to 2, bins 0 to 3), and then scans the lists for retries that have become due. The list updates and the scan are applied in this order, and an entry that qualifies queues a request. Requests leave in queue order, one dispatch at a time.
+
+When a block is not contiguous, or ``run_i`` is low between blocks, the last processed block is *flushed*: its peaks are judged with every later bin taken as empty and applied to the lists, and the bin history, the local-maximum state and the open bins are cleared. No retry scan follows a flush. The floors and the block phase are kept.
+
+Arithmetic
+----------
+
+This section defines every bit that reaches the lists. A lag power P with exponent E stands for P × 4^E (see the PSS search section). Integers are unsigned unless stated, ``>>`` is a shift right that drops bits, and sat32(v) = min(v, 2^32 − 1).
+
+Level
+~~~~~
+
+The level of a power is a base-2 logarithm in Q8 with a linear fraction:
+
+  λ(P, E) = 256 × (2E + n) + ((P × 2^(31 − n)) >> 23) mod 256, with n = ⌊log2 P⌋, and λ(0, E) = 0.
+
+It is 16 bits wide and never decreases with the value it stands for. Levels are used for the bin maxima, the dominance test and the peak metric. Where two values with different exponents must be compared exactly (the local-maximum test across a region boundary), the unit compares P_a × 4^(E_a) with P_b × 4^(E_b) without rounding.
+
+Noise floor
+~~~~~~~~~~~
+
+Each N_ID2 has a floor (F, E_F) standing for F × 4^(E_F), with F 32 bits, E_F 6 bits and a valid flag. ``start_i`` and ``clear_i`` make every floor invalid.
+
+At the start of a region with block exponent E and a valid floor, with CFAR the value of SEARCH_CFAR:
+
+  T = sat32(F × CFAR × 2^(2(E_F − E) − 8)), rounded toward zero
+
+  C = sat32(F × 2^(2(E_F − E) + 1)), rounded toward zero
+
+T is the CFAR threshold and C the clip level, both in units of 4^E. A lag passes the CFAR test when P > T. With an invalid floor no lag passes and C = 2^32 − 1.
+
+At the end of the region, S = Σ min(P_l, C) over its 128 lags and M = S >> 7. With an invalid floor, the floor becomes (M, E) and valid, unless M = 0. With a valid floor, X = max(E_F, E) and
+
+  F' = A(F, X − E_F), M' = A(M, X − E), N = F' − (F' >> 4) + (M' >> 4)
+
+where A is the rounded alignment of the PSS search section (A(v, 0) = v, A(v, d) = ((v >> (2d − 1)) + 1) >> 1). If N = 0 the floor becomes invalid. A new or updated floor is normalized: with z the number of leading zeros of the 32-bit value and j = min(X, z >> 1) (X = E for a new floor), F ← value × 4^j and E_F ← X − j.
+
+The clip at twice the floor keeps a strong cell from lifting the floor by more than 1/16 of the floor per block. For noise alone the floor settles near 0.89 of the mean lag power, and the CFAR threshold applies to that value.
+
+Peaks
+~~~~~
+
+The lags of one N_ID2 form a sequence across the regions of contiguous blocks. Lag l is a peak when it passes the CFAR test, its value is greater than that of the lag before it and not less than that of the lag after it. A neighbour that does not exist (the first lag after start, clear or a flush, or the last lag at a flush) satisfies its comparison. The comparisons across a region boundary are exact over the two exponents.
+
+Bin j of a region holds lags 32j to 32j + 31. Of the peaks in a bin only the strongest is kept (largest P, the lowest lag on a tie). The bin maximum B of a block's bin j is the largest λ(P_l, E) over the 32 lags of the bin in all three regions of the block, whether they pass the CFAR test or not.
+
+Dominance
+~~~~~~~~~
+
+The bins of the processed blocks are numbered in order, four per block. For a kept peak in bin q, W is the largest B over the bins q − 17 to q + 4, where bins before the first block after start, clear or a flush, and bins after a flushed block, count as 0. With DOM the value of SEARCH_DOMINANCE, the peak survives when
+
+  λ(P, E) + 85 × DOM ≥ W
+
+85 in Q8 is one decibel in base-2 logarithm (0.332). The window runs from 137 lags (one symbol) before to 548 lags (four symbols) after a stronger peak, rounded out to whole bins, so a peak is judged against every stronger lag in its own bin and the bins up to 159 lags before and 575 lags after it.
+
+Metric, timing and phase
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A surviving peak at lag l of the block with search index I, hypothesis h and level λ_p, with λ_F the level of the floor that its region was tested against, carries:
+
+- metric r: with μ = λ_p − λ_F + 2,048 (signed), r = 0 for μ < 0, r = 65,535 for μ ≥ 4,096, and otherwise r = ((256 + μ mod 256) × 2^(μ >> 8)) >> 8. This is the power over the floor in Q8.8;
+- occurrence n0 = 2 × (I + l) − 27 modulo 2^32, the SSB-rate index of the PSS useful-part start;
+- phase x = (φ + 2l − 27) modulo the period, where φ is the phase of the block;
+- coarse CFO (h − 2) × 2,048 in units of 2^−12 subcarrier.
+
+The first block processed after ``start_i`` or ``clear_i`` has phase 0. Every later processed block with index I' has phase (φ + 2 × (I' − I)) modulo the period, where I and φ belong to the previously processed block. The unit keeps this with a wrapping counter that adds at most 64 blocks (16,384 samples) per cycle and subtracts the period once when it is reached. A jump of k blocks therefore costs k / 64 cycles before the block is processed, and the period must be at least 16,384.
+
+Lists
+-----
+
+Each list holds 16 entries in order of decreasing metric, the empty entries last. Entry fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Width
+     - Content
+   * - ``state``
+     - 3
+     - empty, waiting, busy, retry, confirmed or retired
+   * - ``id``
+     - 4
+     - the entry's tag within its list; the tag is 16 × N_ID2 + ``id``
+   * - ``metric``
+     - 16
+     - accumulated metric, Q8.8 over the floor, saturating at 65,535
+   * - ``phase``
+     - 24
+     - phase of the peak that created the entry
+   * - ``timing``
+     - 32
+     - occurrence of the last request (advanced by the period for a retry)
+   * - ``hyp``
+     - 3
+     - hypothesis of the peak of the last request
+   * - ``retries``
+     - 4
+     - retries taken from the budget
+   * - ``exclude``, ``exclude_nid1``
+     - 1, 9
+     - the request is the retry with the first N_ID1 excluded
+
+After ``start_i`` or ``clear_i`` the ids of list n are 0 to 15 in order and every entry is empty. An entry keeps its id when it moves, so the tags of a list are always a permutation of its 16 tags.
+
+A state is *replaceable* when it is empty, waiting, confirmed or retired. Busy means that a request is queued, offered or has been taken and not answered. Retry means waiting for the occurrence one burst period after the last request.
+
+Peak update
+~~~~~~~~~~~
+
+A surviving peak of N_ID2 n with phase x, metric r, occurrence n0 and hypothesis h updates list n:
+
+1. An entry that is not empty *matches* when its phase p gives d = |x − p| ≤ MERGE or period − d ≤ MERGE, with MERGE the value of SEARCH_MERGE. If entries match, the first of them in list order takes the peak: metric ← min(65,535, metric + r).
+2. Otherwise let w be the last replaceable entry in list order. If w exists and is empty, or r > metric of w, the peak replaces it: state waiting, metric r, phase x, retries 0, exclude 0, id kept. Otherwise the peak is dropped.
+3. The updated entry moves ahead of every entry before it that is empty or has a lower metric. Entries with an equal metric stay ahead.
+4. If the updated entry is waiting, its metric is greater than SEARCH_DISPATCH and ``done_o`` is low, it becomes busy with timing n0 and hyp h, and queues a request with its metric and retry 0.
+
+Retry scan
+~~~~~~~~~~
+
+After the list updates of a block end, with I the search index of the block just completed, Q = 2 × (I + 128) modulo 2^32. Lists 0 to 2 are scanned in list order, and every entry in state retry whose timing t satisfies Q + 512 − t ≥ 0 (as a signed 32-bit difference) becomes busy and queues a request with its metric and retry 1. The scan is skipped while ``done_o`` is high. A retry is therefore requested in the block that ends within 512 SSB-rate samples (two blocks) before its occurrence, or at the first block end after it.
+
+Dispatch
+~~~~~~~~
+
+The requests wait in a queue of 48. While no dispatch is offered and ``done_o`` is low, the head of the queue is offered with these fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``tag``, ``nid2``
+     - the entry's tag and its list
+   * - ``coarse_timing``
+     - the entry's timing
+   * - ``coarse_cfo``
+     - (hyp − 2) × 2,048
+   * - ``metric``
+     - the metric queued with the request
+   * - ``retry``
+     - as queued
+   * - ``exclude_valid``, ``exclude_nid1``
+     - the entry's ``exclude`` and ``exclude_nid1``
+
+Outcomes
+~~~~~~~~
+
+An outcome finds its entry by tag, which must be busy. With ``retries`` counted against RETRY (``job_i.retry_budget``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Outcome
+     - New state of the entry
+   * - any, on a request with ``exclude`` set
+     - confirmed, ``exclude`` cleared; a reported outcome counts a cell
+   * - ``created`` = 0 (the ring found the window stale)
+     - waiting
+   * - reported
+     - confirmed, and a cell is counted; with ``second_valid`` and ``second_dominant`` set, retry instead, with timing + period, ``exclude`` set and ``exclude_nid1`` = ``nid1``
+   * - frequency failure
+     - waiting
+   * - identity or DMRS failure, ``retries`` < RETRY
+     - retry, with timing + period and ``retries`` + 1
+   * - identity or DMRS failure, ``retries`` = RETRY
+     - retired, counted
+   * - duplicate, dropped or aborted
+     - waiting
+
+A waiting entry is dispatched again by its next peak above the threshold. A confirmed or retired entry absorbs later peaks at its phase without a request, which keeps a reported cell from being reported again from the same timing. Busy and retry entries also absorb peaks, and they are never replaced. The retry with an excluded N_ID1 is taken once per entry.
+
+Counts, done and idle
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Count
+     - Width
+     - Rule
+   * - cells
+     - 8
+     - reported outcomes since ``start_i``, saturating
+   * - retired
+     - 16
+     - entries retired since ``start_i``, plus the pending retries at each ``clear_i``, saturating
+   * - pending
+     - 6
+     - entries in state retry plus retry requests queued or offered and not yet taken
+
+``retired_count_o`` = min(65,535, retired + pending), registered, so it is final one cycle after the last outcome of a job. ``done_o`` is high while CELLS_WANTED is not zero and cells ≥ CELLS_WANTED. While it is high no request is queued, no retry is scanned and no new dispatch is offered. A dispatch already offered stays offered, and ``clear_i`` or ``start_i`` withdraw it.
+
+``idle_o`` is high when no beat is held or in the lag pipeline, no region, block-end or flush work is left (a flush is due while ``run_i`` is low and a block waits), the list engine and the outcome queue are empty, and, unless ``done_o`` is high, no request is queued or offered. Entries in states busy and retry do not keep the unit awake, because their outcomes and the blocks that make them due wake it.
+
+Microarchitecture
+-----------------
+
+Lag pipeline
+~~~~~~~~~~~~
+
+``ff_cand_lag`` holds one beat and feeds its 8 lags into a pipeline one per cycle. At the first beat of a region it waits two cycles for ``ff_cand_floor`` to compute T and C (one 32 × 16 multiply, registered, then the shift and clamp). Each lag is compared with T, clipped and added to the region sum, converted to its level for the bin maximum, and compared with its predecessor. The decision for a lag is taken when its successor arrives, so the last lag of a region waits in a per-N_ID2 tail register until the next region of that N_ID2, and the bin it closes (bin 3) is written into the previous block's peak buffer then. The tail comparison is exact: both values are normalized to a leading one with an exponent of 2E plus the bit length, and compared as 40-bit keys.
+
+The floor update takes four cycles after a region ends and is finished long before the next region of the same N_ID2 starts 32 beats later.
+
+At the first beat of a block the unit checks contiguity and, if the block is not contiguous and a block waits, asks ``ff_cand_mask`` for a flush and waits for it. It then advances the block phase, 64 blocks per cycle at most.
+
+Dominance and peak buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level), the floor level of each region, the block index and phase, and a history of 28 bin maxima (seven blocks). At the end of a block the four new bin maxima are shifted in. The largest of the 19 bins common to the four windows is formed in a two-stage tree, and each bin's window adds the three bins of its own edges. The 12 peaks are then tested, two cycles each, and the survivors with their metric, occurrence and phase are written into an operation queue of 13 entries, followed by a scan token carrying Q. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
+
+List engine
+~~~~~~~~~~~
+
+``ff_cand_list`` holds the three lists in flops and applies one operation at a time: an outcome from the outcome queue (first), a peak or a scan token from the operation queue. A peak update takes four cycles: the 16 phase comparisons of its list, the choice of the entry and its new metric, the 16 metric comparisons that give the new position, and the shift of the entries in between. An outcome takes two cycles (the tag comparison, then the state change), and the scan one cycle per entry. With at most 12 peaks per block this is at most 100 cycles per block.
+
+The dispatch output register in ``ff_cand_mgr`` is loaded from the request queue. It looks the entry up by tag in its list, which is safe while the engine runs because a busy entry's timing, hypothesis and exclusion never change.
+
+Budget
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Item
+     - Cycles per block
+   * - lag pipeline, 384 lags
+     - 384
+   * - region starts and ends, 3 regions
+     - about 20
+   * - evaluation of 12 peaks and the window maxima
+     - 28
+   * - list engine taking 12 peaks, before the next block starts
+     - at most 48
+   * - retry scan, overlapped with the next block
+     - 48
+
+With beats back to back and noise only, a block takes 438 cycles in the unit test, and the worst case with 12 surviving peaks is below 500, against 1,536 cycles per block at 240 kHz.
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Array
+     - Shape
+     - Realization
+   * - lists
+     - 48 entries of 96 bits
+     - flops with parallel compare
+   * - block buffers
+     - 2 × 12 × 27 bits
+     - flops
+   * - bin history
+     - 28 × 16 bits
+     - flops
+   * - request queue
+     - 48 × 23 bits
+     - ``ff_fifo``
+   * - outcome queue
+     - 16 × 30 bits
+     - ``ff_fifo``
+   * - operation queue
+     - 13 × 78 bits
+     - ``ff_fifo``
+
+Assertions
+----------
+
+The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; and that the offered dispatch is held until taken.
+
+Limitations
+-----------
+
+- Requests leave in the order in which they were queued. When every slot is busy for long, the oldest requests are offered first and may find their windows stale, while the same entries' later occurrences wait behind them. They are then dispatched on a later burst, which the level-sensitive rule guarantees.
+
+- Of several peaks of one N_ID2 within one bin of 32 lags (64 SSB-rate samples) only the strongest is kept. Two cells of one N_ID2 closer than that form one entry, and the weaker one is found only by the retry with the first N_ID1 excluded.
+- A weak cell inside the dominance window of a cell more than SEARCH_DOMINANCE stronger is never listed.
+- A duplicate outcome returns the entry to waiting, so an entry that keeps matching another entry's cell is dispatched once per burst period and ends as a duplicate each time.
+- Phases are consistent only while the indices since the first block stay within 2^31, and a jump of the search index by k blocks stalls the input for k / 64 cycles.
+
+Verification
+------------
+
+``dv/unit/cand`` holds the model, the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the model, checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. Beats are sent back to back or with random gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Content and extra checks
+   * - two_cells
+     - two N_ID2 1 cells 3 dB apart 3 lags apart (one entry) and two N_ID2 2 cells 20 lags apart (two entries); the first is reported with a dominant second N_ID1 and retried once with that N_ID1 excluded, then absorbs later peaks
+   * - dominance
+     - a cell 45 dB above the floor, weak cells 30 dB below it two symbols after and half a symbol before it (masked) and eight symbols after it (dispatched)
+   * - sidelobes
+     - a strong cell with sidelobes at −12 dB, leakage at −12 dB into both other lists and data symbols at −20 dB: one dispatch, with the coarse CFO of its hypothesis, and none in the next burst
+   * - slots
+     - six cells and two slots; a candidate holds its slot for ten blocks and a window older than eight blocks is answered stale, so entries go stale and are dispatched again until all six are reported
+   * - r4
+     - 16 entries dispatched, 15 reported and the weakest kept in flight; a stronger cell in the next burst takes a replaceable entry, the entry in flight keeps its tag, and its late outcome confirms it
+   * - stale
+     - a dispatch answered stale, dispatched again on the next peak and then confirmed
+   * - retries
+     - identity and DMRS failures up to a budget of 2 and retirement, a frequency failure of a retry, and a retry pending at the job end; RETIRED is 2 before and after a clear and 0 after a start
+   * - early
+     - CELLS_WANTED 2 with one slot: ``done_o`` after two cells, no dispatch in the next burst
+   * - budget
+     - 24 contiguous blocks with beats back to back, at most 460 cycles per block
+   * - reset
+     - reset in the middle of a block, no handshake during reset, a start in the first cycle after it, and a fresh burst that matches
+   * - random0 to random5
+     - random thresholds, period, budget, slots, CELLS_WANTED, cells and outcomes over five bursts with random run gaps and a clear in the middle
+
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 900,000 cycles, 5 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries and reset in Icarus (about 25 s). Both pass. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit has not been synthesized for ASAP7 or timed, and it is not instantiated at the top level.
+
+Model interface
+---------------
+
+The bit-accurate model (``dv/unit/cand/cand_model.py``) offers:
+
+.. code-block:: python
+
+   model = CandModel(cfar, dispatch, dominance, merge, period, budget, cells_wanted)
+   model.start()
+   model.clear()
+   model.block(index, regions, run=True)
+   model.stop()
+   model.take(slots)
+   model.outcome(tag, created, code, nid1=0, second_valid=0, second_nid1=0, second_dominant=0)
+
+- ``regions``: three tuples ``(exp, power, hyp)``, one per N_ID2 in order, each with 128 powers and hypotheses.
+- ``block`` with ``run`` false discards the block (after a flush if ``run_i`` was still high); ``stop`` is ``run_i`` low between blocks, which flushes.
+- ``take(slots)`` moves requests from the queue to the taken list while fewer than ``slots`` dispatches are outstanding and ``done`` is low, in the way a sequencer with ``slots`` candidate slots would. The vector script calls it after every block and wherever the testbench settles.
+
+The model keeps ``dispatched`` (every dispatch taken, as a dict of the fields of ``ff_dispatch_t``), ``done``, ``retired_count``, and the ``floor``, ``lists`` and ``peaks`` of the last block for debugging.

@@ -1,0 +1,543 @@
+#!/usr/bin/env python3
+"""Candidate manager test cases and their expected dispatches.
+
+usage: cand_vectors.py OUT full|short
+"""
+
+import sys
+
+import numpy as np
+
+import cand_model as cm
+
+MASK32 = (1 << 32) - 1
+NOISE = float(1 << 22)
+SYMBOL = 274
+LAGS = 128
+
+DEFAULT = {"cfar": 0x0C00, "dispatch": 0x1000, "dominance": 10, "merge": 15,
+           "period": 19200, "budget": 2, "wanted": 0, "slots": 8, "gaps": 0}
+
+
+class Cell:
+    def __init__(self, nid2, position, power, hyp=2, sidelobes=0.0, leakage=0.0, data=0.0):
+        self.nid2 = nid2
+        self.position = position
+        self.power = power
+        self.hyp = hyp
+        self.sidelobes = sidelobes
+        self.leakage = leakage
+        self.data = data
+
+
+class Case:
+    def __init__(self, name, rng, **cfg):
+        self.name = name
+        self.rng = rng
+        self.cfg = dict(DEFAULT)
+        self.cfg.update(cfg)
+        c = self.cfg
+        self.model = cm.CandModel(c["cfar"], c["dispatch"], c["dominance"], c["merge"],
+                                  c["period"], c["budget"], c["wanted"])
+        self.slots = c["slots"]
+        self.lines = []
+        self.answered = set()
+        self.taken_at = {}
+        self.taken_late = {}
+        self.last_block = 0
+        self.blocks_sent = 0
+        self.checks = 0
+
+    # stimulus
+    def block_powers(self, index, cells, exp_floor):
+        """true lag powers [3][128] and hypotheses for the block at search index"""
+        value = self.rng.exponential(NOISE, size=(3, LAGS))
+        hyp = self.rng.integers(0, 5, size=(3, LAGS))
+        lag_index = index + np.arange(LAGS)
+        for cell in cells:
+            s = (cell.position + 27) // 2
+            for n in range(3):
+                gain = 1.0 if n == cell.nid2 else cell.leakage
+                if gain == 0.0:
+                    continue
+                shape = {0: 1.0, 1: 0.25, -1: 0.25, 2: 0.06, -2: 0.06}
+                for off, g in shape.items():
+                    hit = lag_index == s + off
+                    if hit.any():
+                        value[n][hit] += cell.power * NOISE * gain * g
+                        if n == cell.nid2:
+                            hyp[n][hit] = cell.hyp
+                if cell.sidelobes and n == cell.nid2:
+                    rng = np.random.default_rng(cell.position)
+                    for off in rng.choice(np.arange(5, 64), 12, replace=False):
+                        for sign in (1, -1):
+                            hit = lag_index == s + sign * off
+                            value[n][hit] += cell.power * NOISE * cell.sidelobes
+                if cell.data:
+                    span = (lag_index > s + 70) & (lag_index < s + 2 * SYMBOL)
+                    count = int(span.sum())
+                    if count:
+                        value[n][span] += self.rng.exponential(cell.power * NOISE * cell.data,
+                                                               size=count)
+        regions = []
+        for n in range(3):
+            top = float(value[n].max())
+            e = exp_floor
+            while top / (4.0 ** e) >= 2.0 ** 31:
+                e += 1
+            p = np.floor(value[n] / (4.0 ** e)).astype(np.int64)
+            p = np.clip(p, 0, MASK32)
+            regions.append((e, [int(x) for x in p], [int(h) for h in hyp[n]]))
+        return regions
+
+    def send_block(self, block, cells, run=True):
+        index = (block * 128) & MASK32
+        regions = self.block_powers(index, cells, int(self.rng.integers(0, 3)))
+        self.lines.append("block %x" % index)
+        for n in range(3):
+            e, power, hyp = regions[n]
+            for g in range(16):
+                self.lines.append("%d %s %s" % (e, " ".join("%x" % x for x in power[8 * g:8 * g + 8]),
+                                                " ".join(str(x) for x in hyp[8 * g:8 * g + 8])))
+        self.model.block(index, regions, run)
+        self.blocks_sent += 1
+        self.take(False)
+
+    def take(self, late):
+        before = len(self.model.dispatched)
+        self.model.take(self.slots)
+        for k in range(before, len(self.model.dispatched)):
+            self.taken_late[k] = late
+            self.taken_at[k] = self.position
+
+    @property
+    def position(self):
+        return 256 * self.last_block
+
+    def burst(self, k, cells, before=4, length=14, run=True, after_block=None):
+        """stream the blocks around burst k of the given cells"""
+        period = self.cfg["period"]
+        first = min(c.position for c in cells) if cells else 0
+        start = (first + k * period) // 256 - before
+        shifted = [Cell(c.nid2, c.position + k * period, c.power, c.hyp, c.sidelobes,
+                        c.leakage, c.data) for c in cells]
+        self.settle()
+        for b in range(start, start + length):
+            self.last_block = b
+            self.send_block(b, shifted, run)
+            if after_block is not None:
+                after_block()
+
+    def noise_blocks(self, start, count):
+        self.settle()
+        for b in range(start, start + count):
+            self.send_block(b, [])
+
+    def stop(self):
+        self.lines.append("run 0")
+        self.model.stop()
+        self.take(False)
+        self.settle()
+
+    def run(self):
+        self.lines.append("run 1")
+
+    def settle(self):
+        self.lines.append("settle")
+        self.take(True)
+
+    def clear(self):
+        self.settle()
+        self.lines.append("clear")
+        self.model.clear()
+
+    def start(self):
+        self.settle()
+        self.lines.append("start")
+        self.model.start()
+
+    def outcome(self, k, created=1, code=cm.END_REPORTED, nid1=0, second_valid=0,
+                second_nid1=0, second_dominant=0):
+        d = self.model.dispatched[k]
+        self.lines.append("outcome %d %d %d %d %d %d %d" % (d["tag"], created, code, nid1,
+                                                         second_valid, second_nid1,
+                                                         second_dominant))
+        self.model.outcome(d["tag"], created, code, nid1, second_valid, second_nid1,
+                           second_dominant)
+
+    def open_dispatches(self):
+        return [k for k in range(len(self.model.dispatched)) if k not in self.answered]
+
+    def answer(self, rule):
+        """answer the open dispatches for which rule(k, dispatch) gives an outcome"""
+        self.settle()
+        given = 0
+        for k in self.open_dispatches():
+            args = rule(k, self.model.dispatched[k])
+            if args is not None:
+                self.answered.add(k)
+                self.outcome(k, **args)
+                given += 1
+        return given
+
+    def answer_all(self, rule):
+        while True:
+            self.settle()
+            if not self.open_dispatches():
+                break
+            if self.answer(rule) == 0:
+                raise SystemExit("vector check failed: a dispatch is never answered")
+
+    def check(self):
+        self.settle()
+        self.lines.append("check %d %d %d" % (self.model.retired_count, int(self.model.done),
+                                              len(self.model.dispatched)))
+        self.checks += 1
+
+    def finish(self):
+        """the job ends: every candidate still in flight is aborted"""
+        self.answer_all(lambda k, d: {"code": cm.END_ABORTED})
+        self.check()
+
+    def budget(self, limit):
+        self.lines.append("budget %d" % limit)
+
+    def reset(self):
+        """reset in the middle of a block, then a fresh model"""
+        self.lines.append("reset")
+        c = self.cfg
+        dispatched = self.model.dispatched
+        self.model = cm.CandModel(c["cfar"], c["dispatch"], c["dominance"], c["merge"],
+                                  c["period"], c["budget"], c["wanted"])
+        self.model.dispatched = dispatched
+        self.answered = set(range(len(dispatched)))
+
+    def text(self):
+        c = self.cfg
+        out = ["case %s %d %d %d %d %d %d %d %d %d %d" % (
+            self.name, c["cfar"], c["dispatch"], c["dominance"], c["merge"], c["period"],
+            c["budget"], c["wanted"], c["slots"], c["gaps"], len(self.model.dispatched))]
+        for d in self.model.dispatched:
+            out.append("d %d %d %x %x %d %d %d %d" % (
+                d["tag"], d["nid2"], d["coarse_timing"], d["coarse_cfo"], d["metric"], d["retry"],
+                d["exclude_valid"], d["exclude_nid1"]))
+        out.extend(self.lines)
+        out.append("end")
+        return "\n".join(out) + "\n"
+
+
+def require(condition, message):
+    if not condition:
+        raise SystemExit("vector check failed: " + message)
+
+
+def reported(k, d):
+    return {}
+
+
+def tags_of(case, nid2=None):
+    return [d["tag"] for d in case.model.dispatched if nid2 is None or d["nid2"] == nid2]
+
+
+# directed cases
+
+def case_two_cells(rng):
+    case = Case("two_cells", rng)
+    case.run()
+    close = [Cell(1, 2001, 40.0), Cell(1, 2007, 20.0)]
+    apart = [Cell(2, 4001, 40.0), Cell(2, 4041, 20.0)]
+    cells = close + apart
+    case.burst(0, cells)
+    first = len(case.model.dispatched)
+    require(len(tags_of(case, 1)) == 1, "two close cells must form one entry")
+    require(len(tags_of(case, 2)) == 2, "two cells 40 samples apart must form two entries")
+
+    def second(k, d):
+        if d["nid2"] == 1 and not d["retry"]:
+            return {"nid1": 100, "second_valid": 1, "second_nid1": 200, "second_dominant": 1}
+        return {"nid1": 7}
+    case.answer_all(second)
+    case.check()
+    case.burst(1, cells)
+    case.answer_all(lambda k, d: {"nid1": 200})
+    retry = [d for d in case.model.dispatched[first:] if d["nid2"] == 1]
+    require(len(retry) == 1 and retry[0]["retry"] == 1 and retry[0]["exclude_valid"] == 1 and
+            retry[0]["exclude_nid1"] == 100, "the second N_ID1 is retried once with exclusion")
+    case.burst(2, cells)
+    require(len(case.model.dispatched) == first + 1, "confirmed entries absorb later peaks")
+    case.stop()
+    case.check()
+    return case
+
+
+def case_dominance(rng):
+    case = Case("dominance", rng)
+    case.run()
+    strong = Cell(0, 3001, 30000.0)
+    inside = Cell(2, 3001 + 2 * SYMBOL, 30.0)
+    outside = Cell(2, 3001 + 8 * SYMBOL, 30.0)
+    before = Cell(1, 3001 - SYMBOL // 2, 30.0)
+    cells = [strong, inside, outside, before]
+    case.burst(0, cells, before=6, length=20)
+    case.stop()
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(strong.position in timings, "the strong cell is dispatched")
+    require(outside.position in timings, "a weak cell outside the span is dispatched")
+    require(inside.position not in timings, "a weak cell inside the span is masked")
+    require(before.position not in timings, "a weak cell half a symbol before is masked")
+    case.answer_all(reported)
+    case.check()
+    return case
+
+
+def case_sidelobes(rng):
+    case = Case("sidelobes", rng)
+    case.run()
+    cell = Cell(1, 5001, 10000.0, hyp=3, sidelobes=1 / 16, leakage=1 / 16, data=1 / 100)
+    case.burst(0, [cell], before=6, length=16)
+    require(len(case.model.dispatched) == 1, "only the strong cell is dispatched")
+    d = case.model.dispatched[0]
+    require(d["coarse_timing"] == cell.position and d["nid2"] == 1, "strong cell timing")
+    require(d["coarse_cfo"] == 2048, "coarse CFO of hypothesis 3")
+    case.answer_all(reported)
+    case.burst(1, [cell], before=6, length=16)
+    require(len(case.model.dispatched) == 1, "the confirmed cell is not dispatched again")
+    case.stop()
+    case.check()
+    return case
+
+
+def case_slots(rng):
+    case = Case("slots", rng, slots=2, dominance=60)
+    case.run()
+    cells = [Cell(i % 3, 1001 + 700 * i, 40.0 + 5 * i) for i in range(6)]
+    reported_tags = set()
+    hold_blocks = 10
+    ring_blocks = 8
+
+    # a candidate holds its slot for ten blocks, and a window older than eight
+    # blocks when the dispatch is taken is answered stale at once
+    def ring(k, d):
+        if cm.signed32(case.taken_at[k] - d["coarse_timing"]) > 256 * ring_blocks:
+            return {"created": 0}
+        if case.position - case.taken_at[k] >= 256 * hold_blocks:
+            reported_tags.add(d["tag"])
+            return {}
+        return None
+
+    def after_block():
+        case.answer(ring)
+    for k in range(5):
+        case.burst(k, cells, length=30, after_block=after_block)
+        case.answer_all(lambda j, d: {"created": 0})
+    case.stop()
+    case.check()
+    require(len(reported_tags) == 6, "every cell above the threshold is reported (%d)" %
+            len(reported_tags))
+    tags = [d["tag"] for d in case.model.dispatched]
+    require(any(tags.count(t) > 1 for t in tags), "entries are dispatched again after a stale window")
+    return case
+
+
+def case_r4(rng):
+    case = Case("r4", rng, slots=16, dominance=60)
+    case.run()
+    cells = []
+    for i in range(16):
+        block = 10 + i // 2
+        lag = 40 if i % 2 == 0 else 100
+        cells.append(Cell(0, 2 * (block * 128 + lag) - 27, 200.0 - 10 * i))
+    case.burst(0, cells, before=3, length=14)
+    require(len(case.model.dispatched) == 16, "16 entries dispatched")
+    weakest = min(range(16), key=lambda k: (case.model.dispatched[k]["metric"], -k))
+    held = case.model.dispatched[weakest]["tag"]
+    case.settle()
+    for k in range(16):
+        if k != weakest:
+            case.answered.add(k)
+            case.outcome(k)
+    newcomer = Cell(0, 2 * (9 * 128 + 70) - 27, 150.0)
+    case.burst(1, cells + [newcomer], before=3, length=14)
+    n, ent = case.model.find(held)
+    require(ent.state == cm.BUSY, "the entry in flight is kept")
+    new = case.model.dispatched[16:]
+    require(any(d["coarse_timing"] == newcomer.position + case.cfg["period"] for d in new),
+            "the stronger newcomer is listed and dispatched")
+    require(all(d["tag"] != held for d in new), "the tag in flight is not reused")
+    case.settle()
+    case.answered.add(weakest)
+    case.outcome(weakest)
+    n, ent = case.model.find(held)
+    require(ent.state == cm.CONFIRMED, "the outcome returns to the entry in flight")
+    case.answered.update(range(16))
+    case.answer_all(reported)
+    case.stop()
+    case.check()
+    return case
+
+
+def case_stale(rng):
+    case = Case("stale", rng)
+    case.run()
+    cells = [Cell(0, 6001, 40.0)]
+    case.burst(0, cells)
+    case.answer_all(lambda k, d: {"created": 0})
+    case.burst(1, cells)
+    require(len(case.model.dispatched) == 2, "a stale entry is dispatched on its next peak")
+    case.answer_all(reported)
+    case.burst(2, cells)
+    require(len(case.model.dispatched) == 2, "then confirmed")
+    case.stop()
+    case.check()
+    return case
+
+
+def case_retries(rng):
+    case = Case("retries", rng, budget=2, dominance=60)
+    case.run()
+    a = Cell(0, 3001, 40.0)
+    b = Cell(1, 4201, 40.0)
+    c = Cell(2, 5001, 40.0)
+    plan = {a.position: [cm.END_IDENTITY, cm.END_DMRS, cm.END_IDENTITY],
+            b.position: [cm.END_IDENTITY],
+            c.position: [cm.END_IDENTITY, cm.END_FREQ, cm.END_REPORTED]}
+    step = {}
+    period = case.cfg["period"]
+
+    def rule(k, d):
+        for base, codes in plan.items():
+            if (d["coarse_timing"] - base) % period == 0:
+                i = step.get(base, 0)
+                step[base] = i + 1
+                return {"code": codes[i] if i < len(codes) else cm.END_REPORTED}
+        raise SystemExit("vector check failed: unknown dispatch timing")
+    schedule = [([a, c], 14), ([a, c], 14), ([a, b, c], 14), ([a, c], 8)]
+    for k, (cells, length) in enumerate(schedule):
+        case.burst(k, cells, before=5, length=length)
+        case.answer_all(rule)
+        case.check()
+    retries = [d for d in case.model.dispatched if d["retry"]]
+    require(len(retries) == 3, "three retries dispatched (%d)" % len(retries))
+    require(all(any((d["coarse_timing"] - x.position) % period == 0 for x in (a, c))
+                for d in retries), "retries keep the timing of their entry")
+    n, ent = case.model.find(case.model.dispatched[0]["tag"])
+    require(ent.state == cm.RETIRED, "an entry that spends its budget is retired")
+    case.stop()
+    case.check()
+    require(case.model.retired_count == 2, "one retired and one pending (%d)" %
+            case.model.retired_count)
+    case.clear()
+    case.check()
+    require(case.model.retired_count == 2, "pending retries count as retired at a clear")
+    case.start()
+    case.check()
+    require(case.model.retired_count == 0, "a new job starts from zero")
+    return case
+
+
+def case_early(rng):
+    case = Case("early", rng, wanted=2, slots=1, dominance=60)
+    case.run()
+    cells = [Cell(i % 3, 2001 + 900 * i, 50.0) for i in range(4)]
+    case.burst(0, cells)
+    case.answer_all(reported)
+    require(case.model.done and len(case.model.dispatched) == 2, "done after two cells")
+    case.check()
+    case.burst(1, cells)
+    require(len(case.model.dispatched) == 2, "no dispatch after done")
+    case.stop()
+    case.check()
+    return case
+
+
+def case_budget(rng):
+    case = Case("budget", rng)
+    case.run()
+    case.noise_blocks(100, 24)
+    case.budget(460)
+    case.stop()
+    case.check()
+    return case
+
+
+def case_reset(rng):
+    case = Case("reset", rng, gaps=1)
+    case.run()
+    cells = [Cell(0, 3001, 40.0), Cell(1, 4001, 40.0)]
+    case.burst(0, cells)
+    case.answer_all(reported)
+    case.check()
+    case.reset()
+    case.run()
+    case.start()
+    case.burst(0, cells)
+    case.answer_all(reported)
+    case.stop()
+    case.check()
+    return case
+
+
+def case_random(rng, name, bursts):
+    period = int(rng.integers(16384, 40000))
+    case = Case(name, rng, cfar=int(rng.integers(0x0800, 0x1000)),
+                dispatch=int(rng.integers(0x0C00, 0x3000)), dominance=int(rng.integers(6, 16)),
+                merge=int(rng.integers(6, 24)), period=period, budget=int(rng.integers(0, 4)),
+                wanted=int(rng.choice([0, 0, 3])), slots=int(rng.integers(1, 9)),
+                gaps=int(rng.integers(0, 2)))
+    case.run()
+    count = int(rng.integers(3, 9))
+    cells = []
+    for i in range(count):
+        power = float(10.0 ** rng.uniform(2.0 if i == 0 else 0.8, 3.0))
+        cells.append(Cell(int(rng.integers(0, 3)), int(1001 + 2 * rng.integers(0, 2400)), power,
+                          hyp=int(rng.integers(0, 5)), sidelobes=float(rng.choice([0, 1 / 16])),
+                          leakage=float(rng.choice([0, 1 / 16])), data=float(rng.choice([0, 1 / 100]))))
+    codes = [cm.END_REPORTED, cm.END_FREQ, cm.END_IDENTITY, cm.END_DMRS, cm.END_DUPLICATE,
+             cm.END_DROPPED, cm.END_ABORTED]
+
+    def rule(k, d):
+        args = {"created": int(rng.random() > 0.1), "code": int(rng.choice(codes)),
+                "nid1": int(rng.integers(0, 336))}
+        if args["code"] == cm.END_REPORTED and rng.random() < 0.3:
+            args.update(second_valid=1, second_nid1=int(rng.integers(0, 336)),
+                        second_dominant=int(rng.integers(0, 2)))
+        return args
+    for k in range(bursts):
+        case.burst(k, cells, before=int(rng.integers(4, 7)), length=int(rng.integers(12, 18)))
+        if rng.random() < 0.3:
+            case.stop()
+            case.run()
+        case.answer_all(rule)
+        case.check()
+        if k == bursts // 2:
+            case.clear()
+            case.check()
+    case.stop()
+    case.check()
+    return case
+
+
+def main():
+    out = sys.argv[1]
+    mode = sys.argv[2]
+    rng = np.random.default_rng(20240611)
+    if mode == "short":
+        cases = [case_two_cells(rng), case_r4(rng), case_retries(rng), case_reset(rng)]
+    else:
+        cases = [case_two_cells(rng), case_dominance(rng), case_sidelobes(rng), case_slots(rng),
+                 case_r4(rng), case_stale(rng), case_retries(rng), case_early(rng),
+                 case_budget(rng), case_reset(rng)]
+        for seed in range(6):
+            cases.append(case_random(rng, "random%d" % seed, 5))
+    for case in cases:
+        case.finish()
+    with open(out, "w") as f:
+        f.write("%d\n" % len(cases))
+        for case in cases:
+            f.write(case.text())
+            print("%-10s %3d dispatches, %2d checks, %4d blocks" % (
+                case.name, len(case.model.dispatched), case.checks, case.blocks_sent))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,158 @@
+package ff_cand_pkg;
+
+  // sizes
+  localparam int unsigned NumNid2 = 3;
+  localparam int unsigned Nid2W = 2;
+  localparam int unsigned ListLen = ff_pkg::ListEntries;
+  localparam int unsigned IdW = 4;
+  localparam int unsigned NumLags = 128;
+  localparam int unsigned LagW = 7;
+  localparam int unsigned LagsPerBeat = 8;
+  localparam int unsigned LaneW = 3;
+  localparam int unsigned GroupW = 4;
+  localparam int unsigned BinsPerBlock = 4;
+  localparam int unsigned BinW = 2;
+  localparam int unsigned BinLagW = 5;
+  localparam int unsigned BlockPeaks = NumNid2 * BinsPerBlock;
+  localparam int unsigned HistoryBins = 28;
+  localparam int unsigned TotalEntries = NumNid2 * ListLen;
+
+  // number formats
+  localparam int unsigned PowerW = 32;
+  localparam int unsigned PowerExpW = 6;
+  localparam int unsigned SumW = PowerW + LagW;
+  localparam int unsigned KeyW = 8 + PowerW;
+  localparam int unsigned LevelW = 16;
+  localparam int unsigned MetricW = 16;
+  localparam int unsigned PhaseW = 24;
+  localparam int unsigned HypW = 3;
+  localparam int unsigned RetriesW = 4;
+  localparam int unsigned Nid1W = 9;
+  localparam int unsigned CellsW = 8;
+  localparam int unsigned CountW = 16;
+  localparam int unsigned PendingW = 6;
+
+  // fixed rules
+  localparam int unsigned MetricOffset = 2048;
+  localparam int unsigned DbToLevel = 85;
+  localparam int unsigned RetryLead = 512;
+  localparam int unsigned FloorShift = 4;
+  localparam int unsigned PhaseStepBlocks = 64;
+  localparam int unsigned PssDelay = 27;
+  localparam int unsigned CfoStep = 2048;
+
+  // queues
+  localparam int unsigned RequestDepth = TotalEntries;
+  localparam int unsigned OutcomeDepth = 16;
+  localparam int unsigned OpDepth = BlockPeaks + 1;
+
+  typedef logic [PowerW-1:0] ff_cand_power_t;
+  typedef logic [PowerExpW-1:0] ff_cand_exp_t;
+  typedef logic [LevelW-1:0] ff_cand_level_t;
+  typedef logic [MetricW-1:0] ff_cand_metric_t;
+  typedef logic [PhaseW-1:0] ff_cand_phase_t;
+  typedef logic [KeyW-1:0] ff_cand_key_t;
+
+  typedef enum logic [2:0] {
+    EntryEmpty     = 3'd0,
+    EntryWaiting   = 3'd1,
+    EntryBusy      = 3'd2,
+    EntryRetry     = 3'd3,
+    EntryConfirmed = 3'd4,
+    EntryRetired   = 3'd5
+  } ff_cand_state_e;
+
+  typedef struct packed {
+    ff_cand_state_e state;
+    logic [IdW-1:0] id;
+    ff_cand_metric_t metric;
+    ff_cand_phase_t phase;
+    ff_pkg::ff_sidx_t timing;
+    logic [HypW-1:0] hyp;
+    logic [RetriesW-1:0] retries;
+    logic exclude;
+    logic [Nid1W-1:0] exclude_nid1;
+  } ff_cand_entry_t;
+
+  // strongest peak of one bin, as kept in a block buffer
+  typedef struct packed {
+    logic valid;
+    logic [LagW-1:0] lag;
+    logic [HypW-1:0] hyp;
+    ff_cand_level_t level;
+  } ff_cand_peak_t;
+
+  // work for the list engine, a surviving peak or the retry scan
+  typedef struct packed {
+    logic scan;
+    logic [Nid2W-1:0] nid2;
+    ff_cand_metric_t metric;
+    ff_cand_phase_t phase;
+    ff_pkg::ff_sidx_t timing;
+    logic [HypW-1:0] hyp;
+  } ff_cand_op_t;
+
+  typedef struct packed {
+    ff_pkg::ff_entry_tag_t tag;
+    ff_cand_metric_t metric;
+    logic retry;
+  } ff_cand_req_t;
+
+  // exact order of power x 4^exp: bit length plus twice the exponent, then the
+  // power shifted to a leading one
+  function automatic ff_cand_key_t power_key(ff_cand_power_t power, ff_cand_exp_t exponent);
+    int unsigned  top;
+    ff_cand_key_t key;
+    top = 0;
+    for (int unsigned b = 0; b < PowerW; b++) begin
+      if (power[b]) begin
+        top = b + 1;
+      end
+    end
+    key = '0;
+    if (top != 0) begin
+      key[KeyW-1:PowerW] = 8'(2 * exponent) + 8'(top);
+      key[PowerW-1:0] = power << (PowerW - top);
+    end
+    return key;
+  endfunction
+
+  // the level reads the exponent and 8 fraction bits of a key
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ff_cand_level_t key_level(ff_cand_key_t key);
+    ff_cand_level_t lvl;
+    lvl = '0;
+    if (key[KeyW-1:PowerW] != '0) begin
+      lvl = {key[KeyW-1:PowerW] - 8'd1, key[PowerW-2-:8]};
+    end
+    return lvl;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // rounded alignment by d steps of 4
+  function automatic ff_cand_power_t align4(ff_cand_power_t value, ff_cand_exp_t steps);
+    logic [PowerW:0] shifted;
+    if (steps == '0) begin
+      return value;
+    end
+    if (steps > ff_cand_exp_t'(16)) begin
+      return '0;
+    end
+    shifted = {1'b0, value} >> (2 * steps - 1);
+    shifted = shifted + 1'b1;
+    return ff_cand_power_t'(shifted >> 1);
+  endfunction
+
+  // leading zeros of a 32-bit word, 32 for zero
+  function automatic logic [5:0] leading_zeros(ff_cand_power_t value);
+    logic [5:0] count;
+    count = 6'd32;
+    for (int unsigned b = 0; b < PowerW; b++) begin
+      if (value[b]) begin
+        count = 6'(PowerW - 1 - b);
+      end
+    end
+    return count;
+  endfunction
+
+endpackage
