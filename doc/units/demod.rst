@@ -99,14 +99,16 @@ Frame (l, a) carries the mantissas D(n) = 8 × y_a(s_l + n), n = 0 to 255, with 
 Common exponent
 ~~~~~~~~~~~~~~~
 
-The FFT engine chooses its shift count S from the input frame (FFT engine section). The demodulator computes S_{l,a} from the same D in a first read of the four symbols, before any frame is sent, and sets
+In a first read of the four symbols, before any frame is sent, the demodulator measures each frame D as the FFT engine does (its level L, the highest set bit over the ones-complement magnitudes of all components, FFT engine section), takes S_{l,a} = max(0, L − 5), and sets
 
   re_exp = E_c + max S_{l,a}.
+
+The engine's output exponent of a frame never exceeds E_c + S_{l,a}. It is lower for a frame that the engine normalizes up, and the extra precision is then shifted off with σ below.
 
 Resource elements
 ~~~~~~~~~~~~~~~~~
 
-A bin b of frame (l, a) arrives with the output exponent e_o = E_c + S_{l,a} and mantissa X. Its signed frequency is f = b for b < 128 and f = b − 256 otherwise, and it carries SSB subcarrier k = f + 120 when 0 ≤ f + 120 < 240 (bins 120 to 135 carry none). The phase correction in turns × 2^16 is
+A bin b of frame (l, a) arrives with the engine's output exponent e_o of that frame and mantissa X. Its signed frequency is f = b for b < 128 and f = b − 256 otherwise, and it carries SSB subcarrier k = f + 120 when 0 ≤ f + 120 < 240 (bins 120 to 135 carry none). The phase correction in turns × 2^16 is
 
   φ = (256 × f × A + l × Φ) mod 2^16,
 

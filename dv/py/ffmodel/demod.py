@@ -76,7 +76,8 @@ def demod(x_re, x_im, exp, first, sync, advance, symbol_phase, antennas):
     # frames in send order (symbol major, antenna minor)
     frames_re = (8 * y_re).transpose(1, 0, 2).reshape(-1, 256)
     frames_im = (8 * y_im).transpose(1, 0, 2).reshape(-1, 256)
-    spec_re, spec_im, _, shifts = fft.fft(frames_re, frames_im, e_c)
+    spec_re, spec_im, out_exps, _ = fft.fft(frames_re, frames_im, e_c)
+    shifts = fft.shift_count(frames_re, frames_im)
     re_exp = e_c + int(shifts.max())
 
     # resource elements [frame, subcarrier]
@@ -88,7 +89,7 @@ def demod(x_re, x_im, exp, first, sync, advance, symbol_phase, antennas):
     x_bin_im = spec_im[:, SUBCARRIER_BINS]
     v_re = x_bin_re * w_re - x_bin_im * w_im
     v_im = x_bin_re * w_im + x_bin_im * w_re
-    sigma = (re_exp - (e_c + shifts))[:, None]
+    sigma = (re_exp - out_exps)[:, None]
     shift = 11 + sigma
     half = np.left_shift(1, shift - 1)
     res_re = np.clip((v_re + half) >> shift, -32768, 32767)

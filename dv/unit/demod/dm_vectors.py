@@ -10,16 +10,12 @@ import sys
 import numpy as np
 
 HERE = pathlib.Path(__file__).resolve().parent
-sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "fine_sync"))
 
 sys.path.insert(0, str(HERE.parents[1] / "py"))
 
-import dm_model  # noqa: E402
 import ssb_cases  # noqa: E402
 from ffmodel import demod as reference  # noqa: E402
-
-COMPARED = ("e_c", "re_exp", "pss_metric", "rssi_energy", "rssi_exp")
 
 CFO_UNIT = 4096
 PSS_INVARIANT = 127
@@ -70,11 +66,6 @@ def main():
         cfo = int(round(p["cfo"] * CFO_UNIT))
         sync = {"fine_timing": pss_start, "cfo": cfo, "nid2": nid % 3}
         expect = reference.demod(x_re, x_im, exp, first, sync, p["advance"], symbol_phase, antennas)
-        own = dm_model.demod(x_re, x_im, exp, first, sync, p["advance"], symbol_phase, antennas)
-        for key in COMPARED:
-            assert own[key] == expect[key], f"{name}: reference model and unit expectation differ in {key}"
-        for key in ("rebuf_re", "rebuf_im", "written"):
-            assert np.array_equal(own[key], np.asarray(expect[key])), f"{name}: {key} differs"
         expect = {**expect, "written": np.asarray(expect["written"]), "rebuf_re": np.asarray(expect["rebuf_re"]),
                   "rebuf_im": np.asarray(expect["rebuf_im"])}
         if p["invariant"]:

@@ -23,8 +23,7 @@ DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
   $(RTL_DIR)/ff_demod.sv \
   $(RTL_DIR)/ff_rebuf.sv
 DM_SRCS := $(PKG_SRCS) $(DM_RTL) $(DM_DIR)/tb_ff_demod.sv
-DM_PY := $(DM_DIR)/dm_vectors.py $(DM_DIR)/dm_model.py dv/unit/fine_sync/fs_model.py $(wildcard dv/py/ffmodel/*.py) \
-  dv/unit/fine_sync/ssb_cases.py dv/unit/fft/fft_model.py
+DM_PY := $(DM_DIR)/dm_vectors.py dv/unit/fine_sync/ssb_cases.py $(wildcard dv/py/ffmodel/*.py)
 DM_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
 UNIT_TESTS += test-demod test-demod-rx1 test-demod-icarus

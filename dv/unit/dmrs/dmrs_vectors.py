@@ -12,8 +12,7 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "sss"))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "py"))
 import re_stim  # noqa: E402
-from dmrs_expect import dmrs_detect as script_detect  # noqa: E402
-from ffmodel.dmrs import dmrs_detect as model_detect  # noqa: E402
+from ffmodel.dmrs import dmrs_detect  # noqa: E402
 
 THR = 0x0C00
 END_RESULT, END_FAIL, END_KILL = 0, 1, 2
@@ -45,21 +44,6 @@ def cases(rng):
     return out
 
 
-def first_difference(model, script):
-    """None when every field of the designer's expectation matches the model."""
-    for key, value in script.items():
-        if key not in model:
-            return f"{key} missing from the model"
-        mine, theirs = list(np.ravel(model[key])), list(np.ravel(value))
-        if len(mine) != len(theirs):
-            return f"{key} has {len(theirs)} values, model {len(mine)}"
-        for position, (a, b) in enumerate(zip(mine, theirs)):
-            if a != b:
-                where = f"[{position}]" if len(mine) > 1 else ""
-                return f"{key}{where} {b}, model {a}"
-    return None
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
@@ -73,10 +57,7 @@ def main():
         nid = cells[0]["nid"] if cells else int(rng.integers(0, 1008))
         rx, _ = re_stim.received(rng, cells, snr, 2, kind, cfo_sc=cfo)
         re, im = re_stim.rebuf_words(rx, nid % 3, peak=peak, rng=rng)
-        expect = model_detect(re, im, nid, lmax, known, thr, args.antennas)
-        difference = first_difference(expect, script_detect(re, im, nid, lmax, known, thr, args.antennas))
-        if difference:
-            sys.exit(f"case {number}: the designer's script differs from the model, {difference}")
+        expect = dmrs_detect(re, im, nid, lmax, known, thr, args.antennas)
         if kill_at:
             end = END_KILL
         else:

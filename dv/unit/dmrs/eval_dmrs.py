@@ -1,7 +1,6 @@
-"""Residual CFO error and soft-bit sign errors of the DMRS expectation script on the three-path channel."""
+"""Residual CFO error and soft-bit sign errors of the model's DMRS detector on the three-path channel."""
 
 import argparse
-import importlib.util
 import os
 import sys
 
@@ -12,6 +11,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "sss"))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "py"))
 import re_stim  # noqa: E402
+from ffmodel.dmrs import dmrs_detect  # noqa: E402
 
 NFFT = 256
 CP = 18
@@ -24,13 +24,6 @@ CFO_RANGE = 0.1
 CFO_TARGET = 0.02
 TIMING_RANGE = 2
 MARGIN = 32
-
-
-def load_expect(path):
-    spec = importlib.util.spec_from_file_location("dmrs_expect_eval", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module.dmrs_detect
 
 
 def modulate(grid):
@@ -88,13 +81,10 @@ def main():
     parser.add_argument("--snr", type=float, nargs="+", default=[0.0, -3.0])
     parser.add_argument("--antennas", type=int, default=2)
     parser.add_argument("--seed", type=int, default=41)
-    parser.add_argument("--expect", default=os.path.join(HERE, "dmrs_expect.py"),
-                        help="expectation script whose dmrs_detect() is measured")
     args = parser.parse_args()
-    detect = load_expect(args.expect)
     print(f"{args.trials} trials per SNR, {args.antennas} antennas, three-path channel, "
           f"residual CFO uniform within +-{CFO_RANGE} subcarrier, timing error within "
-          f"+-{TIMING_RANGE} samples, expectation {os.path.relpath(args.expect)}")
+          f"+-{TIMING_RANGE} samples")
     print("snr_db  cfo_rms_sc  cfo_max_sc  sign_errors  known_channel  issb_errors")
     missed = False
     for snr in args.snr:
@@ -105,7 +95,7 @@ def main():
         issb_errors = 0
         for _ in range(args.trials):
             nid, ibar, bits, cfo, rx, known, re, im = trial(rng, snr, args.antennas)
-            out = detect(re, im, nid, 8, -1, 0, args.antennas)
+            out = dmrs_detect(re, im, nid, 8, -1, 0, args.antennas)
             soft = np.asarray(out["soft"])
             # a zero soft value carries no sign and counts as half an error
             wrong += float(np.sum((soft < 0) & (bits == 0)) + np.sum((soft > 0) & (bits == 1))

@@ -19,16 +19,13 @@ DMRS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
   $(RTL_DIR)/ff_dmrs_eq.sv \
   $(RTL_DIR)/ff_dmrs.sv
 DMRS_ALL_SRCS := $(PKG_SRCS) $(DMRS_SRCS) $(DMRS_DIR)/tb_ff_dmrs.sv
-DMRS_PY := $(DMRS_DIR)/dmrs_vectors.py $(DMRS_DIR)/dmrs_expect.py dv/unit/sss/re_stim.py \
-  dv/unit/sss/sss_expect.py $(wildcard dv/py/ffmodel/*.py)
+DMRS_PY := $(DMRS_DIR)/dmrs_vectors.py dv/unit/sss/re_stim.py $(wildcard dv/py/ffmodel/*.py)
 DMRS_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
 UNIT_TESTS += test-dmrs test-dmrs-min test-dmrs-icarus
 
 .PHONY: test-dmrs test-dmrs-min test-dmrs-icarus eval-dmrs
 
-# expected results come from ffmodel; the vector script stops on the first field where the
-# designer's expectation differs
 $(DMRS_BUILD)/vectors_rx2.txt: $(DMRS_PY)
 	@mkdir -p $(DMRS_BUILD)
 	$(PYTHON) $(DMRS_DIR)/dmrs_vectors.py $@ --antennas 2 > $(DMRS_BUILD)/vectors_rx2.log \
@@ -68,7 +65,7 @@ test-dmrs-icarus: $(DMRS_BUILD)/icarus/tb_ff_dmrs.vvp $(DMRS_BUILD)/vectors_rx2.
 	@$(RUN_TEST) test-dmrs-icarus $(DMRS_BUILD)/test-dmrs-icarus.log vvp -n \
 	  $(DMRS_BUILD)/icarus/tb_ff_dmrs.vvp +vectors=$(DMRS_BUILD)/vectors_rx2.txt
 
-# residual CFO and soft-bit sign errors of the expectation, not part of make test
+# residual CFO and soft-bit sign errors of the model's detector, not part of make test
 eval-dmrs:
 	@mkdir -p $(BUILD)/dmrs_eval
 	$(PYTHON) $(DMRS_DIR)/eval_dmrs.py --trials 200 > $(BUILD)/dmrs_eval/eval.txt; \

@@ -25,8 +25,7 @@ UNIT_TESTS += test-ingress test-ingress-min test-ingress-icarus test-ingress-ica
 
 INGRESS_STIMULI := $(foreach s,full min full-quick min-quick,$(INGRESS_BUILD)/stim-$(s)/stimulus.txt)
 
-# gen stops on the first sample where the designer's script and ffmodel differ on the planned stream
-$(INGRESS_STIMULI): $(INGRESS_BUILD)/stim-%/stimulus.txt: $(INGRESS_SCRIPT) $(INGRESS_DIR)/ingress_expect.py \
+$(INGRESS_STIMULI): $(INGRESS_BUILD)/stim-%/stimulus.txt: $(INGRESS_SCRIPT) \
   dv/py/ffmodel/ingress.py dv/py/ffmodel/common.py
 	@mkdir -p $(INGRESS_BUILD)/stim-$*
 	$(PYTHON) $(INGRESS_SCRIPT) gen $(INGRESS_BUILD)/stim-$* --antennas $(call ingress_ant,$*) \

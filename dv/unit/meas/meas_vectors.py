@@ -7,8 +7,8 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from meas_expect import Table  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "py"))
+from ffmodel.meas import MeasTable  # noqa: E402
 
 HALF_FRAME_120 = 5 * 256 * 120  # SSB-rate samples in 5 ms at 120 kHz
 SCS_CODE = {15: 0, 30: 1, 120: 3, 240: 4}
@@ -79,7 +79,7 @@ def main():
     parser.add_argument("--seed", type=int, default=31)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    table = Table(args.antennas)
+    table = MeasTable(args.antennas)
     lines = []
     items = sequence(rng)
     for job, item in items:

@@ -2,7 +2,7 @@ MEAS_BUILD := $(BUILD)/meas
 MEAS_DIR := dv/unit/meas
 MEAS_SRCS := $(RTL_DIR)/ff_meas_log_pkg.sv $(RTL_DIR)/ff_meas_log.sv $(RTL_DIR)/ff_meas.sv
 MEAS_ALL_SRCS := $(PKG_SRCS) $(MEAS_SRCS) $(MEAS_DIR)/tb_ff_meas.sv
-MEAS_PY := $(MEAS_DIR)/meas_vectors.py $(MEAS_DIR)/meas_expect.py
+MEAS_PY := $(MEAS_DIR)/meas_vectors.py dv/py/ffmodel/meas.py
 MEAS_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
 UNIT_TESTS += test-meas test-meas-min test-meas-icarus

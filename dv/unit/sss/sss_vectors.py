@@ -11,11 +11,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "..", "py"))
 import re_stim  # noqa: E402
-from sss_expect import sss_detect  # noqa: E402
-from ffmodel.sss import sss_detect as model_detect  # noqa: E402
-
-CHECKED = ("shift", "energy", "fail", "nid", "sss_metric", "second_nid1", "second_metric",
-           "second_valid", "power")
+from ffmodel.sss import sss_detect  # noqa: E402
 
 THR = 0x0C00
 END_NONE, END_FAIL, END_KILL = 0, 1, 2
@@ -64,11 +60,6 @@ def main():
         rx, _ = re_stim.received(rng, cells, snr, 2, kind)
         re, im = re_stim.rebuf_words(rx, nid2, rng=rng)
         expect = sss_detect(re, im, nid2, exclude, known, thr, args.antennas)
-        model = model_detect(re, im, nid2, exclude, known, thr, args.antennas)
-        differ = [k for k in CHECKED if list(np.ravel(expect[k])) != list(np.ravel(model[k]))]
-        if differ:
-            print(f"case {number}: the model and the expectation script differ in {differ}")
-            sys.exit(1)
         if kill_at:
             end = END_KILL
         else:

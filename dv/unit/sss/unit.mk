@@ -7,8 +7,7 @@ SSS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
   $(RTL_DIR)/ff_sss_corr.sv \
   $(RTL_DIR)/ff_sss.sv
 SSS_ALL_SRCS := $(PKG_SRCS) $(SSS_SRCS) $(SSS_DIR)/tb_ff_sss.sv
-SSS_PY := $(SSS_DIR)/sss_vectors.py $(SSS_DIR)/sss_expect.py $(SSS_DIR)/re_stim.py \
-  dv/py/ffmodel/sss.py
+SSS_PY := $(SSS_DIR)/sss_vectors.py $(SSS_DIR)/re_stim.py $(wildcard dv/py/ffmodel/*.py)
 SSS_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
 UNIT_TESTS += test-sss test-sss-min test-sss-icarus
