@@ -251,7 +251,7 @@ The module checks that ``res_o`` and ``soft_o`` are held until taken, that no so
 Performance
 -----------
 
-``make eval-dmrs`` runs ``dv/unit/dmrs/eval_dmrs.py``, which measures the bit-accurate expectation script of the unit test over 200 trials per SNR. Each trial builds an SSB with py3gpp for a random N_ID, i_SSB and payload, modulates it at the SSB rate with the normal cyclic prefix, passes it through the three-path channel with an independent random phase per path and antenna, and adds noise at the stated SNR per RE on each of two antennas. The residual CFO left by fine sync is drawn uniformly within ±0.1 subcarrier, and the FFT windows are placed with a fine-timing error drawn uniformly from −2 to 2 samples and an advance of 9 samples. The measured CFO error is that of the reported CFO, because the reported value is the fine-sync estimate plus the residual CFO. A sign error is a soft value whose sign disagrees with the PBCH bit, and a zero value counts as half an error. The known-channel column is MRC with the true channel of each symbol and shows the bound for this channel.
+``make eval-dmrs`` runs ``dv/unit/dmrs/eval_dmrs.py``, which measures the DMRS detector of the bit-accurate reference model over 200 trials per SNR. Each trial builds an SSB with py3gpp for a random N_ID, i_SSB and payload, modulates it at the SSB rate with the normal cyclic prefix, passes it through the three-path channel with an independent random phase per path and antenna, and adds noise at the stated SNR per RE on each of two antennas. The residual CFO left by fine sync is drawn uniformly within ±0.1 subcarrier, and the FFT windows are placed with a fine-timing error drawn uniformly from −2 to 2 samples and an advance of 9 samples. The measured CFO error is that of the reported CFO, because the reported value is the fine-sync estimate plus the residual CFO. A sign error is a soft value whose sign disagrees with the PBCH bit, and a zero value counts as half an error. The known-channel column is MRC with the true channel of each symbol and shows the bound for this channel.
 
 .. list-table:: Two antennas, three-path channel, 200 trials per SNR
    :header-rows: 1
@@ -293,7 +293,7 @@ Performance
      - 18.3 %
      - 0
 
-CFO errors are in subcarriers. The residual-CFO RMS error of 0.47 % of the subcarrier spacing at 0 dB is well inside the specification's 2 %, and the script fails when it exceeds that limit at 0 dB. The phase-drift estimate does not depend on the channel estimate, so its figures are the same in both rows. The rows of the earlier estimate (DMRS of symbols 1 and 3 averaged at the phase of symbol 2 with linear interpolation, and no smoothing) were measured with the same script and trials by passing the expectation script of that version, taken from the version history, with ``--expect``. The estimate of this section removes about half of the gap to the known channel at both SNRs. The floating-point model was not run for these figures.
+CFO errors are in subcarriers. The residual-CFO RMS error of 0.47 % of the subcarrier spacing at 0 dB is well inside the specification's 2 %, and the script fails when it exceeds that limit at 0 dB. The phase-drift estimate does not depend on the channel estimate, so its figures are the same in both rows. The rows of the earlier estimate (DMRS of symbols 1 and 3 averaged at the phase of symbol 2 with linear interpolation, and no smoothing) were measured with the same trials on the unit's earlier expectation script, before the unit test took its expectations from the reference model alone. The estimate of this section removes about half of the gap to the known channel at both SNRs. The floating-point model was not run for these figures.
 
 Model interface
 ---------------

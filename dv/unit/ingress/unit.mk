@@ -46,8 +46,8 @@ $(INGRESS_BUILD)/icarus-full.vvp $(INGRESS_BUILD)/icarus-min.vvp: \
 	  $(INGRESS_SRCS) 2> $(INGRESS_BUILD)/icarus-$*.log \
 	  || { tail -n 30 $(INGRESS_BUILD)/icarus-$*.log; $(call INGRESS_FAIL,test-ingress-icarus-$*); }
 
-# the testbench logs every beat and output, the script checks them against ffmodel on the
-# stream the FIFO took, and fails where the designer's script reads that stream otherwise
+# the testbench logs every beat and output, and the script checks them against ffmodel on
+# the stream the FIFO took
 test-ingress: $(INGRESS_BUILD)/full/Vtb_ff_ingress $(INGRESS_BUILD)/stim-full/stimulus.txt
 	@$(RUN_TEST) test-ingress $(INGRESS_BUILD)/test-ingress.log sh -c \
 	  "$< $(VERILATOR_RUN_FLAGS) +stim=$(INGRESS_BUILD)/stim-full/stimulus.txt \
