@@ -60,6 +60,8 @@ module ff_fft_in #(
   ff_pkg::ff_fexp_t [Slots-1:0] slot_exp;
   logic [Slots-1:0] slot_inverse;
   ff_fft_shift_t [Slots-1:0] slot_shift;
+  ff_fft_norm_t [Slots-1:0] slot_norm;
+  ff_fft_scale_t frame_scale_next;
 
   // read side
   logic read_slot;
@@ -67,6 +69,10 @@ module ff_fft_in #(
   logic read_issue;
   logic read_valid;
   ff_fft_ctrl_t read_ctrl;
+  ff_fft_norm_t read_norm;
+  ff_pkg::ff_iq16_t [Lanes-1:0] read_data;
+  ff_pkg::ff_iq16_t [Lanes-1:0] scaled_data;
+  logic [Lanes-1:0] scale_exact;
   logic launch_clk;
   logic launch_en;
   logic ram_clk;
@@ -176,6 +182,8 @@ module ff_fft_in #(
     end
   end
 
+  assign frame_scale_next = frame_scale(frame_peak, in_beat_q.exp);
+
   // slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,6 +193,7 @@ module ff_fft_in #(
       slot_exp <= '0;
       slot_inverse <= '0;
       slot_shift <= '0;
+      slot_norm <= '0;
     end else begin
       if (in_valid_q && in_index_q == LastBeat) begin
         slot_full[in_slot_q] <= 1'b1;
@@ -192,7 +201,8 @@ module ff_fft_in #(
         slot_client[in_slot_q] <= in_client_q;
         slot_exp[in_slot_q] <= in_beat_q.exp;
         slot_inverse[in_slot_q] <= in_beat_q.inverse;
-        slot_shift[in_slot_q] <= shift_count(frame_peak);
+        slot_shift[in_slot_q] <= frame_scale_next.shift;
+        slot_norm[in_slot_q] <= frame_scale_next.norm;
       end
       if (read_issue && read_beat == LastBeat) begin
         slot_full[read_slot] <= 1'b0;
@@ -231,7 +241,8 @@ module ff_fft_in #(
   end
 
   // launch
-  assign exp_sum = ExpSumW'(slot_exp[read_slot]) + ExpSumW'(slot_shift[read_slot]);
+  assign exp_sum = ExpSumW'(slot_exp[read_slot]) + ExpSumW'(slot_shift[read_slot])
+      - ExpSumW'(slot_norm[read_slot]);
   assign launch_o = read_issue && read_beat == '0;
   assign info_o.tag = slot_tag[read_slot];
   assign info_o.client = slot_client[read_slot];
@@ -272,7 +283,7 @@ module ff_fft_in #(
     );
   end
 
-  // read register, back to lanes and swapped for an inverse
+  // read register, back to lanes, swapped for an inverse and normalized
   assign launch_en = move_i && (slot_full[read_slot] || read_valid);
 
   ff_clock_gate u_launch_gate (
@@ -284,13 +295,21 @@ module ff_fft_in #(
 
   assign data_rotate = {read_ctrl.beat[2], read_ctrl.beat[3], read_ctrl.beat[4]};
 
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_read_lane
+    assign read_data[lane] = swap_iq(ram_rdata[FftLaneW'(lane)^data_rotate], read_ctrl.inverse);
+    assign scaled_data[lane] = scale_up(read_data[lane], read_norm);
+    assign scale_exact[lane] = (scaled_data[lane].re >>> read_norm) == read_data[lane].re
+        && (scaled_data[lane].im >>> read_norm) == read_data[lane].im;
+  end
+
   always_ff @(posedge launch_clk) begin
     read_ctrl.beat <= read_beat;
     read_ctrl.shift <= slot_shift[read_slot];
     read_ctrl.inverse <= slot_inverse[read_slot];
+    read_norm <= slot_norm[read_slot];
     ctrl_o <= read_ctrl;
     for (int lane = 0; lane < Lanes; lane++) begin
-      data_o[lane] <= swap_iq(ram_rdata[FftLaneW'(lane)^data_rotate], read_ctrl.inverse);
+      data_o[lane] <= scaled_data[lane];
     end
   end
 
@@ -329,6 +348,18 @@ module ff_fft_in #(
 
   a_exponent_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !launch_o || exp_sum <= MaxExp);
+
+  a_exponent_not_negative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !launch_o || ExpSumW'(slot_exp[read_slot]) + ExpSumW'(slot_shift[read_slot])
+      >= ExpSumW'(slot_norm[read_slot]));
+
+  a_normalized_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(in_valid_q && in_index_q == LastBeat) || frame_scale_next.norm <= FftNormW'(FftNormLevel));
+
+  a_scale_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(move_i && read_valid) || (&scale_exact));
 
   a_clients_supported :
   assert property (@(posedge clk_i) NumClients >= 1 && NumClients <= (1 << FftClientW));

@@ -12,6 +12,10 @@ package ff_fft_pkg;
   localparam int unsigned FftTwiddleFrac = 14;
   localparam int unsigned FftPeakW = ff_pkg::FftSampleW - 1;
   localparam int unsigned FftTwiddleDelay = 3;
+  localparam int unsigned FftLevelW = 4;
+  localparam int unsigned FftNormW = 4;
+  localparam int unsigned FftNormLevel = 10;
+  localparam int unsigned FftLevelOffset = 5;
 
   typedef logic signed [ff_pkg::FftSampleW-1:0] ff_fft_word_t;
   typedef logic signed [FftWideW-1:0] ff_fft_wide_t;
@@ -19,6 +23,8 @@ package ff_fft_pkg;
   typedef logic [FftBeatW-1:0] ff_fft_beat_index_t;
   typedef logic [FftShiftW-1:0] ff_fft_shift_t;
   typedef logic [FftPeakW-1:0] ff_fft_peak_t;
+  typedef logic [FftLevelW-1:0] ff_fft_level_t;
+  typedef logic [FftNormW-1:0] ff_fft_norm_t;
   typedef ff_pkg::ff_iq16_t [ff_pkg::FftLanes-1:0] ff_fft_lanes_t;
 
   // travels with every beat through the pipeline
@@ -27,6 +33,12 @@ package ff_fft_pkg;
     ff_fft_shift_t shift;
     logic inverse;
   } ff_fft_ctrl_t;
+
+  // right shifts in the ranks and left shift ahead of them
+  typedef struct packed {
+    ff_fft_shift_t shift;
+    ff_fft_norm_t  norm;
+  } ff_fft_scale_t;
 
   // one entry per frame from launch to the output buffer
   typedef struct packed {
@@ -85,16 +97,42 @@ package ff_fft_pkg;
     return (rank + int'(total) > FftRanks) ? 2'd1 : 2'd0;
   endfunction
 
-  // frame shift count from the OR of the ones-complement magnitudes
-  function automatic ff_fft_shift_t shift_count(input ff_fft_peak_t peak);
-    ff_fft_shift_t count;
-    count = '0;
-    for (int unsigned bit_index = 6; bit_index < FftPeakW; bit_index++) begin
+  // frame scale from the OR of the ones-complement magnitudes and the input exponent
+  function automatic ff_fft_scale_t frame_scale(input ff_fft_peak_t peak,
+                                                input ff_pkg::ff_fexp_t exp);
+    ff_fft_scale_t scale;
+    ff_fft_level_t level;
+    logic [ff_pkg::FrameExpW:0] headroom;
+    level = '0;
+    for (int unsigned bit_index = 1; bit_index < FftPeakW; bit_index++) begin
       if (peak[bit_index]) begin
-        count = ff_fft_shift_t'(bit_index - 5);
+        level = ff_fft_level_t'(bit_index);
       end
     end
-    return count;
+    headroom = (ff_pkg::FrameExpW + 1)'(exp) + (ff_pkg::FrameExpW + 1)'(level);
+    scale.shift = '0;
+    scale.norm = '0;
+    if (peak == '0) begin
+      scale.shift = '0;
+    end else if (level >= ff_fft_level_t'(FftNormLevel)) begin
+      scale.shift = ff_fft_shift_t'(level - ff_fft_level_t'(FftLevelOffset));
+    end else if (headroom >= (ff_pkg::FrameExpW + 1)'(FftLevelOffset)) begin
+      scale.shift = ff_fft_shift_t'(FftNormLevel - FftLevelOffset);
+      scale.norm  = ff_fft_norm_t'(ff_fft_level_t'(FftNormLevel) - level);
+    end else begin
+      // a frame whose exponent cannot absorb the whole shift is raised only to exponent 0
+      scale.norm = ff_fft_norm_t'(exp);
+    end
+    return scale;
+  endfunction
+
+  // left shift by the frame normalization, exact for a frame that follows frame_scale
+  function automatic ff_pkg::ff_iq16_t scale_up(input ff_pkg::ff_iq16_t value,
+                                                input ff_fft_norm_t norm);
+    ff_pkg::ff_iq16_t scaled;
+    scaled.re = value.re <<< norm;
+    scaled.im = value.im <<< norm;
+    return scaled;
   endfunction
 
   function automatic ff_fft_peak_t magnitude(input ff_fft_word_t value);

@@ -1,7 +1,7 @@
 FFT engine
 ==========
 
-``ff_fft`` computes 256-point forward and inverse DFTs for several clients on one pipeline. It takes one frame of 256 samples every 32 cycles, 8 samples per cycle in natural order, and returns the 256 bins in natural order with the frame's tag. The transform is a radix-2² decimation-in-frequency pipeline of four stages with 16-bit words and block floating point per frame. A frame is written into an input buffer, measured, transformed, written into an output buffer and read out in natural order, so clients never reorder. Client 0 (the PSS search) has priority over client 1 (the SSB demodulator) at frame boundaries.
+``ff_fft`` computes 256-point forward and inverse DFTs for several clients on one pipeline. It takes one frame of 256 samples every 32 cycles, 8 samples per cycle in natural order, and returns the 256 bins in natural order with the frame's tag. The transform is a radix-2² decimation-in-frequency pipeline of four stages with 16-bit words and block floating point per frame. A frame is written into an input buffer, measured, raised to a common level if its samples are small, transformed, written into an output buffer and read out in natural order, so clients never reorder. Client 0 (the PSS search) has priority over client 1 (the SSB demodulator) at frame boundaries.
 
 Ports
 -----
@@ -66,7 +66,7 @@ Arithmetic
 
 This section defines the output bit for bit. A model that follows it needs nothing from the RTL.
 
-The forward transform is X[k] = Σ x[n] exp(−j2πnk/256) and the inverse is x[n] = Σ X[k] exp(+j2πnk/256), both sums over 0 to 255 and the inverse without the factor 1/256. A frame with 16-bit mantissas d and exponent e represents the values d × 2^e. The engine returns out exp = in exp + S, where S is the number of right shifts it applied to the frame, so the output mantissas times 2^(out exp) approximate the exact transform of the input values.
+The forward transform is X[k] = Σ x[n] exp(−j2πnk/256) and the inverse is x[n] = Σ X[k] exp(+j2πnk/256), both sums over 0 to 255 and the inverse without the factor 1/256. A frame with 16-bit mantissas d and exponent e represents the values d × 2^e. The engine returns out exp = in exp + S − N, where N is the left shift it applied to the whole frame before the first rank and S the number of right shifts in the ranks, so the output mantissas times 2^(out exp) approximate the exact transform of the input values.
 
 Words and rounding
 ~~~~~~~~~~~~~~~~~~
@@ -84,7 +84,29 @@ When ``inverse`` is set, I and Q of every input sample are exchanged before the 
 Block floating point
 ~~~~~~~~~~~~~~~~~~~~
 
-The engine measures the whole input frame before it starts the transform. For every one of the 512 components c (I and Q of 256 samples, after the swap, which does not change the result) it forms c for c ≥ 0 and −1 − c for c < 0, a 15-bit value, and ORs all 512 of them into m. L is the index of the highest set bit of m (0 to 14), or −1 when m is zero. The frame's shift count is S = max(0, L − 5), from 0 to 9.
+The engine measures the whole input frame before it starts the transform. For every one of the 512 components c (I and Q of 256 samples, after the swap, which does not change the result) it forms c for c ≥ 0 and −1 − c for c < 0, a 15-bit value, and ORs all 512 of them into m. L is the index of the highest set bit of m (0 to 14), or −1 when m is zero. With e the input exponent, the frame's left shift N and shift count S are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Frame
+     - N
+     - S
+   * - L ≥ 10
+     - 0
+     - L − 5
+   * - 0 ≤ L ≤ 9 and e + L ≥ 5
+     - 10 − L
+     - 5
+   * - 0 ≤ L ≤ 9 and e + L < 5
+     - e
+     - 0
+   * - L = −1 (all components 0)
+     - 0
+     - 0
+
+Every component is multiplied by 2^N before rank 1. The product is exact and fits in 16 bits, because |c| ≤ 2^(L+1) and L + N ≤ 10. A frame with small samples is thus raised to L + N = 10, and S = max(0, L + N − 5) holds in every row. The third row applies when the exponent cannot absorb the whole raise. Such a frame is raised only until its output exponent is 0, which keeps every output exponent at or above 0. The output exponent is therefore in exp for a zero frame and min(63, max(0, in exp + L − 5)) otherwise. For L ≥ 5 this equals in exp + max(0, L − 5), and for L ≥ 10 the whole result is that of a frame without normalization.
 
 The eight radix-2 ranks (numbered 1 to 8 in processing order) shift by s_r:
 
@@ -99,9 +121,9 @@ The eight radix-2 ranks (numbered 1 to 8 in processing order) shift by s_r:
    * - 9
      - s_1 = 2 and s_r = 1 for r = 2 to 8
 
-The output exponent is min(63, in exp + S). Clients must keep in exp + S below 64, and an assertion reports a frame that saturates it.
+The output exponent is min(63, in exp + S − N). Clients must keep it below 64, and an assertion reports a frame that saturates it.
 
-Since every component is at most 2^(L+1) in magnitude, the complex magnitude of an input sample is at most √2 × 2^(L+1). A rank without shift at most doubles the largest magnitude and a rank with shift keeps it, so the rule bounds every intermediate and output magnitude by 2^14.5 (23,170) plus the accumulated rounding, which stays below 23,300. A full-scale input is therefore safe, and ``sat`` never changes a value. A model must still apply it. The half bit between 2^14.5 and 2^15 is the guard that absorbs the rotation of a full-scale component by the twiddles.
+Since every component of the raised frame is at most 2^(L+N+1) in magnitude, the complex magnitude of a sample entering rank 1 is at most √2 × 2^(L+N+1). A rank without shift at most doubles the largest magnitude and a rank with shift keeps it, so the rule bounds every intermediate and output magnitude by 2^14.5 (23,170) plus the accumulated rounding, which stays below 23,300. A full-scale input is therefore safe, and ``sat`` never changes a value. A model must still apply it. The half bit between 2^14.5 and 2^15 is the guard that absorbs the rotation of a full-scale component by the twiddles.
 
 Twiddle table
 ~~~~~~~~~~~~~
@@ -140,9 +162,9 @@ Every rounding error is at most 0.5 in I and in Q, and a twiddle differs from ex
 
   B = Σ over shifting ranks r of 0.71 × G_r + Σ over r = 2, 4, 6 of (0.71 + 1.01) × G_r
 
-of the exact transform scaled by 2^−S, where 0.71 is √2 / 2 and 1.01 is 23,300 times the twiddle error. B is 10.8 for S = 9, 21.0 for S = 3 and 143.9 for S = 0. The testbench checks every bin of every frame against ``numpy.fft`` with this bound.
+of the exact transform scaled by 2^(N−S), where 0.71 is √2 / 2 and 1.01 is 23,300 times the twiddle error. B is 10.8 for S = 9, 10.4 for S = 5 and 143.9 for S = 0. The testbench checks every bin of every frame against ``numpy.fft`` with this bound.
 
-In the model, frames of uniform random full-scale samples reach a signal-to-error ratio of 62.0 dB (S = 9) and frames of 10-bit samples 61.1 dB (S = 3), over 100 frames each. The engine never shifts left, so a frame of small samples keeps their absolute precision only: samples within ±40 give 44.4 dB. Clients should therefore pass mantissas that use most of the 16 bits.
+Over 100 frames of uniform random samples at input exponent 0, the model reaches a signal-to-error ratio of 61.9 dB with full-scale samples (S = 9), 62.1 dB with 10-bit samples and 58.3 dB with samples within ±40 (both raised, S = 5), as measured by ``make test-model-fft``. A frame in the third row is raised only partly, so samples within ±8 at input exponent 0 stay at S = 0 and give 30.4 dB. The demodulator's frames (8 × y) and the PSS search's forward frames (64 × M') carry at least 3 and 6 low zero bits, so at exponent 0 their own rounding is far coarser than the engine's.
 
 Pipeline
 --------
@@ -199,7 +221,7 @@ The input and output buffers each hold two frames in 8 banks of 64 words of 32 b
 
 The input buffer is written in natural order and read in transform order, the output buffer written in transform order and read in natural order. An XOR rotation by the beat number moves data between lanes and banks on each side. The read data of a bank must be held while ``re_i`` is low, which the RAM wrapper provides.
 
-While a frame is written, the input side ORs the ones-complement magnitudes of its components (see the rule above). At the last beat the shift count, tag, exponent, ``inverse`` and client are stored with the slot. The read side starts a full slot on the next cycle and, at its first beat, sends the frame's output exponent, tag, ``inverse`` and client to a four-entry queue that the output side reads when the frame's first bin arrives. A slot accepts the next frame from the cycle in which its last beat is read, because accepted beats are written one cycle later. The output side reads a full slot in natural order into a three-entry queue, which drives ``out_valid_o`` and ``out_beat_o`` from flops.
+While a frame is written, the input side ORs the ones-complement magnitudes of its components (see the rule above). At the last beat the shift count and the left shift, both taken from the OR and the exponent, are stored with the slot together with the tag, exponent, ``inverse`` and client. The input read register applies the swap and the left shift to every lane, so the normalization adds no cycle to the latency. The read side starts a full slot on the next cycle and, at its first beat, sends the frame's output exponent, tag, ``inverse`` and client to a four-entry queue that the output side reads when the frame's first bin arrives. A slot accepts the next frame from the cycle in which its last beat is read, because accepted beats are written one cycle later. The output side reads a full slot in natural order into a three-entry queue, which drives ``out_valid_o`` and ``out_beat_o`` from flops.
 
 Flow control
 ------------
@@ -254,12 +276,12 @@ Every register outside the valid bits and the control state runs on one of 14 cl
 Assertions
 ----------
 
-The RTL asserts that no butterfly or multiplier saturates on a valid beat, that the frame shift count is at most 9, that beats arrive at every commutator and leave every stage as whole frames in order, that input valid and beat are held until accepted, that ``last`` is on beat 31 and the frame fields are constant, that a buffer slot is never written while full or read while written, that the queues neither overflow nor underflow, that ``out_valid_o`` is one-hot, that a stalled output holds its beat, that the output exponent does not saturate, and that an idle engine has no output valid. The properties are single expressions, so Icarus skips them and Verilator checks them.
+The RTL asserts that no butterfly or multiplier saturates on a valid beat, that the frame shift count is at most 9, that the left shift loses no bit and leaves the output exponent at or above 0, that beats arrive at every commutator and leave every stage as whole frames in order, that input valid and beat are held until accepted, that ``last`` is on beat 31 and the frame fields are constant, that a buffer slot is never written while full or read while written, that the queues neither overflow nor underflow, that ``out_valid_o`` is one-hot, that a stalled output holds its beat, that the output exponent does not saturate, and that an idle engine has no output valid. The properties are single expressions, so Icarus skips them and Verilator checks them.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/fft``) drives both client ports from frames that ``fft_vectors.py`` builds and checks every output beat bit for bit against the model in ``fft_model.py``, which implements the arithmetic section. The script also checks the model against ``numpy.fft`` with the bound B and checks the round trips. The frames are random full-scale, 10-bit and small samples, random samples at levels from 2^5 to 2^15, full-scale impulses, full-scale DC of both signs, Nyquist patterns, tones, zero frames, forward frames followed by the inverse of their own result, and a frame whose output exponent is 63. Together they use every shift count from 0 to 9. They run in six phases:
+The unit testbench (``dv/unit/fft``) drives both client ports from frames that ``fft_vectors.py`` builds and checks every output beat bit for bit against the model in ``fft_model.py``, which implements the arithmetic section. The script also checks the model against ``numpy.fft`` with the bound B and checks the round trips. The frames are random full-scale, 10-bit and small samples, random samples at levels from 2^5 to 2^15, full-scale impulses, full-scale DC of both signs, Nyquist patterns, tones, zero frames, forward frames followed by the inverse of their own result, and a frame whose output exponent is 63. Together they use the shift counts 0 and 5 to 9 and left shifts from 0 to 9 except 7. They run in six phases:
 
 .. list-table::
    :header-rows: 1
@@ -280,4 +302,4 @@ The unit testbench (``dv/unit/fft``) drives both client ports from frames that `
    * - after reset
      - a frame offered from the last reset cycle on is accepted and transformed
 
-Throughout, ``active_o`` must be low whenever ``idle_o`` is high and no client is valid. The test runs in Verilator with random initial state (``make test-fft``) and in Icarus (``make test-fft-icarus``). Faults put by hand into a twiddle entry, the rounding, the shift rule, the arbitration order, the stall and a commutator gate enable were each caught by the test. Verilator lint with ``-Wall``, slang and Yosys (``read_slang``, ``proc``, ``check``) accept the unit, and Yosys finds no latch other than the 14 clock-gate latches. The RTL has not been synthesized or timed.
+Throughout, ``active_o`` must be low whenever ``idle_o`` is high and no client is valid. The test runs in Verilator with random initial state (``make test-fft``) and in Icarus (``make test-fft-icarus``). Faults put by hand into a twiddle entry, the rounding, the shift rule, the arbitration order, the stall, a commutator gate enable, the left shift and the exponent-limited row of the normalization were each caught by the test. Verilator lint with ``-Wall``, slang and Yosys (``read_slang``, ``proc``, ``check``) accept the unit, and Yosys finds no latch other than the 14 clock-gate latches. The RTL has not been synthesized or timed.

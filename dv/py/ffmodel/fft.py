@@ -7,6 +7,8 @@ from .common import as_int, bitlen_array
 N = 256
 RANKS = 8
 EXP_MAX = 63
+NORM_LEVEL = 10
+NORM_SHIFT = 5
 
 
 def twiddle_table():
@@ -29,6 +31,8 @@ def round_even(values, shift):
 
     shift may be an int or an array that broadcasts against values.
     """
+    if np.ndim(shift) == 0 or np.all(shift == np.ravel(shift)[0]):
+        return _round_even_uniform(values, int(np.ravel(shift)[0]))
     shift = np.asarray(shift, dtype=np.int64)
     quotient = values >> shift
     remainder = values - (quotient << shift)
@@ -37,13 +41,38 @@ def round_even(values, shift):
     return sat16(quotient + carry)
 
 
-def shift_count(re, im):
-    """Frame shift count S from the ones-complement magnitudes of all components."""
+def _round_even_uniform(values, shift):
+    if shift == 0:
+        return sat16(values)
+    quotient = values >> shift
+    remainder = values & ((1 << shift) - 1)
+    half = 1 << (shift - 1)
+    quotient += (remainder > half) | ((remainder == half) & ((quotient & 1) == 1))
+    return sat16(quotient)
+
+
+def frame_level(re, im):
+    """L, the highest set bit of the ones-complement magnitudes of a frame, -1 for a zero frame."""
     folded = np.concatenate((re, im), axis=-1)
     folded = np.where(folded >= 0, folded, -1 - folded)
     merged = np.bitwise_or.reduce(folded, axis=-1)
-    top = bitlen_array(merged) - 1
-    return np.maximum(0, top - 5)
+    return bitlen_array(merged) - 1
+
+
+def shift_count(re, im):
+    """max(0, L - 5), the shift count that a client derives from its own frame."""
+    return np.maximum(0, frame_level(re, im) - 5)
+
+
+def scaling(re, im, exp):
+    """Left shift N and right-shift count S of each frame from its level and input exponent."""
+    level = frame_level(re, im)
+    exp = np.broadcast_to(as_int(exp), level.shape)
+    small = (level >= 0) & (level < NORM_LEVEL)
+    raised = small & (exp + level >= NORM_SHIFT)
+    norm = np.where(raised, NORM_LEVEL - level, np.where(small, exp, 0))
+    shift = np.where(raised, NORM_SHIFT, np.where(level >= NORM_LEVEL, level - NORM_SHIFT, 0))
+    return norm, shift
 
 
 def rank_shifts(shift):
@@ -58,53 +87,62 @@ def twiddle_multiply(a_re, a_im, w_re, w_im):
     return sat16(re), sat16(im)
 
 
-def _transform(re, im, shifts):
-    """Frames [F, 256] in place; shifts [F] are the frame shift counts."""
-    frames = re.shape[0]
-    per_rank = np.array([rank_shifts(int(s)) for s in shifts], dtype=np.int64).reshape(frames, RANKS)
+def _twiddle_index(stage):
     index = np.arange(N)
+    p = 7 - 2 * stage
+    bit_p = (index >> p) & 1
+    bit_q = (index >> (p - 1)) & 1
+    return ((index % (1 << (p - 1))) * (bit_p + 2 * bit_q) * (4 ** stage)) % N
+
+
+TWIDDLE_INDEX = [_twiddle_index(stage) for stage in range(3)]
+RANK_TABLE = np.array([rank_shifts(shift) for shift in range(10)], dtype=np.int64)
+
+
+def _transform(re, im, shifts):
+    """Frames [F, 256]; shifts [F] are the frame shift counts. I and Q run as one array."""
+    frames = re.shape[0]
+    per_rank = RANK_TABLE[shifts]
+    a = np.stack((re, im))
     for stage in range(4):
         p = 7 - 2 * stage
 
         # rank 2t + 1
-        s = per_rank[:, 2 * stage].reshape(frames, 1, 1)
-        view_re = re.reshape(frames, -1, 2, 1 << p)
-        view_im = im.reshape(frames, -1, 2, 1 << p)
-        u_re, v_re = view_re[:, :, 0].copy(), view_re[:, :, 1].copy()
-        u_im, v_im = view_im[:, :, 0].copy(), view_im[:, :, 1].copy()
-        view_re[:, :, 0] = round_even(u_re + v_re, s)
-        view_re[:, :, 1] = round_even(u_re - v_re, s)
-        view_im[:, :, 0] = round_even(u_im + v_im, s)
-        view_im[:, :, 1] = round_even(u_im - v_im, s)
+        s = per_rank[:, 2 * stage].reshape(1, frames, 1, 1)
+        view = a.reshape(2, frames, -1, 2, 1 << p)
+        u = view[:, :, :, 0]
+        v = view[:, :, :, 1]
+        total = u + v
+        difference = u - v
+        view[:, :, :, 0] = round_even(total, s)
+        view[:, :, :, 1] = round_even(difference, s)
 
         # rank 2t + 2, -j where bit p is set
-        s = per_rank[:, 2 * stage + 1].reshape(frames, 1, 1, 1)
-        view_re = re.reshape(frames, -1, 2, 2, 1 << (p - 1))
-        view_im = im.reshape(frames, -1, 2, 2, 1 << (p - 1))
-        u_re, v_re = view_re[:, :, :, 0].copy(), view_re[:, :, :, 1].copy()
-        u_im, v_im = view_im[:, :, :, 0].copy(), view_im[:, :, :, 1].copy()
-        rot_re = v_im[:, :, 1].copy()
-        rot_im = -v_re[:, :, 1]
-        v_re[:, :, 1] = rot_re
-        v_im[:, :, 1] = rot_im
-        view_re[:, :, :, 0] = round_even(u_re + v_re, s)
-        view_re[:, :, :, 1] = round_even(u_re - v_re, s)
-        view_im[:, :, :, 0] = round_even(u_im + v_im, s)
-        view_im[:, :, :, 1] = round_even(u_im - v_im, s)
+        s = per_rank[:, 2 * stage + 1].reshape(1, frames, 1, 1, 1)
+        view = a.reshape(2, frames, -1, 2, 2, 1 << (p - 1))
+        u = view[:, :, :, :, 0]
+        v = view[:, :, :, :, 1].copy()
+        rotated = v[:, :, :, 1].copy()
+        v[0, :, :, 1] = rotated[1]
+        v[1, :, :, 1] = -rotated[0]
+        total = u + v
+        difference = u - v
+        view[:, :, :, :, 0] = round_even(total, s)
+        view[:, :, :, :, 1] = round_even(difference, s)
 
         # twiddle
         if stage < 3:
-            bit_p = (index >> p) & 1
-            bit_q = (index >> (p - 1)) & 1
-            e = ((index % (1 << (p - 1))) * (bit_p + 2 * bit_q) * (4 ** stage)) % N
-            re[:], im[:] = twiddle_multiply(re, im, TWIDDLE_RE[e], TWIDDLE_IM[e])
-    return re, im
+            e = TWIDDLE_INDEX[stage]
+            a[0], a[1] = twiddle_multiply(a[0], a[1], TWIDDLE_RE[e], TWIDDLE_IM[e])
+    return a[0], a[1]
 
 
 def fft(re, im, exp=0, inverse=False):
     """Bit-accurate engine output for one frame or a stack of frames [..., 256].
 
-    Returns (re, im, out_exp, shift), each with the leading shape of the input.
+    Returns (re, im, out_exp, shift), each with the leading shape of the input,
+    where shift is the right-shift count S of the ranks. A frame raised by N
+    before rank 1 leaves with out_exp = min(63, exp + S - N).
     """
     re = as_int(re)
     im = as_int(im)
@@ -115,14 +153,27 @@ def fft(re, im, exp=0, inverse=False):
     frames_im = im.reshape(-1, N).copy()
     if inverse:
         frames_re, frames_im = frames_im, frames_re
-    shifts = shift_count(frames_re, frames_im)
+    exps = np.broadcast_to(as_int(exp), shape[:-1]).reshape(-1)
+    norms, shifts = scaling(frames_re, frames_im, exps)
+    frames_re <<= norms[:, None]
+    frames_im <<= norms[:, None]
     a_re, a_im = _transform(frames_re, frames_im, shifts)
     out_re = a_re[:, BIT_REVERSE]
     out_im = a_im[:, BIT_REVERSE]
     if inverse:
         out_re, out_im = out_im, out_re
-    exps = np.minimum(EXP_MAX, as_int(exp) + shifts.reshape(shape[:-1]))
-    return out_re.reshape(shape), out_im.reshape(shape), exps, shifts.reshape(shape[:-1])
+    out_exps = np.minimum(EXP_MAX, exps + shifts - norms)
+    lead = shape[:-1]
+    return out_re.reshape(shape), out_im.reshape(shape), out_exps.reshape(lead), shifts.reshape(lead)
+
+
+def normalization(re, im, exp=0, inverse=False):
+    """The left shift N that fft() applies to each frame before rank 1."""
+    re = as_int(re)
+    im = as_int(im)
+    if inverse:
+        re, im = im, re
+    return scaling(re, im, np.broadcast_to(as_int(exp), re.shape[:-1]))[0]
 
 
 def error_bound(shift):

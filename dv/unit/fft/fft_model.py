@@ -5,6 +5,8 @@ import numpy as np
 N = 256
 RANKS = 8
 TW_FRAC = 14
+LEVEL_TARGET = 10
+LEVEL_SHIFT = 5
 
 
 def twiddle_table():
@@ -35,12 +37,27 @@ def rnd(v, s, counter):
     return sat(q + up.astype(np.int64), counter)
 
 
-def shift_count(re, im):
+def frame_level(re, im):
     comp = np.concatenate([re, im])
     mag = np.where(comp >= 0, comp, -1 - comp)
     m = int(np.bitwise_or.reduce(mag))
-    level = m.bit_length() - 1
-    return max(0, level - 5)
+    return m.bit_length() - 1
+
+
+def shift_count(re, im):
+    """max(0, L - 5), which a client computes from its own frame."""
+    return max(0, frame_level(re, im) - LEVEL_SHIFT)
+
+
+def frame_scaling(level, in_exp):
+    """Left shift and rank shift count of a frame of level L with input exponent e."""
+    if level < 0:
+        return 0, 0
+    if level >= LEVEL_TARGET:
+        return 0, level - LEVEL_SHIFT
+    if in_exp + level >= LEVEL_SHIFT:
+        return LEVEL_TARGET - level, LEVEL_SHIFT
+    return in_exp, 0
 
 
 def rank_shifts(s_total):
@@ -54,12 +71,18 @@ def bitrev8(i):
 
 
 def fft_model(re, im, inverse, in_exp):
-    """Return (out_re, out_im, out_exp, shift, saturations) for one frame."""
+    """Return (out_re, out_im, out_exp, measure, saturations) for one frame.
+
+    measure is max(0, L - 5) of the input frame, not the rank shift count.
+    """
     re = np.asarray(re, dtype=np.int64).copy()
     im = np.asarray(im, dtype=np.int64).copy()
     if inverse:
         re, im = im, re
-    s_total = shift_count(re, im)
+    level = frame_level(re, im)
+    raise_by, s_total = frame_scaling(level, in_exp)
+    re = re * (1 << raise_by)
+    im = im * (1 << raise_by)
     shifts = rank_shifts(s_total)
     sats = [0]
     idx = np.arange(N)
@@ -95,8 +118,8 @@ def fft_model(re, im, inverse, in_exp):
     out_re, out_im = re[order], im[order]
     if inverse:
         out_re, out_im = out_im, out_re
-    out_exp = min(63, in_exp + s_total)
-    return out_re, out_im, out_exp, s_total, sats[0]
+    out_exp = min(63, in_exp + s_total - raise_by)
+    return out_re, out_im, out_exp, max(0, level - LEVEL_SHIFT), sats[0]
 
 
 def error_bound(s_total):

@@ -27,6 +27,9 @@ PHASES = [
 ]
 RESET_PHASE = 4
 
+# (level bits, input exponent) of the sweep frames: L = bits - 1
+SWEEP = ((1, 1), (3, 0), (3, 7), (6, 12), (9, 3), (11, 20), (12, 0), (13, 30), (15, 2))
+
 
 class VectorError(Exception):
     pass
@@ -34,7 +37,7 @@ class VectorError(Exception):
 
 def first_difference(want, second):
     """None when the designer's script reads the frame as the model does."""
-    for name, a, b in zip(("exponent", "shift"), want[2:], second[2:]):
+    for name, a, b in zip(("exponent", "measure"), want[2:], second[2:]):
         if a != b:
             return f"{name} {b}, model {a}"
     for k in range(fft_model.N):
@@ -45,16 +48,20 @@ def first_difference(want, second):
 
 
 def expected_output(frame):
-    """One frame through the project model, with the designer's script as a second reading."""
+    """One frame through the project model, with the designer's script as a second reading.
+
+    Returns the bins, the output exponent and the rank shift count S.
+    """
     out_re, out_im, out_exp, shift = reference.fft(
         frame["re"], frame["im"], frame["exp"], bool(frame["inverse"])
     )
     out_exp, shift = int(out_exp), int(shift)
-    script_re, script_im, script_exp, script_shift, sats = fft_model.fft_model(
+    measure = int(reference.shift_count(frame["re"], frame["im"]))
+    script_re, script_im, script_exp, script_measure, sats = fft_model.fft_model(
         frame["re"], frame["im"], frame["inverse"], frame["exp"]
     )
     difference = first_difference(
-        (out_re, out_im, out_exp, shift), (script_re, script_im, script_exp, script_shift)
+        (out_re, out_im, out_exp, measure), (script_re, script_im, script_exp, script_measure)
     )
     if difference:
         raise VectorError(
@@ -62,7 +69,7 @@ def expected_output(frame):
         )
     if sats:
         raise VectorError(f"frame {frame['name']}: {sats} saturations in the designer's script")
-    return out_re, out_im, out_exp
+    return out_re, out_im, out_exp, shift
 
 
 def content(kind, rng):
@@ -72,10 +79,12 @@ def content(kind, rng):
     if kind == "random_10bit":
         return rng.integers(-512, 512, fft_model.N), rng.integers(-512, 512, fft_model.N)
     if kind == "random_level":
-        level = 1 << int(rng.integers(5, 16))
+        level = 1 << int(rng.integers(1, 16))
         return rng.integers(-level, level, fft_model.N), rng.integers(-level, level, fft_model.N)
     if kind == "random_small":
         return rng.integers(-40, 41, fft_model.N), rng.integers(-40, 41, fft_model.N)
+    if kind in ("random_tiny", "tiny_low_exp"):
+        return rng.integers(-4, 4, fft_model.N), rng.integers(-4, 4, fft_model.N)
     if kind == "impulse":
         re = np.zeros(fft_model.N, dtype=np.int64)
         im = np.zeros(fft_model.N, dtype=np.int64)
@@ -103,6 +112,8 @@ KINDS = [
     "random_full",
     "random_10bit",
     "random_small",
+    "random_tiny",
+    "tiny_low_exp",
     "random_level",
     "random_level",
     "impulse",
@@ -132,7 +143,7 @@ def make_frames(seed):
                     "client": client,
                     "tag": int(rng.integers(0, 64)),
                     "inverse": int(rng.integers(0, 2)),
-                    "exp": int(rng.integers(0, 41)),
+                    "exp": int(rng.integers(0, 3 if kind == "tiny_low_exp" else 41)),
                     "re": np.asarray(re, dtype=np.int64),
                     "im": np.asarray(im, dtype=np.int64),
                 }
@@ -140,7 +151,7 @@ def make_frames(seed):
                 index += 1
                 # a forward frame followed by the inverse of its own result
                 if index < count and kind in ("random_full", "random_10bit", "random_level", "tone"):
-                    out_re, out_im, out_exp = expected_output(dict(frame, inverse=0))
+                    out_re, out_im, out_exp, shift = expected_output(dict(frame, inverse=0))
                     frame["inverse"] = 0
                     frames.append(
                         {
@@ -153,9 +164,27 @@ def make_frames(seed):
                             "re": out_re,
                             "im": out_im,
                             "origin": frame,
+                            "origin_shift": shift,
                         }
                     )
                     index += 1
+    # every rank shift count and every normalization case, in the random phase
+    for bits, exp in SWEEP:
+        level = 1 << bits
+        frames.append(
+            {
+                "name": f"random/{index % 2}/sweep_{bits}_{exp}",
+                "phase": 2,
+                "client": index % 2,
+                "tag": int(rng.integers(0, 64)),
+                "inverse": int(rng.integers(0, 2)),
+                "exp": exp,
+                "re": rng.integers(-level, level, fft_model.N),
+                "im": rng.integers(-level, level, fft_model.N),
+            }
+        )
+        index += 1
+    frames.sort(key=lambda frame: frame["phase"])
     # largest exponent that does not saturate, in the first phase
     re, im = content("random_full", rng)
     frames.insert(
@@ -174,11 +203,11 @@ def make_frames(seed):
     return frames
 
 
-def check_numpy(frame, out_re, out_im, out_exp):
-    """Compare one frame with numpy.fft within the worst-case rounding bound."""
-    shift = out_exp - frame["exp"]
+def check_numpy(frame, out_re, out_im, out_exp, shift):
+    """Compare one frame with numpy.fft within the worst-case rounding bound of its shift count."""
+    scale = out_exp - frame["exp"]
     x = frame["re"] + 1j * frame["im"]
-    exact = (np.fft.ifft(x) * fft_model.N if frame["inverse"] else np.fft.fft(x)) / 2.0**shift
+    exact = (np.fft.ifft(x) * fft_model.N if frame["inverse"] else np.fft.fft(x)) / 2.0**scale
     error = np.max(np.abs(out_re + 1j * out_im - exact))
     bound = reference.error_bound(shift)
     ok = error <= bound
@@ -188,7 +217,7 @@ def check_numpy(frame, out_re, out_im, out_exp):
         scaled = (out_re + 1j * out_im) * 2.0**total / fft_model.N
         round_trip = np.max(np.abs(scaled - (origin["re"] + 1j * origin["im"])))
         # the first pass error passes the inverse with gain N, the second is scaled by 2^total / N
-        first = reference.error_bound(frame["exp"] - origin["exp"])
+        first = reference.error_bound(frame["origin_shift"]) * 2.0 ** (frame["exp"] - origin["exp"])
         limit = first + bound * 2.0**total / fft_model.N
         ok = ok and round_trip <= limit
     return ok, error, bound
@@ -224,8 +253,8 @@ def main():
     ) as expected_file:
         frames_file.write(f"{len(frames)}\n")
         expected_file.write(f"{len(frames)}\n")
-        for frame, (out_re, out_im, out_exp) in zip(frames, outputs):
-            ok, error, bound = check_numpy(frame, out_re, out_im, out_exp)
+        for frame, (out_re, out_im, out_exp, shift) in zip(frames, outputs):
+            ok, error, bound = check_numpy(frame, out_re, out_im, out_exp, shift)
             if not ok:
                 failures += 1
                 print(f"numpy check failed: {frame['name']} error {error:.2f} bound {bound:.2f}")
@@ -239,7 +268,14 @@ def main():
         phase_file.write(f"{len(PHASES)} {RESET_PHASE}\n")
         for name, _, _, gaps, ready in PHASES:
             phase_file.write(f"{int(gaps)} {ready}\n")
-    print(f"{len(frames)} frames, {failures} outside the numpy bound")
+    shifts = {shift for _, _, _, shift in outputs}
+    norms = {int(reference.normalization(f["re"], f["im"], f["exp"], bool(f["inverse"]))) for f in frames}
+    missing = sorted({0, 5, 6, 7, 8, 9} - shifts)
+    if missing or len(norms) < 4:
+        failures += 1
+        print(f"shift counts {sorted(shifts)} and left shifts {sorted(norms)} leave a case out")
+    print(f"{len(frames)} frames, shift counts {sorted(shifts)}, left shifts {sorted(norms)}, "
+          f"{failures} failed checks")
     return 1 if failures else 0
 
 
