@@ -390,6 +390,8 @@ module ff_fine_sync #(
   );
 
   // lag powers, peak and earliest lag
+  logic [CpSumW-1:0] energy;
+
   ff_fine_sync_power #(
       .NumAnt(NumAnt)
   ) u_power (
@@ -399,6 +401,7 @@ module ff_fine_sync #(
       .num_lags_i  (num_lags),
       .num_passes_i(num_passes),
       .fraction_i  (fraction_q),
+      .energy_i    (energy),
       .pass_valid_i(corr_done && state_q == FsSearch),
       .c1_re_i     (c1_re),
       .c1_im_i     (c1_im),
@@ -414,7 +417,6 @@ module ff_fine_sync #(
 
   // CP correlation and PSS energy
   logic cp_done;
-  logic [CpSumW-1:0] energy;
   logic signed [CpSumW-1:0] zcp_re;
   logic signed [CpSumW-1:0] zcp_im;
 

@@ -4,6 +4,7 @@ module ff_fine_sync_power #(
     localparam int unsigned AccW = 20,
     localparam int unsigned KW = 16,
     localparam int unsigned PowerW = 32,
+    localparam int unsigned EnergyW = 32,
     localparam int unsigned ZW = 34,
     localparam int unsigned LagIndexW = 7,
     localparam int unsigned PassW = 5
@@ -14,6 +15,7 @@ module ff_fine_sync_power #(
     input  logic        [  LagIndexW:0]                       num_lags_i,
     input  logic        [    PassW-1:0]                       num_passes_i,
     input  logic        [          7:0]                       fraction_i,
+    input  logic        [  EnergyW-1:0]                       energy_i,
     input  logic                                              pass_valid_i,
     input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c1_re_i,
     input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c1_im_i,
@@ -32,6 +34,11 @@ module ff_fine_sync_power #(
   localparam int unsigned Terms = 4;
   localparam int unsigned ProductW = 2 * KW;
   localparam int unsigned ThresholdW = PowerW + 8;
+  localparam int unsigned PairW = PowerW + 1;
+  localparam int unsigned SpanW = PowerW + 2;
+  localparam int unsigned FloorW = EnergyW + 3;
+  localparam int unsigned FloorShift = 6;
+  localparam int unsigned DrainCycles = 3;
 
   typedef logic signed [KW-1:0] k_t;
 
@@ -41,6 +48,7 @@ module ff_fine_sync_power #(
     PowerDrain,
     PowerSplit,
     PowerThreshold,
+    PowerLimit,
     PowerScan,
     PowerDone
   } power_state_e;
@@ -147,8 +155,7 @@ module ff_fine_sync_power #(
     end
   end
 
-  // stage 3, peak and stored powers
-  logic [PowerW-1:0] lag_power_q[MaxLags];
+  // stage 3, peak and pair sums
   logic [PowerW-1:0] peak_q;
   logic [LagIndexW-1:0] peak_index_q;
   logic peak_seen_q;
@@ -157,9 +164,6 @@ module ff_fine_sync_power #(
   assign new_peak = power_valid_q && (!peak_seen_q || power_q > peak_q);
 
   always_ff @(posedge clk_i) begin
-    if (power_valid_q) begin
-      lag_power_q[power_index_q] <= power_q;
-    end
     if (new_peak) begin
       for (int a = 0; a < NumAnt; a++) begin
         for (int m = 0; m < Terms; m++) begin
@@ -169,8 +173,63 @@ module ff_fine_sync_power #(
     end
   end
 
-  // threshold and scan for the earliest lag at or above it
+  // the span energy sums four lags, and lags below the first count as zero
+  logic pair_valid_q;
+  logic [LagIndexW-1:0] pair_index_q;
+  logic [PowerW-1:0] previous_power_q;
+  logic [PairW-1:0] pair_q;
+  logic [PairW-1:0] pair_history_q[2];
+  logic span_valid_q;
+  logic [LagIndexW-1:0] span_index_q;
+  logic [SpanW-1:0] span_q;
+  logic [SpanW-1:0] lag_span_q[MaxLags];
+
+  always_ff @(posedge clk_i) begin
+    if (power_valid_q) begin
+      pair_q       <= PairW'(power_q) + PairW'(previous_power_q);
+      pair_index_q <= power_index_q;
+    end
+    if (pair_valid_q) begin
+      span_q       <= SpanW'(pair_q) + SpanW'(pair_history_q[1]);
+      span_index_q <= pair_index_q;
+    end
+    if (span_valid_q) begin
+      lag_span_q[span_index_q] <= span_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_power_q  <= '0;
+      pair_history_q[0] <= '0;
+      pair_history_q[1] <= '0;
+      pair_valid_q      <= 1'b0;
+      span_valid_q      <= 1'b0;
+    end else begin
+      pair_valid_q <= power_valid_q && !start_i;
+      span_valid_q <= pair_valid_q && !start_i;
+      if (start_i) begin
+        previous_power_q  <= '0;
+        pair_history_q[0] <= '0;
+        pair_history_q[1] <= '0;
+      end else begin
+        if (power_valid_q) begin
+          previous_power_q <= power_q;
+        end
+        if (pair_valid_q) begin
+          pair_history_q[0] <= pair_q;
+          pair_history_q[1] <= pair_history_q[0];
+        end
+      end
+    end
+  end
+
+  // threshold from the peak and the energy floor
   logic [ThresholdW-1:0] threshold_product;
+  logic [FloorW-1:0] floor_sum;
+  logic [PowerW-1:0] floor_q;
+  logic [PowerW-1:0] fraction_q;
+  logic [PowerW-1:0] limit_q;
   logic [PowerW-1:0] threshold_q;
   logic [Lags-1:0] hit;
   logic [2:0] hit_lag;
@@ -179,7 +238,24 @@ module ff_fine_sync_power #(
   logic unused_fraction_bits;
 
   assign threshold_product = ThresholdW'(peak_q) * ThresholdW'(fraction_i);
-  assign unused_fraction_bits = ^threshold_product[7:0];
+  assign floor_sum = (FloorW'(energy_i) << 2) + FloorW'(energy_i);
+  assign unused_fraction_bits = ^{threshold_product[7:0], floor_sum[FloorShift-1:0]};
+
+  always_ff @(posedge clk_i) begin
+    floor_q <= PowerW'(floor_sum >> FloorShift);
+    if (state_q == PowerThreshold) begin
+      fraction_q <= threshold_product[ThresholdW-1:8];
+      limit_q    <= (floor_q < peak_q) ? floor_q : peak_q;
+    end
+    if (state_q == PowerLimit) begin
+      threshold_q <= (fraction_q > limit_q) ? fraction_q : limit_q;
+    end
+    if (state_q == PowerScan && hit != '0) begin
+      fine_index_q <= {group_q, hit_lag};
+    end
+  end
+
+  // scan for the earliest lag at or above the threshold
 
   always_comb begin
     hit     = '0;
@@ -187,21 +263,12 @@ module ff_fine_sync_power #(
     for (int j = 0; j < Lags; j++) begin
       logic [LagIndexW:0] index;
       index  = {1'b0, group_q, 3'(j)};
-      hit[j] = index < num_lags_i && lag_power_q[index[LagIndexW-1:0]] >= threshold_q;
+      hit[j] = index < num_lags_i && lag_span_q[index[LagIndexW-1:0]] >= SpanW'(threshold_q);
     end
     for (int j = Lags - 1; j >= 0; j--) begin
       if (hit[j]) begin
         hit_lag = 3'(j);
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == PowerThreshold) begin
-      threshold_q <= threshold_product[ThresholdW-1:8];
-    end
-    if (state_q == PowerScan && hit != '0) begin
-      fine_index_q <= {group_q, hit_lag};
     end
   end
 
@@ -261,7 +328,7 @@ module ff_fine_sync_power #(
           end
           PowerDrain: begin
             drain_q <= drain_q + 3'd1;
-            if (drain_q == 3'd2) begin
+            if (drain_q == 3'(DrainCycles - 1)) begin
               state_q <= PowerSplit;
             end
           end
@@ -269,6 +336,9 @@ module ff_fine_sync_power #(
             state_q <= PowerThreshold;
           end
           PowerThreshold: begin
+            state_q <= PowerLimit;
+          end
+          PowerLimit: begin
             state_q <= PowerScan;
             group_q <= '0;
           end
@@ -301,6 +371,17 @@ module ff_fine_sync_power #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(state_q == PowerScan) || ({1'b0, group_q, 3'd0} <= {1'b0, peak_index_q}))
   else $error("scan passed the peak lag without a hit");
+
+  a_floor_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == PowerThreshold) || $stable(
+      energy_i
+  ))
+  else $error("PSS energy changed while the threshold was formed");
+
+  a_spans_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_q == PowerScan) || (!pair_valid_q && !span_valid_q))
+  else $error("scan started before the last span energy was stored");
 
   a_power_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -11,6 +11,8 @@ SYMBOL = 274
 SSB_LAST = 1077
 HALF = 128
 CFO_BITS = 20
+SPAN_LAGS = 4
+ENERGY_FLOOR = (5, 6)
 
 # split-half bias of the sign replica, turns x 2^16
 SPLIT_BIAS = (1325, 545, -1627)
@@ -75,6 +77,12 @@ def split_bias(nid2):
     return int(np.round(np.angle(s2 * np.conj(s1)) / (2 * np.pi) * 65536.0))
 
 
+def span_sums(power):
+    """Q(d) = P(d - 3) + P(d - 2) + P(d - 1) + P(d), with P = 0 below the first lag."""
+    padded = np.concatenate((np.zeros(SPAN_LAGS - 1, dtype=power.dtype), power))
+    return sum(padded[i:i + power.size] for i in range(SPAN_LAGS))
+
+
 def window(coarse, half_range):
     return coarse - CP - half_range, coarse + SSB_LAST + half_range
 
@@ -132,15 +140,21 @@ def fine_sync(x_re, x_im, exp, first, cand, thr):
     power = (k1_re**2 + k1_im**2 + k2_re**2 + k2_im**2).sum(axis=0)
     p_max = int(power.max())
     peak = int(np.argmax(power))
-    threshold = (fraction * p_max) >> 8
-    fine = int(np.flatnonzero(power >= threshold)[0])
     d_peak = int(lags[peak])
+
+    # energy
+    span = slice(at(coarse), at(coarse) + 256)
+    energy = int((y_re[:, span] ** 2 + y_im[:, span] ** 2).sum())
+
+    # earliest lag whose four-lag span reaches the threshold
+    span_power = span_sums(power)
+    scale, shift = ENERGY_FLOOR
+    threshold = min(p_max, max((fraction * p_max) >> 8, (scale * energy) >> shift))
+    fine = int(np.flatnonzero(span_power >= threshold)[0])
     d_fine = int(lags[fine])
     t_f = coarse + d_fine
 
-    # energy and quality
-    span = slice(at(coarse), at(coarse) + 256)
-    energy = int((y_re[:, span] ** 2 + y_im[:, span] ** 2).sum())
+    # quality
     if energy == 0:
         quality = 0
     elif p_max >= energy:
@@ -187,6 +201,7 @@ def fine_sync(x_re, x_im, exp, first, cand, thr):
         "e_w": e_w,
         "energy": energy,
         "lag_power": power,
+        "span_power": span_power,
         "z_split": (zs_re, zs_im),
         "z_cp": (zcp_re, zcp_im),
         "theta_split": theta_split,
@@ -219,9 +234,14 @@ def fine_sync_float(x, first, cand, thr):
     power = (np.abs(c1) ** 2 + np.abs(c2) ** 2).sum(axis=0)
     p_max = power.max()
     peak = int(np.argmax(power))
-    fine = int(np.flatnonzero(power >= fraction * p_max)[0])
-    t_f = coarse + int(lags[fine])
     energy = float((np.abs(y[:, at(coarse):at(coarse) + 256]) ** 2).sum())
+
+    # the energy floor in the units of these powers, which lack the 1/256 of K
+    scale, shift = ENERGY_FLOOR
+    span_power = span_sums(power)
+    threshold = min(p_max, max(fraction * p_max, 256.0 * scale * energy / 2**shift))
+    fine = int(np.flatnonzero(span_power >= threshold)[0])
+    t_f = coarse + int(lags[fine])
     quality = 0.0 if energy == 0 else min(65535.0, 65536.0 * p_max / energy / 256.0)
     z_split = np.sum(c2[:, peak] * np.conj(c1[:, peak]))
     z_cp = 0j
@@ -240,5 +260,6 @@ def fine_sync_float(x, first, cand, thr):
         "pss_quality": quality,
         "freq_fail": int(quality < int(thr["quality_min"])),
         "lag_power": power,
+        "span_power": span_power,
         "energy": energy,
     }

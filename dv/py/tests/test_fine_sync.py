@@ -10,6 +10,18 @@ def ring(x, exponent=2):
     return synth.quantize(x, exponent)
 
 
+def fine_lag(out, half_range, fraction):
+    """d_f from the lag powers by the span rule: four lags against the fraction of the peak and the noise floor."""
+    power = [int(p) for p in out["lag_power"]]
+    peak = max(power)
+    threshold = min(peak, max((fraction * peak) >> 8, (5 * int(out["energy"])) >> 6))
+    for position in range(len(power)):
+        span = sum(power[max(0, position - 3):position + 1])
+        if span >= threshold:
+            return position - half_range
+    return None
+
+
 def run(x, coarse=1024, coarse_cfo=0, nid2=0, half_range=16, fraction=0x80):
     x_re, x_im, exps = ring(x)
     return fine_sync.fine_sync(x_re, x_im, exps, 0,
@@ -26,7 +38,10 @@ class FineSyncTest(unittest.TestCase):
             for nid in (30, 31, 32):
                 x = synth.stream(nid, 0, self.bits, 1, [240.0], cfo_sc=cfo_sc)
                 out = run(x, nid2=nid % 3)
-                self.assertEqual(out["fine_timing"], 1024)
+                # the span of four lags can reach the threshold up to three lags ahead of the peak
+                self.assertEqual(out["d_peak"], 0)
+                self.assertEqual(out["d_fine"], fine_lag(out, 16, 0x80))
+                self.assertIn(out["fine_timing"], range(1021, 1025))
                 self.assertLess(abs(out["cfo"] / 4096.0 - cfo_sc), 0.01, (cfo_sc, nid))
 
     def test_coarse_cfo_removed_first(self):
@@ -42,8 +57,11 @@ class FineSyncTest(unittest.TestCase):
         half = run(x, nid2=0, fraction=0x80)
         quarter = run(x, nid2=0, fraction=0x40)
         self.assertEqual(half["d_peak"], 5)
-        self.assertEqual(half["fine_timing"], 1029)
-        self.assertEqual(quarter["fine_timing"], 1024)
+        # the earlier path, 4 dB weaker, is taken at both fractions
+        for out, fraction in ((half, 0x80), (quarter, 0x40)):
+            self.assertEqual(out["d_fine"], fine_lag(out, 16, fraction))
+            self.assertIn(out["fine_timing"], range(1021, 1025))
+        self.assertLessEqual(quarter["fine_timing"], half["fine_timing"])
         self.assertEqual(len(half["lag_power"]), 33)
         self.assertEqual(int(np.argmax(half["lag_power"])) - 16, half["d_peak"])
 

@@ -160,13 +160,18 @@ def fine_sync(x_re, x_im, exp, first, cand, thr):
     powers = np.array(powers, dtype=np.int64)
     p_max = int(powers.max())
     i_pk = int(np.argmax(powers))
-    threshold = (frac * p_max) >> 8
-    i_f = int(np.nonzero(powers >= threshold)[0][0])
-    t_f = c - h + i_f
 
-    # energy and quality
+    # energy
     y_re, y_im = y_at(c + np.arange(NFFT))
     energy = int((y_re * y_re + y_im * y_im).sum())
+
+    # earliest four-lag span at the threshold
+    spans = [int(powers[max(0, i - 3):i + 1].sum()) for i in range(len(powers))]
+    threshold = min(p_max, max((frac * p_max) >> 8, (5 * energy) >> 6))
+    i_f = next(i for i, q in enumerate(spans) if q >= threshold)
+    t_f = c - h + i_f
+
+    # quality
     if energy == 0:
         quality = 0
     elif p_max >= energy:
@@ -208,6 +213,7 @@ def fine_sync(x_re, x_im, exp, first, cand, thr):
         "e_w": e_w,
         "energy": energy,
         "lag_power": powers,
+        "span_power": np.array(spans, dtype=np.int64),
         "z_split": (zs_re, zs_im),
         "z_cp": (zcp_re, zcp_im),
         "theta_split": theta_s,

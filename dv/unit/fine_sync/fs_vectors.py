@@ -22,6 +22,8 @@ COMPARED = ("fine_timing", "cfo", "pss_quality", "freq_fail", "d_peak", "d_fine"
 
 SCS = (15, 30, 120, 240)
 CFO_UNIT = 4096
+ADVANCE = 4
+CP_MARGIN = 18 - 12
 
 
 def hypothesis(cfo_sc):
@@ -51,6 +53,10 @@ def case_list(case_set, rng):
         ("quality threshold above the PSS", {"cfo": 0.1, "qmin": 65535}),
         ("random offset at 3 dB", {"cfo": float(rng.uniform(-1.25, 1.25)), "snr": 3.0,
                                    "channel": "three_path", "half": 24, "offset": 7}),
+        ("first two paths cancelling", {"cfo": 0.3, "channel": "three_path_cancel", "snr": 20.0,
+                                        "offset": 6}),
+        ("first two paths cancelling, fraction 0", {"cfo": -0.7, "channel": "three_path_cancel",
+                                                    "snr": 10.0, "frac": 0, "offset": -4}),
     ]
     if case_set == "short":
         cases = cases[:4]
@@ -92,10 +98,15 @@ def main():
         for key in COMPARED:
             assert own[key] == expect[key], f"{name}: reference model and unit expectation differ in {key}"
         assert list(own["lag_power"]) == [int(v) for v in expect["lag_power"]], name
+        assert list(own["span_power"]) == [int(v) for v in expect["span_power"]], name
         if p["ssb"] and p["snr"] is None and p["channel"] == "none":
             # independent sanity on clean signals: exact timing, offset within 1% of a subcarrier
             assert expect["fine_timing"] == pss_start, (name, expect["fine_timing"], pss_start)
             assert abs(expect["cfo"] - p["cfo"] * CFO_UNIT) < 0.01 * CFO_UNIT, (name, expect["cfo"])
+        if p["channel"] != "none" and p["snr"] is not None and p["snr"] >= 10.0:
+            # the FFT window must start within the cyclic prefix left by the 12-sample path
+            late = expect["fine_timing"] - ADVANCE - pss_start
+            assert -CP_MARGIN <= late <= 0, (name, late)
         slot = number % 8
         print(f"case {number} ({name}, {scs} kHz): timing {expect['fine_timing'] - pss_start:+d} "
               f"cfo {expect['cfo'] / CFO_UNIT:+.4f} (true {p['cfo']:+.4f}) quality {expect['pss_quality']} "

@@ -46,6 +46,11 @@ def ssb_signal(rng, nid, pss_start, first, length, antennas, cfo_sc=0.0, channel
             theta = rng.uniform(0, 2 * np.pi, len(PATH_DELAYS))
             gains = np.exp(1j * theta) / np.sqrt(len(PATH_DELAYS))
             delays = PATH_DELAYS
+        elif channel == "three_path_cancel":
+            # the paths at 0 and 1 sample nearly opposite, so the 12-sample path has the peak lag
+            theta = rng.uniform(0, 2 * np.pi) + np.array([0.0, 0.9 * np.pi, rng.uniform(0, 2 * np.pi)])
+            gains = np.exp(1j * theta) / np.sqrt(len(PATH_DELAYS))
+            delays = PATH_DELAYS
         else:
             gains, delays = [1.0], [0]
         rx = np.zeros(length, dtype=complex)
