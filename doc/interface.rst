@@ -531,7 +531,7 @@ A descriptor is 32 little-endian 32-bit words. Words 0 to 5 are common to every 
 
 Every word not listed is reserved and must be zero. In a tracking job the three words of each cell at and above NUM_CELLS are ignored.
 
-A descriptor is malformed, and completes with status malformed and no candidate, when: JOB_TYPE is not 1, 2 or 3; a reserved bit is set; SCS is 2, 5, 6 or 7; DEC_STAGES is 7; LMAX is 3; PERIOD is 6 or 7; NUM_PERIODS is zero; NUM_CELLS is 0 or above 8 in a tracking job; RASTER_COUNT is zero in an initial job; or an SSB_INDEX is not below the SSB table length. A well-formed descriptor completes with status unsupported when it asks for an option the build removed: a tracking job without TRACK, or SCS 3 or 4 without FR2. Initial and neighbour jobs are decoded and counted like the others but complete with status unsupported until the PSS search and candidate manager are built.
+A descriptor is malformed, and completes with status malformed and no candidate, when: JOB_TYPE is not 1, 2 or 3; a reserved bit is set; SCS is 2, 5, 6 or 7; DEC_STAGES is 7; LMAX is 3; PERIOD is 6 or 7; NUM_PERIODS is zero; NUM_CELLS is 0 or above 8 in a tracking job; RASTER_COUNT is zero in an initial job; WINDOW_LENGTH is zero, or WINDOW_OFFSET + WINDOW_LENGTH exceeds the burst period in SSB-rate samples, in a neighbour job; or an SSB_INDEX is not below the SSB table length. A well-formed descriptor completes with status unsupported when it asks for an option the build removed: a tracking job without TRACK, or SCS 3 or 4 without FR2.
 
 Carrier phase
 ~~~~~~~~~~~~~
@@ -548,6 +548,90 @@ Each cell keeps its own timing estimate. After a candidate of the cell is report
 HALF_FRAME must lie within 2^47 input samples of the timebase. A window that cannot be opened because its first block has already been overwritten yields no candidate. It is counted in the completion's SKIPPED field.
 
 Every reported tracking candidate writes a cell record. The duplicate rule applies to search jobs only.
+
+Search jobs
+~~~~~~~~~~~
+
+An initial job searches RASTER_COUNT raster points one after another, and a neighbour job searches one point. At each point the PSS search correlates the stream with the three PSS, and the candidate manager keeps the peaks in lists per N_ID2, merges them over bursts and dispatches the strong ones as candidates. The manager's rules, set by SEARCH_CFAR, SEARCH_DISPATCH, SEARCH_DOMINANCE and SEARCH_MERGE, are given in the microarchitecture specification (Candidate manager). This section gives what the sequencer adds to them.
+
+Raster points
+^^^^^^^^^^^^^
+
+Point k, counted from 0, shifts the stream by NCO_STEP + k × RASTER_NCO_STEP modulo 2^32, and its candidates remove the per-symbol carrier phase SYMBOL_PHASE + k × RASTER_PHASE_STEP modulo 2^16 (see Carrier phase). A neighbour job runs NCO_STEP and SYMBOL_PHASE. Every CFO of a point's records is relative to the point's own shift.
+
+Periods and dwell
+^^^^^^^^^^^^^^^^^
+
+With P the burst period in input samples as in Tracking and P_s = P / 2^D the period in SSB-rate samples, the periods of every point start on the grid START + m × P for integer m. START must lie within 2^47 input samples of the timebase. A point is set up at the timebase value t_s of the ninth cycle after the job start for point 0, and of the cycle after the previous point has ended for the others. Its first period starts at S_0 = START + m × P with the least m ≥ 0 for which
+
+  S_0 ≥ t_s + L + 256, with L = 512 × 2^D + W(D) + 32,
+
+where W(D) and G(D) are the ingress warm-up and group delay (microarchitecture specification, Ingress, Group delay and warm-up). The point then dwells NUM_PERIODS periods, period k starting at S_k = S_0 + k × P. An entry merges at most one peak per burst, so NUM_PERIODS must be large enough for the weakest wanted cell to accumulate a metric above SEARCH_DISPATCH.
+
+The window of period k starts at A_k = S_k + 2^D × WINDOW_OFFSET and is Λ = 2^D × WINDOW_LENGTH input samples long in a neighbour job. In an initial job A_k = S_k and Λ = P, so the windows cover the whole dwell. The PSS search runs from A_k − L to A_k + Λ + T with T = 768 × 2^D + G(D), without a break where the intervals of consecutive periods meet or overlap, and its blocks include every PSS whose useful part starts within a window.
+
+The timing phase of an SSB-rate index n is x(n) = (n − g) modulo P_s, where g = (S + G(D)) >> D for any period start S of the job. All period starts give the same phase because P is a multiple of 2^D. The phase is that of the unwrapped indices: the block forms it from the 32-bit difference to the latest period start, which is exact because c − g' is bounded as below.
+
+Dispatch and windows
+^^^^^^^^^^^^^^^^^^^^
+
+The sequencer takes the manager's dispatches one at a time while a slot is free. A dispatch with coarse timing c (the SSB-rate index of the PSS useful-part start) is refused when:
+
+- in a neighbour job, x(c) lies outside WINDOW_OFFSET ≤ x(c) < WINDOW_OFFSET + WINDOW_LENGTH, so peaks outside the timing window are never admitted;
+- c − g', with g' the SSB-rate index of the latest period start that has passed, is below −P_s or at least 2 × P_s as a signed 32-bit difference (a request far older than the ring holds);
+- the ingress has not run without a break from W(D) input samples ahead of the block that holds the window's first sample, or that run stopped before the window's last sample (a peak found in the lead of an interval);
+- the job is terminating or its early end has been reached.
+
+An admitted dispatch opens the window c − 18 − H to c + 1,077 + H in SSB-rate samples, where H is the FINE_SYNC half range, in the lowest free slot. A peak is found after its samples have passed, so its window starts behind the ring's write index. The capture ring keeps the 16 latest blocks of 256 samples. If the window's first block has already been overwritten, or is being overwritten in the cycle of the open, the ring answers stale and no candidate is created. Otherwise the candidate is created and counted, and it is issued as soon as the ring has written the window's last sample. A retry has its window ahead of the write index and waits for it.
+
+Every dispatch taken is answered by exactly one outcome to its entry: not created (refused or stale), or the end of its candidate. The entry then follows the fallback policy below.
+
+Fallback
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Outcome
+     - What follows
+   * - refused, stale, frequency failure, duplicate, dropped, aborted
+     - the entry waits and is dispatched again by its next peak above SEARCH_DISPATCH
+   * - identity or DMRS failure, fewer than RETRY retries taken
+     - the entry is retried at its next occurrence, one period after the last
+   * - identity or DMRS failure, RETRY retries taken
+     - the entry is retired and counted in RETIRED
+   * - reported, second N_ID1 not dominant
+     - the entry is confirmed
+   * - reported, second N_ID1 dominant
+     - the entry is retried once at its next occurrence with the first N_ID1 excluded
+   * - any end of the retry with an excluded N_ID1
+     - the entry is confirmed
+
+Dispatch is level-sensitive: an entry above the threshold is dispatched on every occurrence while it waits and a slot is free. A pending retry takes a slot only when the block that ends within 512 SSB-rate samples before its occurrence has been searched, so it holds no slot while it waits for its occurrence. Entries that have a candidate in flight or await a retry are never replaced by a new peak, and outcomes return by a fixed entry tag. Confirmed and retired entries absorb later peaks at their phase, so a cell is dispatched at most once per point after it has been reported.
+
+The second N_ID1 is dominant when the SSS detector reports it as passing THR_SSS (SECOND_VALID) and its metric m_2 is within SEARCH_DOMINANCE (d dB) of the best metric m_1:
+
+  m_2 × 2^16 ≥ m_1 × R(d), with R(d) = round(2^16 × 10^(−d / 10)) for d ≤ 51 and R(d) = 0 above.
+
+The retry with an excluded N_ID1 is taken once per entry and does not count against RETRY. The SSS detector then reports the best N_ID1 other than the excluded one.
+
+Duplicates
+^^^^^^^^^^
+
+When a candidate of a search job leaves the SSS detector with N_ID n and fine timing t, its phase x(t) is compared with every cell the job has reported and every earlier candidate of the job that has left the SSS detector and has not ended. If one of them has N_ID n and a phase within one symbol, min(e, P_s − e) ≤ 274 with e = |x(t) − x'|, the candidate is killed and ends as a duplicate. The comparison spans every period and raster point of the job. The 32 cells reported last are kept. Tracking jobs have no duplicate rule.
+
+Early end and point end
+^^^^^^^^^^^^^^^^^^^^^^^
+
+When CELLS_WANTED is not zero and that many candidates of the job have been reported, the search ends early. The PSS search stops, no further dispatch is taken, a dispatch under evaluation is refused, and no later point is searched. Candidates in flight finish and are counted as usual, so REPORTED can exceed CELLS_WANTED, and the job completes with status done.
+
+A point ends when its last interval has passed, the PSS search and the candidate manager have finished their last block, every candidate of the point has ended and every outcome has been applied. The lists are then emptied, and retries still pending are counted as retired. The job decides its completion when its last point has ended, after an early end when every candidate has ended, and after an abort or a record bus error when every slot is free.
+
+Records of search jobs
+^^^^^^^^^^^^^^^^^^^^^^
+
+Every reported search candidate writes a cell record. Its N_ID is the SSS detector's, TIMING is the fine timing converted to input samples like that of a tracking candidate, and CFO is the sum of the coarse CFO of the peak's hypothesis ((h − 2) × 2,048 for hypothesis h from 0 to 4), the fine-sync estimate and the DMRS residual. SSB_INDEX holds the index from the DMRS hypothesis: the full index with L_max of 4 (i_SSB mod 4) or 8, and its three LSBs with L_max of 64. With L_max of 64 the measurement average is kept per N_ID and timing phase (microarchitecture specification, Measurement engine, Table), so beams of one cell whose indices differ only in the MSBs are averaged apart. SKIPPED is 0 in search jobs.
 
 Candidates and completion counts
 --------------------------------
@@ -575,7 +659,7 @@ A candidate is one attempt to process one SSB occurrence. It holds one of 8 slot
      - best DMRS metric below THR_DMRS
    * - duplicate
      - DUPLICATE
-     - search jobs only: N_ID equals a cell already reported by the job within one symbol of timing
+     - search jobs only: N_ID equals that of a cell reported by the job, or of an earlier candidate past the SSS detector, within one symbol of timing phase (see Duplicates)
    * - dropped
      - DROPPED
      - its window was overwritten before its last read, or covers a bad block
@@ -583,7 +667,7 @@ A candidate is one attempt to process one SSB occurrence. It holds one of 8 slot
      - ABORTED
      - the job was aborted, or a bus error ended the job, while the candidate was in flight
 
-For every completion, CREATED = REPORTED + FAILED + DUPLICATE + DROPPED + ABORTED.
+For every completion, CREATED = REPORTED + FAILED + DUPLICATE + DROPPED + ABORTED. A dispatch that is refused or answered stale creates no candidate and is in no count.
 
 Cell record
 ~~~~~~~~~~~
@@ -741,7 +825,7 @@ Completion record
    * - 4
      - 15:0
      - RETIRED
-     - search entries retired, including retries still pending at the job end
+     - search entries retired, including retries still pending at the end of each raster point
    * - 4
      - 31:16
      - SKIPPED

@@ -1,7 +1,7 @@
 Microarchitecture specification
 ===============================
 
-The block is a chain of units on one clock. The stream interface and the timebase take every input beat. The ingress shifts the SSB to DC, decimates it to the SSB rate and scales it to 10 bits, and the capture ring keeps the last 4,096 SSB-rate samples per antenna. The sequencer opens a window in the ring for each candidate and issues the candidate when the window has been written. Fine sync, the SSB demodulator, the SSS detector and the DMRS detector then process it in issue order, one candidate at a time each, and the result DMA writes its soft bits and cell record. The FFT engine is shared by the demodulator and the PSS search. The register file, the AXI4 manager and the sequencer control the whole.
+The block is a chain of units on one clock. The stream interface and the timebase take every input beat. The ingress shifts the SSB to DC, decimates it to the SSB rate and scales it to 10 bits, and the capture ring keeps the last 4,096 SSB-rate samples per antenna. In search jobs the ingress also feeds the PSS search at half the SSB rate, and the candidate manager turns its peaks into candidate requests. The sequencer opens a window in the ring for each candidate, from the tracking schedule or from a request, and issues the candidate when the window has been written. Fine sync, the SSB demodulator, the SSS detector and the DMRS detector then process it in issue order, one candidate at a time each, and the result DMA writes its soft bits and cell record. The FFT engine is shared by the demodulator and the PSS search. The register file, the AXI4 manager and the sequencer control the whole.
 
 .. code-block:: text
 
@@ -20,7 +20,7 @@ The block is a chain of units on one clock. The stream interface and the timebas
    m_axi <--> AXI4 manager <-- result DMA <------------------ + DMRS       |  PSS search
                                                               +------------+
 
-The PSS search and the candidate manager are built and tested on their own but are not yet instantiated at the top level, so the FFT engine's port for the PSS search is tied off.
+The PSS search uses client port 0 of the FFT engine, which has priority over the demodulator's port 1 at frame boundaries.
 
 Conventions
 -----------
@@ -139,7 +139,23 @@ Each handshake is valid and ready, with the usual rule that a transfer happens i
    * - sequencer
      - every unit
      - ``ff_job_par_t``
-     - levels, stable while a job is active
+     - levels, stable while a job is active, except ``nco_step`` and ``symbol_phase_step``, which change between raster points while the ingress is stopped
+   * - PSS search
+     - candidate manager
+     - ``ff_pss_out_t``
+     - valid and ready, 48 beats per block
+   * - candidate manager
+     - sequencer
+     - ``ff_dispatch_t``
+     - valid and ready, taken only while the manager is clocked
+   * - sequencer
+     - candidate manager
+     - ``ff_outcome_t``; start, clear and run
+     - valid only, one outcome per dispatch taken; pulses and a level
+   * - SSS detector
+     - sequencer
+     - ``ff_sss_res_t``
+     - snooped transfer to the DMRS detector, search jobs only
 
 Kill
 ~~~~
@@ -219,9 +235,11 @@ Rates and budgets
 Search path
 -----------
 
-The rules below bind the candidate manager, whose section follows with the unit sections.
+The rules below bind the candidate manager and the sequencer, whose sections follow with the unit sections. The raster points, the search intervals, the admission of a request, the fallback policy and the duplicate rule are specified in the interface specification (Search jobs).
 
-The candidate manager keeps three sorted lists of 16 entries, one per N_ID2. An entry that has a candidate in flight or is waiting for a retry is never replaced by a new peak, and every outcome returns to its entry by a fixed entry tag that does not change when the list is sorted, so an outcome only ever affects the entry that was dispatched. Dispatch is level-sensitive: an entry above the dispatch threshold is dispatched on any occurrence while a slot is free. When the ring answers a window open as stale, no candidate is created and the entry waits for its next peak. The duplicate rule (same N_ID within one symbol of a cell already reported by the job) applies to search jobs only.
+The candidate manager keeps three sorted lists of 16 entries, one per N_ID2. An entry that has a candidate in flight or is waiting for a retry is never replaced by a new peak, and every outcome returns to its entry by a fixed entry tag that does not change when the list is sorted, so an outcome only ever affects the entry that was dispatched. Dispatch is level-sensitive: an entry above the dispatch threshold is dispatched on any occurrence while a slot is free. When the ring answers a window open as stale, or the sequencer refuses the request, no candidate is created and the entry waits for its next peak. The sequencer answers every request it takes with exactly one outcome, by the entry's tag. The duplicate rule applies to search jobs only and is applied by the sequencer when a candidate leaves the SSS detector.
+
+The PSS search and the candidate manager run on their own gated clocks. The PSS search is clocked while ``pss_run_o`` is high and until it reports idle. The candidate manager is clocked while it is not idle, while a PSS result is offered to it, and in the cycles of a start, a clear, an outcome, a kill or a change of its run level.
 
 Unit sections
 -------------

@@ -553,8 +553,8 @@ module ff_cand_lag #(
   else $error("bin closed by a lag that does not open the next bin");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (period_i >= ff_pkg::ff_sidx_t'(PhaseStepBlocks * ff_pkg::BlockLen)) &&
-      (period_i < (ff_pkg::ff_sidx_t'(1) << PhaseW)))
+      !run_i || ((period_i >= ff_pkg::ff_sidx_t'(PhaseStepBlocks * ff_pkg::BlockLen)) &&
+      (period_i < (ff_pkg::ff_sidx_t'(1) << PhaseW))))
   else $error("burst period outside 16,384 to 2^24 - 1");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == StLag && lane_last &&

@@ -10,6 +10,7 @@ rtl/ff_ingress_hb_pkg.sv
 rtl/ff_ingress_nco_pkg.sv
 rtl/ff_ingress_pkg.sv
 rtl/ff_meas_log_pkg.sv
+rtl/ff_cand_pkg.sv
 rtl/ff_pss_pkg.sv
 rtl/ff_pss_spectra_pkg.sv
 rtl/ff_regs_pkg.sv
@@ -28,6 +29,11 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/ff_fakeram_model.sv
 rtl/macros/ff_fakeregfile_model.sv
+rtl/ff_cand_floor.sv
+rtl/ff_cand_lag.sv
+rtl/ff_cand_list.sv
+rtl/ff_cand_mask.sv
+rtl/ff_cand_mgr.sv
 rtl/ff_axi_mgr.sv
 rtl/ff_clock_gate.sv
 rtl/ff_cordic.sv
@@ -84,8 +90,11 @@ rtl/ff_ring.sv
 rtl/ff_ring_read.sv
 rtl/ff_ring_windows.sv
 rtl/ff_seq.sv
+rtl/ff_seq_dispatch.sv
+rtl/ff_seq_dup.sv
 rtl/ff_seq_gate.sv
 rtl/ff_seq_job.sv
+rtl/ff_seq_search.sv
 rtl/ff_seq_slots.sv
 rtl/ff_seq_track.sv
 rtl/ff_skid.sv

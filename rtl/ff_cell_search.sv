@@ -159,6 +159,9 @@ module ff_cell_search #(
   ff_end_t end_fine_taken;
   ff_end_t end_sss_taken;
   ff_end_t end_dmrs_taken;
+  logic sss_valid;
+  logic sss_ready;
+  ff_sss_res_t sss_res;
   ff_slot_mask_t kill;
   logic ingress_run;
   logic fft_active;
@@ -178,6 +181,22 @@ module ff_cell_search #(
   ff_gate_mask_t seq_gate_status;
   logic seq_datapath_active;
 
+  // search path
+  logic pss_run;
+  logic cand_start;
+  logic cand_clear;
+  logic cand_run;
+  ff_sidx_t cand_period;
+  logic [7:0] cand_cells_wanted;
+  logic cand_done;
+  logic cand_settled;
+  logic [15:0] cand_retired_count;
+  logic dispatch_valid;
+  logic dispatch_ready;
+  ff_dispatch_t dispatch;
+  logic outcome_valid;
+  ff_outcome_t outcome;
+
   always_comb begin
     end_fine_taken       = end_fine;
     end_fine_taken.valid = end_fine.valid && unit_clocked_q[GateFineSync];
@@ -190,66 +209,83 @@ module ff_cell_search #(
   ff_seq #(
       .Cfg(Cfg)
   ) u_seq (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .ctrl_i            (ctrl),
-      .ssb_index_o       (ssb_index),
-      .ssb_offset_i      (ssb_offset),
-      .job_ci_advance_o  (seq_job_ci_advance),
-      .active_o          (seq_active),
-      .prefetched_o      (seq_prefetched),
-      .fatal_o           (seq_fatal),
-      .idle_o            (seq_idle),
-      .job_ring_empty_o  (seq_job_ring_empty),
-      .active_job_id_o   (seq_active_job_id),
-      .ev_job_empty_o    (seq_ev_job_empty),
-      .ev_overrun_o      (seq_ev_overrun),
-      .overrun_count_o   (seq_overrun_count),
-      .ev_bus_error_o    (seq_ev_bus_error),
-      .ev_fatal_o        (seq_ev_fatal),
-      .ev_job_rejected_o (seq_ev_job_rejected),
-      .gate_status_o     (seq_gate_status),
-      .datapath_active_o (seq_datapath_active),
-      .timebase_i        (timebase),
-      .fetch_valid_o     (fetch_valid),
-      .fetch_ready_i     (fetch_ready),
-      .fetch_index_o     (fetch_index),
-      .desc_valid_i      (desc_valid),
-      .desc_ready_o      (desc_ready),
-      .desc_i            (descriptor),
-      .desc_error_i      (desc_error),
-      .desc_word0_ok_i   (desc_word0_ok),
-      .cmpl_valid_o      (cmpl_valid),
-      .cmpl_ready_i      (cmpl_ready),
-      .cmpl_record_o     (cmpl_record),
-      .cmpl_done_i       (cmpl_done),
-      .cmpl_fatal_i      (cmpl_fatal),
-      .rec_bus_error_i   (rec_bus_error),
-      .job_o             (job),
-      .win_open_valid_o  (win_open_valid),
-      .win_open_o        (win_open),
-      .win_open_ok_i     (win_open_ok),
-      .win_open_stale_i  (win_open_stale),
-      .win_close_valid_o (win_close_valid),
-      .win_close_slot_o  (win_close_slot),
-      .win_complete_i    (win_complete),
-      .win_drop_i        (win_drop),
-      .ring_write_index_i(ring_write_index),
-      .cand_valid_o      (cand_valid),
-      .cand_ready_i      (cand_ready),
-      .cand_o            (cand),
-      .sync_snoop_valid_i(sync_valid && sync_ready),
-      .sync_snoop_i      (sync_res),
-      .end_fine_i        (end_fine_taken),
-      .end_sss_i         (end_sss_taken),
-      .end_dmrs_i        (end_dmrs_taken),
-      .end_dma_i         (end_dma),
-      .kill_o            (kill),
-      .ingress_run_o     (ingress_run),
-      .idle_i            (unit_idle),
-      .wake_i            (unit_wake),
-      .fft_active_i      (fft_active),
-      .gate_en_o         (gate_en)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .ctrl_i              (ctrl),
+      .ssb_index_o         (ssb_index),
+      .ssb_offset_i        (ssb_offset),
+      .job_ci_advance_o    (seq_job_ci_advance),
+      .active_o            (seq_active),
+      .prefetched_o        (seq_prefetched),
+      .fatal_o             (seq_fatal),
+      .idle_o              (seq_idle),
+      .job_ring_empty_o    (seq_job_ring_empty),
+      .active_job_id_o     (seq_active_job_id),
+      .ev_job_empty_o      (seq_ev_job_empty),
+      .ev_overrun_o        (seq_ev_overrun),
+      .overrun_count_o     (seq_overrun_count),
+      .ev_bus_error_o      (seq_ev_bus_error),
+      .ev_fatal_o          (seq_ev_fatal),
+      .ev_job_rejected_o   (seq_ev_job_rejected),
+      .gate_status_o       (seq_gate_status),
+      .datapath_active_o   (seq_datapath_active),
+      .timebase_i          (timebase),
+      .fetch_valid_o       (fetch_valid),
+      .fetch_ready_i       (fetch_ready),
+      .fetch_index_o       (fetch_index),
+      .desc_valid_i        (desc_valid),
+      .desc_ready_o        (desc_ready),
+      .desc_i              (descriptor),
+      .desc_error_i        (desc_error),
+      .desc_word0_ok_i     (desc_word0_ok),
+      .cmpl_valid_o        (cmpl_valid),
+      .cmpl_ready_i        (cmpl_ready),
+      .cmpl_record_o       (cmpl_record),
+      .cmpl_done_i         (cmpl_done),
+      .cmpl_fatal_i        (cmpl_fatal),
+      .rec_bus_error_i     (rec_bus_error),
+      .rec_bus_error_slot_i(rec_bus_error_slot),
+      .job_o               (job),
+      .win_open_valid_o    (win_open_valid),
+      .win_open_o          (win_open),
+      .win_open_ok_i       (win_open_ok),
+      .win_open_stale_i    (win_open_stale),
+      .win_close_valid_o   (win_close_valid),
+      .win_close_slot_o    (win_close_slot),
+      .win_complete_i      (win_complete),
+      .win_drop_i          (win_drop),
+      .ring_write_index_i  (ring_write_index),
+      .cand_valid_o        (cand_valid),
+      .cand_ready_i        (cand_ready),
+      .cand_o              (cand),
+      .sync_snoop_valid_i  (sync_valid && sync_ready),
+      .sync_snoop_i        (sync_res),
+      .end_fine_i          (end_fine_taken),
+      .end_sss_i           (end_sss_taken),
+      .end_dmrs_i          (end_dmrs_taken),
+      .end_dma_i           (end_dma),
+      .kill_o              (kill),
+      .ingress_run_o       (ingress_run),
+      .pss_run_o           (pss_run),
+      .cand_start_o        (cand_start),
+      .cand_clear_o        (cand_clear),
+      .cand_run_o          (cand_run),
+      .cand_period_o       (cand_period),
+      .cand_cells_wanted_o (cand_cells_wanted),
+      .cand_done_i         (cand_done),
+      .cand_settled_i      (cand_settled),
+      .cand_retired_count_i(cand_retired_count),
+      .dispatch_valid_i    (dispatch_valid),
+      .dispatch_ready_o    (dispatch_ready),
+      .dispatch_i          (dispatch),
+      .outcome_valid_o     (outcome_valid),
+      .outcome_o           (outcome),
+      .sss_snoop_valid_i   (sss_valid && sss_ready),
+      .sss_snoop_i         (sss_res),
+      .idle_i              (unit_idle),
+      .wake_i              (unit_wake),
+      .fft_active_i        (fft_active),
+      .gate_en_o           (gate_en)
   );
 
   // ingress
@@ -356,7 +392,7 @@ module ff_cell_search #(
       .idle_o        (fine_idle)
   );
 
-  // FFT engine, the search port stays idle until the PSS search is built
+  // FFT engine, shared by the PSS search (first) and the demodulator
   logic [NumFftClients-1:0] fft_in_valid;
   logic [NumFftClients-1:0] fft_in_ready;
   ff_fft_beat_t [NumFftClients-1:0] fft_in_beat;
@@ -364,12 +400,6 @@ module ff_cell_search #(
   logic [NumFftClients-1:0] fft_out_ready;
   ff_fft_beat_t fft_out_beat;
   logic fft_idle;
-  logic fft_search_ready;
-
-  assign fft_in_valid[FftSearchPort]  = 1'b0;
-  assign fft_in_beat[FftSearchPort]   = '0;
-  assign fft_out_ready[FftSearchPort] = 1'b1;
-  assign fft_search_ready             = fft_in_ready[FftSearchPort];
 
   ff_fft #(
       .NumClients(NumFftClients)
@@ -385,6 +415,62 @@ module ff_cell_search #(
       .out_beat_o (fft_out_beat),
       .idle_o     (fft_idle),
       .active_o   (fft_active)
+  );
+
+  // PSS search
+  logic pss_out_valid;
+  logic pss_out_ready;
+  ff_pss_pkg::ff_pss_out_t pss_out;
+  logic pss_overflow;
+  logic pss_idle;
+
+  ff_pss_search #(
+      .Cfg(Cfg)
+  ) u_pss_search (
+      .clk_i          (unit_clk[GatePss]),
+      .rst_ni         (rst_n),
+      .job_i          (job),
+      .run_i          (pss_run),
+      .sample_valid_i (search_valid && unit_clocked_q[GateIngress]),
+      .sample_i       (search_sample),
+      .fft_in_valid_o (fft_in_valid[FftSearchPort]),
+      .fft_in_ready_i (fft_in_ready[FftSearchPort]),
+      .fft_in_beat_o  (fft_in_beat[FftSearchPort]),
+      .fft_out_valid_i(fft_out_valid[FftSearchPort]),
+      .fft_out_ready_o(fft_out_ready[FftSearchPort]),
+      .fft_out_beat_i (fft_out_beat),
+      .out_valid_o    (pss_out_valid),
+      .out_ready_i    (pss_out_ready),
+      .out_o          (pss_out),
+      .overflow_o     (pss_overflow),
+      .idle_o         (pss_idle)
+  );
+
+  // candidate manager
+  logic cand_idle;
+
+  ff_cand_mgr u_cand_mgr (
+      .clk_i           (unit_clk[GateCand]),
+      .rst_ni          (rst_n),
+      .job_i           (job),
+      .ctrl_i          (ctrl),
+      .cells_wanted_i  (cand_cells_wanted),
+      .period_i        (cand_period),
+      .start_i         (cand_start),
+      .clear_i         (cand_clear),
+      .run_i           (cand_run),
+      .pss_valid_i     (pss_out_valid),
+      .pss_ready_o     (pss_out_ready),
+      .pss_i           (pss_out),
+      .dispatch_valid_o(dispatch_valid),
+      .dispatch_ready_i(dispatch_ready),
+      .dispatch_o      (dispatch),
+      .outcome_valid_i (outcome_valid),
+      .outcome_i       (outcome),
+      .done_o          (cand_done),
+      .retired_count_o (cand_retired_count),
+      .settled_o       (cand_settled),
+      .idle_o          (cand_idle)
   );
 
   // demodulator and RE buffer
@@ -457,9 +543,6 @@ module ff_cell_search #(
   );
 
   // SSS detector
-  logic sss_valid;
-  logic sss_ready;
-  ff_sss_res_t sss_res;
   logic sss_idle;
 
   ff_sss #(
@@ -591,25 +674,29 @@ module ff_cell_search #(
 
   // unit idle flags and wake-ups for the gate enables
   always_comb begin
-    unit_idle               = '1;
-    unit_idle[GateIngress]  = ingress_idle;
-    unit_idle[GateRing]     = ring_idle;
-    unit_idle[GateFft]      = fft_idle;
+    unit_idle = '1;
+    unit_idle[GateIngress] = ingress_idle;
+    unit_idle[GateRing] = ring_idle;
+    unit_idle[GateFft] = fft_idle;
     unit_idle[GateFineSync] = fine_idle;
-    unit_idle[GateDemod]    = demod_idle;
-    unit_idle[GateSss]      = sss_idle;
-    unit_idle[GateDmrs]     = dmrs_idle;
-    unit_idle[GateMeas]     = meas_idle;
+    unit_idle[GateDemod] = demod_idle;
+    unit_idle[GateSss] = sss_idle;
+    unit_idle[GateDmrs] = dmrs_idle;
+    unit_idle[GateMeas] = meas_idle;
+    unit_idle[GatePss] = pss_idle;
+    unit_idle[GateCand] = cand_idle;
 
-    unit_wake               = '0;
-    unit_wake[GateRing]     = ssb_valid || release_valid || (|ring_req_valid);
-    unit_wake[GateFft]      = |fft_in_valid;
+    unit_wake = '0;
+    unit_wake[GateRing] = ssb_valid || release_valid || (|ring_req_valid);
+    unit_wake[GateFft] = |fft_in_valid;
     unit_wake[GateFineSync] = ring_rd_valid[RingFinePort];
     unit_wake[GateDemod]    = sync_valid || ring_rd_valid[RingDemodPort] ||
                               fft_out_valid[FftDemodPort] || (|rebuf_free);
-    unit_wake[GateSss]      = demod_valid;
-    unit_wake[GateDmrs]     = sss_valid;
-    unit_wake[GateMeas]     = dmrs_valid;
+    unit_wake[GateSss] = demod_valid;
+    unit_wake[GateDmrs] = sss_valid;
+    unit_wake[GateMeas] = dmrs_valid;
+    unit_wake[GatePss] = search_valid || fft_out_valid[FftSearchPort];
+    unit_wake[GateCand] = pss_out_valid;
   end
 
   // status into the register file
@@ -642,12 +729,22 @@ module ff_cell_search #(
     stat.timebase         = timebase;
   end
 
-  // the search-rate stream and search port wait for the PSS search
-  logic unused_search;
+  // assertions
 
-  assign unused_search = ^{search_valid, search_sample, fft_search_ready, fft_out_valid[FftSearchPort],
-                           rec_bus_error_slot, unit_clk[GatePss], unit_clk[GateCand],
-                           unit_clocked_q[GateFft], unit_clocked_q[GateMeas],
-                           unit_clocked_q[GatePss], unit_clocked_q[GateCand]};
+  // The FFT engine serves the search port first, so a block is never lost in
+  // the PSS search's sample ring.
+  a_pss_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(pss_overflow && unit_clocked_q[GatePss]))
+  else $error("PSS search dropped a block");
+
+  a_search_gated_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !(pss_out_valid && pss_out_ready) || (gate_en[GatePss] && gate_en[GateCand]))
+  else $error("PSS result transfer while a search unit is gated");
+
+  a_dispatch_clocked :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !(dispatch_valid && dispatch_ready) || gate_en[GateCand])
+  else $error("dispatch taken while the candidate manager is gated");
 
 endmodule

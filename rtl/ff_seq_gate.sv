@@ -9,6 +9,11 @@ module ff_seq_gate (
     input  ff_pkg::ff_gate_mask_t wake_i,
     input  logic                  fft_active_i,
     input  ff_pkg::ff_slot_mask_t capturing_i,
+    input  logic                  search_run_i,
+    input  logic                  pss_run_i,
+    input  logic                  cand_run_i,
+    input  logic                  cand_clear_i,
+    input  logic                  outcome_valid_i,
     input  logic                  win_open_valid_i,
     input  logic                  win_close_valid_i,
     input  logic                  cand_valid_i,
@@ -21,16 +26,20 @@ module ff_seq_gate (
   import ff_pkg::*;
 
   logic run_q;
+  logic cand_run_q;
   logic any_kill;
   ff_gate_mask_t request;
 
   // The ingress runs from the open time of a window, which already holds
-  // its warm-up, until the ring has every sample of every open window.
+  // its warm-up, until the ring has every sample of every open window, and
+  // while a search interval or a dispatch needs it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q <= 1'b0;
+      run_q      <= 1'b0;
+      cand_run_q <= 1'b0;
     end else begin
-      run_q <= capturing_i != '0;
+      run_q      <= (capturing_i != '0) || search_run_i;
+      cand_run_q <= cand_run_i;
     end
   end
 
@@ -46,7 +55,9 @@ module ff_seq_gate (
     request[GateSss] = any_kill;
     request[GateDmrs] = any_kill;
     request[GateMeas] = any_kill;
-    request[GateCand] = any_kill;
+    request[GatePss] = pss_run_i;
+    // the manager is clocked for each change of its run level, not throughout
+    request[GateCand] = any_kill || cand_clear_i || outcome_valid_i || (cand_run_i != cand_run_q);
   end
 
   assign gate_en_o = ~idle_i | wake_i | request | cg_override_i;
@@ -61,6 +72,12 @@ module ff_seq_gate (
   a_candidate_clocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !cand_valid_i || gate_en_o[GateFineSync])
   else $error("fine sync gated while a candidate is presented");
+
+  a_search_clocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!pss_run_i || gate_en_o[GatePss]) && (!outcome_valid_i || gate_en_o[GateCand]) &&
+      (!cand_clear_i || gate_en_o[GateCand]))
+  else $error("search unit gated while it is given work");
 
   a_window_clocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -29,6 +29,7 @@ module ff_seq_job #(
     output ff_pkg::ff_job_par_t                                job_o,
     output logic                                               start_o,
     output logic                                               track_start_o,
+    output logic                                               search_start_o,
     output ff_seq_pkg::ff_seq_desc_t                           start_desc_o,
     output logic                                               terminate_o,
     output logic                                               decide_o,
@@ -36,6 +37,7 @@ module ff_seq_job #(
     input  logic                                               track_done_i,
     input  ff_seq_pkg::ff_seq_counts_t                         counts_i,
     input  ff_seq_pkg::ff_count_t                              skipped_i,
+    input  ff_seq_pkg::ff_count_t                              retired_i,
     output logic                                               job_ci_advance_o,
     output logic                                               active_o,
     output logic                                               prefetched_o,
@@ -114,6 +116,9 @@ module ff_seq_job #(
   logic is_initial;
   logic is_neighbour;
   logic is_tracking;
+  logic [WindowW:0] window_end;
+  logic [WindowW:0] period_span;
+  logic window_bad;
   logic [MaxTrackCells-1:0] cell_bad;
   ff_seq_cell_t [MaxTrackCells-1:0] cells;
   logic common_reserved;
@@ -213,17 +218,21 @@ module ff_seq_job #(
   assign neighbour_reserved = (desc_i[6][31:24] != '0) || (desc_i[7][31:24] != '0) ||
       (desc_i[DescriptorWords-1:8] != '0);
 
+  // a neighbour window lies inside one burst period
+  assign window_end = (WindowW + 1)'(desc_i[6][WindowW-1:0]) + (WindowW + 1)'(desc_i[7][WindowW-1:0]);
+  assign period_span = (WindowW + 1)'(BasePeriod) << (4'(period_code) + 4'(scs));
+  assign window_bad = (desc_i[7][WindowW-1:0] == '0) || (window_end > period_span);
+
   assign field_bad = (scs == 3'd2) || (scs >= 3'd5) || (dec_stages == 3'd7) || (lmax == 2'd3) ||
       (period_code >= 3'd6) || (desc_i[1][31:24] == '0) ||
       (is_tracking && ((num_cells == '0) || (num_cells > NumCellsW'(MaxTrackCells)))) ||
-      (is_initial && (desc_i[6][15:0] == '0));
+      (is_initial && (desc_i[6][15:0] == '0)) || (is_neighbour && window_bad);
 
   assign malformed = !(is_initial || is_neighbour || is_tracking) || common_reserved ||
       field_bad || (is_tracking && tracking_reserved) || (is_initial && initial_reserved) ||
       (is_neighbour && neighbour_reserved);
 
-  // initial and neighbour jobs are rejected until the search path is built
-  assign unsupported = is_initial || is_neighbour || (is_tracking && !HasTrack) ||
+  assign unsupported = (is_tracking && !HasTrack) ||
       (((scs == Scs120) || (scs == Scs240)) && !HasFr2);
 
   always_comb begin
@@ -241,6 +250,13 @@ module ff_seq_job #(
     decoded.num_periods = desc_i[1][31:24];
     decoded.num_cells = num_cells;
     decoded.cells = cells;
+    decoded.raster_count = desc_i[6][RasterW-1:0];
+    decoded.raster_nco_step = desc_i[7];
+    decoded.raster_phase_step = desc_i[8][15:0];
+    decoded.window_offset = desc_i[6][WindowW-1:0];
+    decoded.window_length = desc_i[7][WindowW-1:0];
+    decoded.start = {desc_i[5][15:0], desc_i[4]};
+    decoded.cells_wanted = desc_i[3][31:24];
     if (desc_error_i) begin
       decoded.status = JobBusError;
     end else if (malformed) begin
@@ -368,7 +384,7 @@ module ff_seq_job #(
       record_q[1] <= {counts_i.reported, counts_i.created};
       record_q[2] <= {counts_i.duplicate, counts_i.failed};
       record_q[3] <= {counts_i.aborted, counts_i.dropped};
-      record_q[4] <= {skipped_i, 16'd0};
+      record_q[4] <= {skipped_i, retired_i};
       record_q[5] <= timebase_i[31:0];
       record_q[6] <= {16'd0, timebase_i[TimebaseW-1:32]};
       record_q[7] <= {20'd0, active_index_q};
@@ -404,7 +420,10 @@ module ff_seq_job #(
   assign cmpl_record_o = record_q;
   assign job_o = active_par_q;
   assign start_o = start;
-  assign track_start_o = start && (prefetch_q.status == JobOk);
+  assign track_start_o = start && (prefetch_q.status == JobOk) &&
+      (prefetch_q.par.job_type == JobTracking);
+  assign search_start_o = start && (prefetch_q.status == JobOk) &&
+      (prefetch_q.par.job_type != JobTracking);
   assign start_desc_o = prefetch_q;
   assign terminate_o = abort_q || bus_error_q;
   assign decide_o = decide;

@@ -1,41 +1,44 @@
 module ff_seq_slots (
-    input  logic                             clk_i,
+    input  logic                                              clk_i,
     // verilator lint_off SYNCASYNCNET
     // the assertions sample the reset, no flop takes it as data
-    input  logic                             rst_ni,
+    input  logic                                              rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                             start_i,
-    input  logic                             terminate_i,
-    input  logic                             decide_i,
-    input  logic                             create_valid_i,
-    output logic                             create_ready_o,
-    input  ff_pkg::ff_cand_t                 create_cand_i,
-    output ff_pkg::ff_slot_mask_t            created_o,
-    output ff_pkg::ff_slot_mask_t            stale_o,
-    output logic                             win_open_valid_o,
-    output ff_pkg::ff_win_open_t             win_open_o,
-    input  logic                             win_open_ok_i,
-    input  logic                             win_open_stale_i,
-    output logic                             win_close_valid_o,
-    output ff_pkg::ff_slot_t                 win_close_slot_o,
-    input  ff_pkg::ff_slot_mask_t            win_complete_i,
-    input  ff_pkg::ff_slot_mask_t            win_drop_i,
-    input  ff_pkg::ff_sidx_t                 ring_write_index_i,
-    output logic                             cand_valid_o,
-    input  logic                             cand_ready_i,
-    output ff_pkg::ff_cand_t                 cand_o,
-    input  ff_pkg::ff_end_t                  end_fine_i,
-    input  ff_pkg::ff_end_t                  end_sss_i,
-    input  ff_pkg::ff_end_t                  end_dmrs_i,
-    input  ff_pkg::ff_end_t                  end_dma_i,
-    output ff_pkg::ff_slot_mask_t            kill_o,
-    output ff_pkg::ff_slot_mask_t            ended_o,
-    output ff_pkg::ff_slot_mask_t            reported_o,
-    output ff_pkg::ff_slot_mask_t            capturing_o,
-    output logic                             idle_o,
-    output ff_seq_pkg::ff_seq_counts_t       counts_o,
-    output logic                             ev_overrun_o,
-    output logic                       [3:0] overrun_count_o
+    input  logic                                              start_i,
+    input  logic                                              terminate_i,
+    input  logic                                              decide_i,
+    input  logic                                              create_valid_i,
+    output logic                                              create_ready_o,
+    input  ff_pkg::ff_cand_t                                  create_cand_i,
+    output ff_pkg::ff_slot_mask_t                             created_o,
+    output ff_pkg::ff_slot_mask_t                             stale_o,
+    output logic                                              win_open_valid_o,
+    output ff_pkg::ff_win_open_t                              win_open_o,
+    input  logic                                              win_open_ok_i,
+    input  logic                                              win_open_stale_i,
+    output logic                                              win_close_valid_o,
+    output ff_pkg::ff_slot_t                                  win_close_slot_o,
+    input  ff_pkg::ff_slot_mask_t                             win_complete_i,
+    input  ff_pkg::ff_slot_mask_t                             win_drop_i,
+    input  ff_pkg::ff_slot_mask_t                             dup_kill_i,
+    input  ff_pkg::ff_sidx_t                                  ring_write_index_i,
+    output logic                                              cand_valid_o,
+    input  logic                                              cand_ready_i,
+    output ff_pkg::ff_cand_t                                  cand_o,
+    input  ff_pkg::ff_end_t                                   end_fine_i,
+    input  ff_pkg::ff_end_t                                   end_sss_i,
+    input  ff_pkg::ff_end_t                                   end_dmrs_i,
+    input  ff_pkg::ff_end_t                                   end_dma_i,
+    output ff_pkg::ff_slot_mask_t                             kill_o,
+    output ff_pkg::ff_slot_mask_t                             ended_o,
+    output ff_pkg::ff_slot_mask_t                             reported_o,
+    output ff_pkg::ff_end_e            [ff_pkg::NumSlots-1:0] end_code_o,
+    output ff_pkg::ff_slot_mask_t                             free_o,
+    output ff_pkg::ff_slot_mask_t                             capturing_o,
+    output logic                                              idle_o,
+    output ff_seq_pkg::ff_seq_counts_t                        counts_o,
+    output logic                                              ev_overrun_o,
+    output logic                       [                 3:0] overrun_count_o
 );
 
   import ff_pkg::*;
@@ -60,6 +63,7 @@ module ff_seq_slots (
   ff_slot_mask_t free_slots;
   ff_slot_mask_t kill_q;
   ff_slot_mask_t kill_drop_q;
+  ff_slot_mask_t kill_dup_q;
   ff_slot_mask_t kill_next;
   ff_slot_mask_t close_pending_q;
   ff_slot_mask_t close_request;
@@ -122,8 +126,12 @@ module ff_seq_slots (
   // a kill of this cycle overrides any unit end for the same slot
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      if (kill_q[s]) begin
-        end_code[s] = kill_drop_q[s] ? EndDropped : EndAborted;
+      if (kill_q[s] && kill_drop_q[s]) begin
+        end_code[s] = EndDropped;
+      end else if (kill_q[s] && kill_dup_q[s]) begin
+        end_code[s] = EndDuplicate;
+      end else if (kill_q[s]) begin
+        end_code[s] = EndAborted;
       end else begin
         end_code[s] = unit_code[s];
       end
@@ -167,7 +175,7 @@ module ff_seq_slots (
 
   // slot life
   assign live_next = (live_q & ~end_now) | created_now;
-  assign kill_next = live_next & (terminate_i ? '1 : win_drop_i);
+  assign kill_next = live_next & (terminate_i ? '1 : (win_drop_i | dup_kill_i));
   assign complete_now = win_complete_i & live_next & ~(complete_q & live_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,12 +185,14 @@ module ff_seq_slots (
       issued_q    <= '0;
       kill_q      <= '0;
       kill_drop_q <= '0;
+      kill_dup_q  <= '0;
     end else begin
       live_q      <= live_next;
       complete_q  <= (complete_q & ~end_now) | complete_now;
       issued_q    <= (issued_q & ~end_now) | (load ? pick : '0);
       kill_q      <= kill_next;
       kill_drop_q <= kill_next & win_drop_i;
+      kill_dup_q  <= kill_next & dup_kill_i;
     end
   end
 
@@ -317,11 +327,14 @@ module ff_seq_slots (
   assign win_open_o = open_q;
   assign win_close_valid_o = close_valid_q;
   assign win_close_slot_o = close_slot_q;
-  assign cand_valid_o = out_valid_q;
+  // a candidate killed while it waits in the output register is never handed over
+  assign cand_valid_o = out_valid_q && !kill_q[out_q.slot];
   assign cand_o = out_q;
   assign kill_o = kill_q;
   assign ended_o = end_now;
   assign reported_o = reported_now;
+  assign end_code_o = end_code;
+  assign free_o = free_slots;
   assign capturing_o = opening | (live_q & ~complete_q);
   assign idle_o = (live_q == '0) && (opening == '0) && (close_pending_q == '0) && !close_valid_q;
   assign counts_o = counts_q;
@@ -397,7 +410,7 @@ module ff_seq_slots (
   a_cand_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       cand_valid_o && !cand_ready_i && !out_ended
-  ) || (cand_valid_o && (cand_o == $past(
+  ) || ((cand_valid_o || kill_q[cand_o.slot]) && (cand_o == $past(
       cand_o
   ))))
   else $error("candidate withdrawn or changed without a kill");

@@ -635,7 +635,9 @@ module ff_seq_track (
   end
 
   logic unused;
-  assign unused = ^{desc_i.status, desc_i.index, sync_snoop_i.cfo, sync_snoop_i.pss_quality};
+  assign unused = ^{desc_i.status, desc_i.index, desc_i.raster_count, desc_i.raster_nco_step,
+                    desc_i.raster_phase_step, desc_i.window_offset, desc_i.window_length,
+                    desc_i.start, desc_i.cells_wanted, sync_snoop_i.cfo, sync_snoop_i.pss_quality};
 
   // assertions
   logic [NumCells-1:0] cell_busy;

@@ -1,7 +1,7 @@
 Sequencer
 =========
 
-The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the windows of tracking jobs, owns the 8 candidate slots, and computes the clock-gate enables. It is always on. It consists of four modules and a package:
+The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the windows of tracking jobs and the raster points and search intervals of search jobs, turns the candidate manager's dispatches into candidates, owns the 8 candidate slots, and computes the clock-gate enables. It is always on. It consists of seven modules and a package:
 
 .. list-table::
    :header-rows: 1
@@ -15,12 +15,16 @@ The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the w
      - per-cell tracking schedule, timing update and drift, window requests
    * - ``ff_seq_slots``
      - slot life, window opens and closes, issue order, ends, kill mask, completion counts
+   * - ``ff_seq_search``
+     - raster points, period grid, search intervals, the candidate manager's start, clear and run, early end
+   * - ``ff_seq_dispatch``
+     - dispatch intake, admission and coverage checks, search candidates, outcomes
+   * - ``ff_seq_dup``
+     - duplicate rule, reported cells and claims, second N_ID1 dominance
    * - ``ff_seq_gate``
      - ingress run and clock-gate enables
    * - ``ff_seq_pkg``
      - decoded descriptor, counts, window and scheduling constants
-
-Initial and neighbour jobs are decoded and counted like tracking jobs and complete with status unsupported, because the PSS search and the candidate manager are not built yet.
 
 Ports
 -----
@@ -143,6 +147,34 @@ Status outputs map one to one onto the fields of ``ff_csr_stat_t`` with the same
      - out
      - level
      - ``run_i`` of the ingress
+   * - ``pss_run_o``
+     - out
+     - level
+     - ``run_i`` of the PSS search
+   * - ``cand_start_o``, ``cand_clear_o``, ``cand_run_o``
+     - out
+     - pulse, pulse, level
+     - ``start_i``, ``clear_i`` and ``run_i`` of the candidate manager
+   * - ``cand_period_o``, ``cand_cells_wanted_o``
+     - out
+     - ``ff_sidx_t``, ``logic [7:0]``
+     - burst period P_s in SSB-rate samples and CELLS_WANTED, stable during a search job
+   * - ``cand_done_i``, ``cand_settled_i``, ``cand_retired_count_i``
+     - in
+     - level, level, ``logic [15:0]``
+     - ``done_o``, ``settled_o`` and ``retired_count_o`` of the candidate manager
+   * - ``dispatch_valid_i``, ``dispatch_ready_o``, ``dispatch_i``
+     - in, out, in
+     - handshake, ``ff_dispatch_t``
+     - candidate request from the manager
+   * - ``outcome_valid_o``, ``outcome_o``
+     - out
+     - pulse, ``ff_outcome_t``
+     - outcome of a dispatch, by its tag
+   * - ``sss_snoop_valid_i``, ``sss_snoop_i``
+     - in
+     - level, ``ff_sss_res_t``
+     - transfer of the SSS to DMRS handshake
    * - ``idle_i``, ``wake_i``, ``fft_active_i``
      - in
      - ``ff_gate_mask_t``, level
@@ -164,16 +196,16 @@ With ENABLE clear and no job held, a prefetched descriptor is discarded, and a d
 Decode
 ------
 
-A descriptor is decoded in the cycle it is accepted, into ``ff_seq_desc_t``. The status is bus error when ``desc_error_i`` is set, else malformed when any rule of the interface specification is broken, else unsupported when the job is an initial or neighbour job, a tracking job without TRACK, or uses SCS 3 or 4 without FR2. JOB_ID is taken from word 0 unless ``desc_error_i`` is set and ``desc_word0_ok_i`` is clear.
+A descriptor is decoded in the cycle it is accepted, into ``ff_seq_desc_t``. The status is bus error when ``desc_error_i`` is set, else malformed when any rule of the interface specification is broken, else unsupported when the job is a tracking job without TRACK or uses SCS 3 or 4 without FR2. The neighbour window is checked against 19,200 × 2^(PERIOD + SCS), the period in SSB-rate samples. JOB_ID is taken from word 0 unless ``desc_error_i`` is set and ``desc_word0_ok_i`` is clear.
 
 In a tracking job, the three words of each cell at and above NUM_CELLS are ignored entirely, including their reserved bits and SSB_INDEX. Firmware can therefore reuse a descriptor slot without clearing old cells. In initial jobs words 9 to 31 and in neighbour jobs words 8 to 31 are reserved.
 
 Job state
 ---------
 
-A job that is not well formed and supported completes at once. Its completion decision falls in the first cycle after its start, with zero counts. A tracking job decides its completion in the first cycle in which every slot is free, no window close is pending and every cell has finished its periods, or, after an abort or a record bus error, in the first cycle in which every slot is free.
+A job that is not well formed and supported completes at once. Its completion decision falls in the first cycle after its start, with zero counts. A tracking job decides its completion in the first cycle in which every slot is free, no window close is pending and every cell has finished its periods, or, after an abort or a record bus error, in the first cycle in which every slot is free. A search job decides in the first cycle in which ``ff_seq_search`` is done and every slot is free. After an abort the search is done once its last interval has been cut short and the path has drained (see Search schedule).
 
-The completion record is registered in the cycle of the decision. END_TIME is the timebase of that cycle and JOB_INDEX the ring index the descriptor was read from. RETIRED is 0 and DUPLICATE stays 0 until the search path exists. After the handshake the sequencer waits for ``cmpl_done_i`` or ``cmpl_fatal_i``.
+The completion record is registered in the cycle of the decision. END_TIME is the timebase of that cycle and JOB_INDEX the ring index the descriptor was read from. RETIRED is the manager's count taken when the last point ended, and 0 in tracking jobs. After the handshake the sequencer waits for ``cmpl_done_i`` or ``cmpl_fatal_i``.
 
 .. list-table:: Events
    :header-rows: 1
@@ -249,6 +281,80 @@ A cell has at most one candidate, and its slot is the cell number. The schedule 
    * - ``coarse_cfo``
      - CELL_CFO sign-extended to 20 bits
 
+Search schedule
+---------------
+
+``ff_seq_search`` runs the raster points of a search job one at a time and, within a point, the search interval of every period. The rules visible at the ports are in the interface specification (Search jobs). With D, W = W(D), G = G(D), P and P_s as there, the module uses these constants:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Constant
+     - Value
+     - Use
+   * - lead L
+     - 512 × 2^D + W + 32 input samples
+     - PSS search and ingress start ahead of a window: two blocks for the overlap-save frame, the warm-up and the compare latency
+   * - tail T
+     - 768 × 2^D + G input samples
+     - PSS search stop after a window: the PSS and the block holding its last lag
+   * - setup margin
+     - L + 256 input samples
+     - earliest first period start after the setup time
+   * - ingress tail
+     - 1,024 SSB-rate samples
+     - the ingress runs on after the PSS search stops, so a window of a late peak still completes
+   * - warm span
+     - 8,192 SSB-rate samples
+     - an ingress run this long has rewritten the whole ring
+
+The derived constants settle within 8 cycles of the job start, and point 0 is set up in the ninth cycle. Setting up a point takes the timebase t_s, forms B = t_s + L + 256, and, if B is after START (48-bit difference), divides B − START by P with a restoring division that subtracts 19,200 × 2^j for j from 32 down to PERIOD + SCS + D. With the remainder r, S_0 = B + P − r, or B for r = 0. Otherwise S_0 = START. Every 48-bit sum takes two cycles, the low word first, so a setup takes at most about 75 cycles.
+
+The interval of period k runs from on_k = A_k − L to off_k = A_k + Λ + T. The PSS search runs (``pss_run_o``) from the first cycle in which the timebase has reached on_k until it reaches off_k. Both compares use the sign of the 48-bit difference with the timebase, registered in two stages. At off_k the next period's times are formed (on + P, off + P, two cycles each) and compared again after two cycles. If the new on time has already passed, which is always the case in initial jobs, the run continues without a break. After the last period the module waits for the PSS search to go idle, then drains.
+
+The candidate manager's run (``cand_run_o``) rises while ``pss_run_o`` is high, the manager is idle, ``cand_run_o`` has been low for 3 cycles, and no start or clear is given in that or the previous cycle. It falls once ``pss_run_o`` has been low for 3 cycles and the PSS search is idle, so the manager flushes the last block. ``cand_start_o`` is the cycle after the search job start, and ``cand_clear_o`` the cycle of the next point's setup.
+
+A point is drained when the ingress tail has ended, ``cand_run_o`` is low, the manager is idle and settled, ``ff_seq_dispatch`` holds no dispatch and owes no outcome, every slot is free and the ingress is idle. The next point then clears the lists and adds RASTER_NCO_STEP and RASTER_PHASE_STEP to the job parameters ``nco_step`` and ``symbol_phase_step``, which the ingress and the demodulator take from ``job_o``. After the last point, after an early end (``cand_done_i`` while a point runs) or after an abort or record bus error, the module cuts the current interval short, drains and is done. RETIRED is taken from ``cand_retired_count_i`` when the last point has drained.
+
+The period grid g' is the SSB-rate index (S + G) >> D of the latest period start that has passed. It is loaded at the first setup of the job and advanced by P_s in every cycle in which the SSB-rate timebase has reached the next grid time, as a signed 32-bit difference. It therefore stays within one period of the timebase across any wrap of the 32-bit index. Because every point's periods start on the START grid, g' continues across points.
+
+Dispatch
+--------
+
+``ff_seq_dispatch`` takes a dispatch when it holds none, a slot is usable (free and owing no outcome), a point is between its first interval and the end of its drain, the manager's gate is open in that cycle (the manager sees the transfer only on its own clock edge), ``cand_done_i`` is low, and no start or clear is given. A dispatch left offered after an early end is therefore withdrawn by the next start instead of being taken in another job. Evaluation takes four steps:
+
+1. span: first = c − 18 − H, last = c + 1,077 + H and the offset c − g';
+2. phase: the offset is folded once into 0 to P_s − 1 by adding or subtracting P_s, and a dispatch whose offset lies outside −P_s to 2 × P_s − 1 is marked out of bound;
+3. decide: the dispatch is refused when it is out of bound, outside the neighbour window, not covered by a warm ingress run, or when the search is no longer accepting;
+4. create: the candidate goes to ``ff_seq_slots`` in the lowest usable slot with the fields below.
+
+Refused dispatches return an outcome with ``created`` clear and code ``EndDropped``, or ``EndAborted`` once the job terminates or has ended early. The window is covered when the block holding its first sample starts at or after the first warm block of the current ingress run, or the run has lasted the warm span, or the previous run of the point covered both its first block and its last sample. The first warm block of a run starting at timebase t is ((t + W + 2^D − 1 + 32) >> D), and the previous run is forgotten at a new point, at a new job and one warm span after it stopped. The ingress is kept running while a dispatch is under evaluation.
+
+.. list-table:: Candidate of a search job
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - ``slot``
+     - the lowest slot that is free and owes no outcome
+   * - ``tracking``, ``nid_known``, ``ssb_index_known``, ``nid``, ``ssb_index``
+     - 0
+   * - ``nid2``, ``exclude_valid``, ``exclude_nid1``, ``coarse_timing``, ``coarse_cfo``
+     - from the dispatch
+   * - ``window_first``, ``window_last``
+     - first and last above
+
+A slot stays owned by its dispatch until the outcome has left, so a slot that ended is reused only after its outcome. The end of each owned slot (or the stale answer to its open) is held per slot and sent as an outcome, one per cycle, a refusal first and then the lowest slot. The outcome carries the tag, ``created``, the end code, and the identity fields that ``ff_seq_dup`` took from the SSS result of that slot (zero if it never reached the SSS detector).
+
+Duplicates
+----------
+
+``ff_seq_dup`` watches the transfer from the SSS detector to the DMRS detector in search jobs. A candidate passes a six-stage pipeline, one candidate at a time (the SSS detector needs far longer per candidate): its phase x(t) from the fine timing and g', the match range x ± 274 folded into the period, and a parallel compare with a table of the 32 cells reported last and with the claims of the 8 slots. A match kills the slot through ``ff_seq_slots``, which ends it as a duplicate. Otherwise the slot claims its N_ID and phase until it ends, and a reported end moves the claim into the table. The table and claims are cleared at the job start. A candidate that ends while in the pipeline leaves it.
+
+In the same pipeline the module computes N_ID1 = ⌊N_ID / 3⌋ and the dominance of the second N_ID1 with the 17-bit constant R(SEARCH_DOMINANCE) of the interface specification, one 16 × 17 multiply registered, for the outcome.
+
 Candidate slots
 ---------------
 
@@ -279,17 +385,21 @@ Each enable follows the rule of the microarchitecture specification. The sequenc
      - a window open or close, or any kill
    * - fine sync
      - ``cand_valid_o`` or any kill
-   * - demodulator, SSS, DMRS, measurement, candidate manager
+   * - demodulator, SSS, DMRS, measurement
      - any kill
-   * - FFT, PSS search
+   * - PSS search
+     - ``pss_run_o``
+   * - candidate manager
+     - any kill, a start or clear, an outcome, or a change of ``cand_run_o``
+   * - FFT
      - none
 
-``ingress_run_o`` is high from the cycle after a window open is requested until the cycle after no window is opening or waiting for completion. A window that opens after the ingress stopped gets its own full warm-up, so the ingress is never kept running across a gap. The ingress enable stays high after ``ingress_run_o`` falls until the ingress reports idle. ``wake_i`` of the ingress must not include the stream beats, which arrive in every period.
+``ingress_run_o`` is high from the cycle after a window open is requested until the cycle after no window is opening or waiting for completion, and in search jobs also while the search interval or its ingress tail runs or a dispatch is evaluated. The candidate manager is not kept clocked through a search interval, because its ``wake_i`` holds the PSS search's output valid. A window that opens after the ingress stopped gets its own full warm-up, so the ingress is never kept running across a gap. The ingress enable stays high after ``ingress_run_o`` falls until the ingress reports idle. ``wake_i`` of the ingress must not include the stream beats, which arrive in every period.
 
 Verification
 ------------
 
-``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress and the candidate units, and a reference model of the tracking schedule written from this section. Each stand-in advances only in cycles in which its enable is high. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, and that every valid or kill into a unit finds its enable high.
+``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress, the candidate units, the PSS search and the candidate manager, and a reference model of the tracking and search schedules written from this section. Each stand-in advances only in cycles in which its enable is high. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, and that every valid or kill into a unit finds its enable high. In search jobs it also checks the start of every point on the START grid, the on and off times of every search interval, the NCO step and symbol phase of every point, one outcome per dispatch with its identity fields, the refusals and the duplicate rule against its own table of reported cells, and the manager's rules on start, clear, run and dispatch.
 
 .. list-table::
    :header-rows: 1
@@ -298,13 +408,13 @@ Verification
    * - Target
      - Content
    * - ``test-seq``
-     - Verilator: rejected descriptors through a ring of 4 entries, one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end, abort with candidates in flight and at the completion decision, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, and a completion write failure
+     - Verilator: rejected descriptors through a ring of 4 entries, one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end, abort with candidates in flight and at the completion decision, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, a completion write failure, and four search cases: an initial job of three raster points with every end, duplicates within a period, across periods and across points, and retries pending at each point end; an early end after two cells; an abort with candidates in flight and a dispatch under evaluation; and a neighbour job with peaks inside and outside its window and dispatches after the ingress stopped
    * - ``test-seq-power``
      - Verilator: one 20 ms period of one cell at 15 kHz with D = 0 at the real sample rate
    * - ``test-seq-icarus``
-     - Icarus: the rejection, one-cell, abort at decision, enable, first period and failure cases
+     - Icarus: the rejection, one-cell, abort at decision, enable, first period, early end and failure cases
    * - ``test-seq-icarus-min``
-     - Icarus, reduced build: the rejection and failure cases
+     - Icarus, reduced build: the rejection, early end and failure cases
    * - ``test-seq-formal``
      - SymbiYosys on ``ff_seq_slots``: k-induction of the slot assertions and BMC of all assertions to depth 8
 

@@ -27,6 +27,7 @@ module tb_ff_seq;
   localparam int PlanDropCollide = 7;
   localparam int PlanBusError = 8;
   localparam int PlanBadBlock = 9;
+  localparam int PlanRefuse = 10;
 
   // candidate units modelled here
   localparam int UnitFine = 0;
@@ -76,6 +77,7 @@ module tb_ff_seq;
   logic cmpl_done;
   logic cmpl_fatal;
   logic rec_bus_error;
+  ff_slot_t rec_bus_error_slot;
   ff_job_par_t job;
   logic win_open_valid;
   ff_win_open_t win_open;
@@ -97,6 +99,22 @@ module tb_ff_seq;
   ff_end_t end_dma;
   ff_slot_mask_t kill;
   logic ingress_run;
+  logic pss_run;
+  logic cand_start;
+  logic cand_clear;
+  logic cand_run;
+  ff_sidx_t cand_period;
+  logic [7:0] cand_cells_wanted;
+  logic cand_done;
+  logic cand_settled;
+  logic [15:0] cand_retired_count;
+  logic dispatch_valid;
+  logic dispatch_ready;
+  ff_dispatch_t dispatch;
+  logic outcome_valid;
+  ff_outcome_t outcome;
+  logic sss_snoop_valid;
+  ff_sss_res_t sss_snoop;
   ff_gate_mask_t unit_idle;
   ff_gate_mask_t wake;
   ff_gate_mask_t gate_en;
@@ -139,6 +157,7 @@ module tb_ff_seq;
       .cmpl_done_i       (cmpl_done),
       .cmpl_fatal_i      (cmpl_fatal),
       .rec_bus_error_i   (rec_bus_error),
+      .rec_bus_error_slot_i(rec_bus_error_slot),
       .job_o             (job),
       .win_open_valid_o  (win_open_valid),
       .win_open_o        (win_open),
@@ -160,6 +179,22 @@ module tb_ff_seq;
       .end_dma_i         (end_dma),
       .kill_o            (kill),
       .ingress_run_o     (ingress_run),
+      .pss_run_o         (pss_run),
+      .cand_start_o      (cand_start),
+      .cand_clear_o      (cand_clear),
+      .cand_run_o        (cand_run),
+      .cand_period_o     (cand_period),
+      .cand_cells_wanted_o(cand_cells_wanted),
+      .cand_done_i       (cand_done),
+      .cand_settled_i    (cand_settled),
+      .cand_retired_count_i(cand_retired_count),
+      .dispatch_valid_i  (dispatch_valid),
+      .dispatch_ready_o  (dispatch_ready),
+      .dispatch_i        (dispatch),
+      .outcome_valid_o   (outcome_valid),
+      .outcome_o         (outcome),
+      .sss_snoop_valid_i (sss_snoop_valid),
+      .sss_snoop_i       (sss_snoop),
       .idle_i            (unit_idle),
       .wake_i            (wake),
       .fft_active_i      (1'b0),
@@ -329,17 +364,28 @@ module tb_ff_seq;
 
   // expected jobs, oldest first
   // cells of one job share the half-frame timing and differ in SSB index
+  // kind 0 tracking, 1 initial, 2 neighbour, 3 an initial job without raster points
   typedef struct packed {
     logic [31:0] index;
     logic [31:0] job_id;
     logic [31:0] status;
     logic tracking;
+    logic [31:0] kind;
     logic [31:0] dec;
     logic [31:0] scs;
     logic [31:0] period_code;
     logic [31:0] num_periods;
     logic [31:0] num_cells;
     logic [63:0] half_frame;
+    logic [63:0] start;
+    logic [31:0] nco_step;
+    logic [31:0] symbol_phase;
+    logic [31:0] raster_count;
+    logic [31:0] raster_nco;
+    logic [31:0] raster_phase;
+    logic [31:0] window_offset;
+    logic [31:0] window_length;
+    logic [31:0] cells_wanted;
   } job_t;
 
   function automatic int cell_nid(input int c);
@@ -357,6 +403,86 @@ module tb_ff_seq;
   job_t expected[32];
   int expected_head;
   int expected_tail;
+
+  // search stand-in state, used by the tasks of tb_ff_seq_search.svh
+  localparam int MaxEntries = 48;
+  localparam int DupSpan = 274;
+  localparam int LeadBlocks = 512;
+  localparam int TailBlocks = 768;
+  localparam int PointMargin = 256;
+
+  // entry states
+  localparam int EntryIdle = 0;
+  localparam int EntrySent = 1;
+  localparam int EntryOpen = 2;
+  localparam int EntryStale = 3;
+  localparam int EntryEnded = 4;
+
+  // what the candidate manager stand-in will dispatch, per point
+  int e_count;
+  int e_point[MaxEntries];
+  longint e_due[MaxEntries];
+  longint e_sample[MaxEntries];
+  int e_nid[MaxEntries];
+  int e_plan[MaxEntries];
+  int e_fine[MaxEntries];
+  int e_metric[MaxEntries];
+  int e_second_metric[MaxEntries];
+  logic e_second_valid[MaxEntries];
+  int e_second_nid1[MaxEntries];
+  logic e_refuse[MaxEntries];
+  int e_align[MaxEntries];
+  // 1: must be dispatched after the PSS search stopped, 2: with the ingress stopped
+  int e_when[MaxEntries];
+
+  // what became of each entry
+  int e_state[MaxEntries];
+  longint e_c[MaxEntries];
+  int e_slot[MaxEntries];
+  int e_code[MaxEntries];
+  logic e_snooped[MaxEntries];
+  logic e_outcome[MaxEntries];
+
+  // the running search job
+  logic search_valid;
+  job_t search_job;
+  int cur_dec;
+  longint point_start;
+  longint first_start;
+  int point_index;
+  int job_reported;
+  int job_retired;
+  int outcomes_seen;
+  int refusals_seen;
+  int seen_duplicate;
+  int seen_retired;
+  logic stopping;
+  int slot_entry[8];
+  logic dup_expected[8];
+  int dup_since[8];
+
+  // claims and reported cells of the job, as the duplicate rule reads them
+  logic claim_valid[8];
+  int claim_nid[8];
+  longint claim_timing[8];
+  int report_count;
+  int report_nid[64];
+  longint report_timing[64];
+
+  // candidate manager stand-in, clocked by its enable
+  int cand_quiet;
+  int cand_outstanding;
+  int cand_run_low;
+  logic cand_idle_q;
+  logic cand_run_q;
+  logic pss_run_seen;
+  int pending_entry;
+  // PSS search stand-in, busy for a few cycles after its run falls
+  int pss_drain;
+  // interval checks of the PSS search run
+  longint pss_rise;
+  int pss_intervals;
+  logic pss_q;
 
   function automatic job_t head_job();
     return expected[expected_head%32];
@@ -379,6 +505,8 @@ module tb_ff_seq;
   longint last_end_time;
   int abort_status;
   int last_counts[6];
+  int last_duplicate;
+  int last_retired;
 
   task automatic check_completion(input ff_record_t record);
     job_t head;
@@ -392,7 +520,7 @@ module tb_ff_seq;
     expected_head++;
     completions++;
     status = int'(head.status);
-    if (head.tracking && (abort_status >= 0)) begin
+    if ((head.tracking || (head.kind == 1) || (head.kind == 2)) && (abort_status >= 0)) begin
       status = abort_status;
     end
     end_time = {record[6][15:0], record[5]};
@@ -415,26 +543,30 @@ module tb_ff_seq;
       fail("CREATED differs from the sum of the ends");
     end
     if ((record[1][15:0] != seen_created) || (record[1][31:16] != seen_reported) ||
-        (record[2][15:0] != seen_failed) || (record[2][31:16] != 0) ||
+        (record[2][15:0] != seen_failed) || (record[2][31:16] != seen_duplicate) ||
         (record[3][15:0] != seen_dropped) || (record[3][31:16] != seen_aborted) ||
-        (record[4][15:0] != 0) || (record[4][31:16] != seen_skipped)) begin
+        (record[4][15:0] != seen_retired) || (record[4][31:16] != seen_skipped)) begin
       fail($sformatf(
            {
-             "job %0d counts c%0d r%0d f%0d d%0d a%0d s%0d, ",
-             "expected c%0d r%0d f%0d d%0d a%0d s%0d"
+             "job %0d counts c%0d r%0d f%0d u%0d d%0d a%0d t%0d s%0d, ",
+             "expected c%0d r%0d f%0d u%0d d%0d a%0d t%0d s%0d"
            },
            head.index,
            record[1][15:0],
            record[1][31:16],
            record[2][15:0],
+           record[2][31:16],
            record[3][15:0],
            record[3][31:16],
+           record[4][15:0],
            record[4][31:16],
            seen_created,
            seen_reported,
            seen_failed,
+           seen_duplicate,
            seen_dropped,
            seen_aborted,
+           seen_retired,
            seen_skipped
            ));
     end
@@ -448,6 +580,9 @@ module tb_ff_seq;
     if (head.tracking && (status == JobOk) && (abort_status < 0)) begin
       check_periods_done(head);
     end
+    if (search_valid) begin
+      search_finish();
+    end
     last_counts = '{
         seen_created,
         seen_reported,
@@ -456,12 +591,16 @@ module tb_ff_seq;
         seen_aborted,
         seen_skipped
     };
+    last_duplicate = seen_duplicate;
+    last_retired = seen_retired;
     seen_created = 0;
     seen_reported = 0;
     seen_failed = 0;
     seen_dropped = 0;
     seen_aborted = 0;
     seen_skipped = 0;
+    seen_duplicate = 0;
+    seen_retired = 0;
     abort_status = -1;
   endtask
 
@@ -615,6 +754,9 @@ module tb_ff_seq;
   longint ring_first[8];
   longint ring_last[8];
   longint ring_deadline[8];
+  longint ring_input_last[8];
+  longint prev_since;
+  longint prev_until;
   int slot_plan[8];
   longint slot_fine[8];
   int slot_period[8];
@@ -640,9 +782,14 @@ module tb_ff_seq;
     if (ingress_run && !run_q) begin
       run_since = longint'(timebase);
     end
+    // a finished run that outlasted its warm-up keeps what it wrote
+    if (!ingress_run && run_q && (longint'(timebase) - run_since > warmup(cur_dec))) begin
+      prev_since = run_since;
+      prev_until = longint'(timebase);
+    end
     run_q = ingress_run;
-    if (ingress_run && model_valid) begin
-      write_index = (longint'(timebase) + group_delay(model_job.dec)) >>> model_job.dec;
+    if (ingress_run && (model_valid || search_valid)) begin
+      write_index = (longint'(timebase) + group_delay(cur_dec)) >>> cur_dec;
     end
     if (win_close_valid) begin
       ring_open[win_close_slot] = 1'b0;
@@ -654,7 +801,9 @@ module tb_ff_seq;
       if (ring_open[s] && slot_live[s] && !ring_complete_sent[s] && (write_index > ring_last[s]))
           begin
         ring_complete_sent[s] = 1'b1;
-        if (!run_q || (run_since > ring_deadline[s])) begin
+        if ((!run_q || (run_since > ring_deadline[s])) &&
+            !(search_valid && (prev_since <= ring_deadline[s]) &&
+              (prev_until > ring_input_last[s]))) begin
           fail($sformatf(
                "slot %0d window served without its warm-up (run %0d since %0d, needed %0d)",
                s,
@@ -686,6 +835,10 @@ module tb_ff_seq;
   task automatic ring_window_open(input int s, input logic [31:0] first, input logic [31:0] last);
     int k;
     longint expect_time;
+    if (search_valid) begin
+      search_window_open(s, first, last);
+      return;
+    end
     if (!model_valid) begin
       fail("window opened outside a tracking job");
       win_open_stale <= 1'b1;
@@ -773,14 +926,40 @@ module tb_ff_seq;
     return (u == UnitDma) || gate_en[stage_gate(u)];
   endfunction
 
-  assign cand_ready = !stage_valid[UnitFine] && gate_en[GateFineSync];
-  assign sync_snoop_valid = stage_valid[UnitFine] && stage_done[UnitFine] &&
-      !stage_valid[UnitDemod] && gate_en[GateFineSync] && gate_en[GateDemod];
+  // The stand-ins change their state with blocking assignments at the clock
+  // edge, so the sequencer sees copies taken after that edge, never a value
+  // that changes within the edge.
+  logic stage_valid_q[NumUnits];
+  logic stage_done_q[NumUnits];
+  ff_slot_t fine_slot_q;
+  logic [31:0] fine_timing_q;
+  logic ring_holds_q;
+  logic cand_due_q;
+
+  task automatic mirror_step();
+    logic holds;
+    holds = 1'b0;
+    for (int s = 0; s < 8; s++) begin
+      holds = holds || ring_open[s];
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      stage_valid_q[u] <= stage_valid[u];
+      stage_done_q[u]  <= stage_done[u];
+    end
+    fine_slot_q   <= stage_slot[UnitFine];
+    fine_timing_q <= slot_fine[stage_slot[UnitFine]][31:0];
+    ring_holds_q  <= holds;
+    cand_due_q    <= search_valid && (due_entry() >= 0);
+  endtask
+
+  assign cand_ready = !stage_valid_q[UnitFine] && gate_en[GateFineSync];
+  assign sync_snoop_valid = stage_valid_q[UnitFine] && stage_done_q[UnitFine] &&
+      !stage_valid_q[UnitDemod] && gate_en[GateFineSync] && gate_en[GateDemod];
 
   always_comb begin
     sync_snoop = '0;
-    sync_snoop.cand.slot = stage_slot[UnitFine];
-    sync_snoop.fine_timing = slot_fine[stage_slot[UnitFine]][31:0];
+    sync_snoop.cand.slot = fine_slot_q;
+    sync_snoop.fine_timing = fine_timing_q;
   end
 
   task automatic units_step();
@@ -836,6 +1015,9 @@ module tb_ff_seq;
       if (u == UnitDemod) begin
         ring_open[stage_slot[u]] = 1'b0;
       end
+      if ((u == UnitSss) && search_valid) begin
+        search_snoop(int'(stage_slot[u]));
+      end
     end
   endtask
 
@@ -871,6 +1053,9 @@ module tb_ff_seq;
         end
       end
       UnitDmrs: begin
+        if (search_valid && dup_expected[slot]) begin
+          fail($sformatf("slot %0d reached the DMRS decision as a duplicate", slot));
+        end
         if (plan == PlanDmrsFail) begin
           end_dmrs <= make_end(slot, EndDmrsFail);
           stage_valid[u] = 1'b0;
@@ -882,6 +1067,7 @@ module tb_ff_seq;
         if (plan == PlanBusError) begin
           end_dma <= make_end(slot, EndAborted);
           rec_bus_error <= 1'b1;
+          rec_bus_error_slot <= ff_slot_t'(slot);
         end else begin
           end_dma <= make_end(slot, EndReported);
         end
@@ -895,6 +1081,9 @@ module tb_ff_seq;
     int s;
     longint expect_time;
     s = int'(c.slot);
+    if (search_valid) begin
+      check_search_candidate(c);
+    end
     // issue in window-completion order, skipping candidates that were killed
     while ((order_head != order_tail) &&
            (!slot_live[order_slot[order_head%64]] ||
@@ -905,6 +1094,10 @@ module tb_ff_seq;
       fail($sformatf("slot %0d issued out of window-completion order", s));
     end else begin
       order_head++;
+    end
+    if (search_valid) begin
+      if (!ring_complete_sent[s]) fail($sformatf("slot %0d issued before its window completed", s));
+      return;
     end
     expect_time = model_expect[s];
     if (!c.tracking || !c.nid_known || !c.ssb_index_known || c.exclude_valid) begin
@@ -951,11 +1144,15 @@ module tb_ff_seq;
           ended[s] = 1'b1;
           if (drop_q[s]) begin
             seen_dropped++;
+            candidate_end(s, EndDropped);
+          end else if (search_valid && dup_expected[s]) begin
+            seen_duplicate++;
+            candidate_end(s, EndDuplicate);
           end else begin
             seen_aborted++;
             if (!terminate_expected) fail($sformatf("slot %0d aborted without a cause", s));
+            candidate_end(s, EndAborted);
           end
-          candidate_end(s, 1'b0);
         end
       end
     end
@@ -978,7 +1175,7 @@ module tb_ff_seq;
           EndAborted: seen_aborted++;
           default: seen_failed++;
         endcase
-        candidate_end(s, e.code == EndReported);
+        candidate_end(s, int'(e.code));
       end
     end
     for (int s = 0; s < 8; s++) begin
@@ -1015,6 +1212,8 @@ module tb_ff_seq;
       active_q = 1'b0;
       run_q = 1'b0;
       write_index = 0;
+      prev_since = 0;
+      prev_until = 0;
       drop_q = '0;
       order_head = 0;
       order_tail = 0;
@@ -1032,23 +1231,54 @@ module tb_ff_seq;
       win_open_stale <= 1'b0;
       win_complete   <= '0;
       win_drop       <= '0;
+      dispatch_valid <= 1'b0;
+      dispatch       <= '0;
+      cand_done      <= 1'b0;
+      cand_settled   <= 1'b1;
+      cand_idle_q    <= 1'b1;
+      cand_quiet     = 0;
+      cand_outstanding = 0;
+      cand_run_low   = 0;
+      cand_retired_count <= '0;
+      sss_snoop_valid <= 1'b0;
+      sss_snoop      <= '0;
+      cand_run_q = 1'b0;
+      pss_q = 1'b0;
       end_fine       <= '0;
       end_sss        <= '0;
       end_dmrs       <= '0;
       end_dma        <= '0;
       rec_bus_error  <= 1'b0;
+      rec_bus_error_slot <= '0;
     end else begin
       if (active && !active_q) begin
         starting = head_job();
+        search_valid = 1'b0;
         if (expected_head == expected_tail) begin
           fail("job started without an expected job");
         end else if (starting.tracking) begin
           model_begin(starting);
+          cur_dec = starting.dec;
         end else begin
           model_valid = 1'b0;
+          if (((starting.kind == 1) || (starting.kind == 2)) && (starting.status == JobOk)) begin
+            search_begin(starting);
+          end
         end
       end
       active_q = active;
+      sss_snoop_valid <= 1'b0;
+      if (gate_en[GateCand]) begin
+        cand_step();
+      end
+      pss_step();
+      pss_q = pss_run;
+      for (int s = 0; s < 8; s++) begin
+        if (search_valid && dup_expected[s] && slot_live[s]) begin
+          dup_since[s]++;
+          if (dup_since[s] == 16) fail($sformatf("duplicate in slot %0d not killed", s));
+        end
+      end
       if ((kill != '0) || end_fine.valid || end_sss.valid || end_dmrs.valid || end_dma.valid ||
           (win_drop != '0) || (drop_q != '0)) begin
         ends_step();
@@ -1065,13 +1295,17 @@ module tb_ff_seq;
         units_step();
       end
     end
+    mirror_step();
   end
 
-  task automatic candidate_end(input int s, input logic reported);
+  task automatic candidate_end(input int s, input int code);
     slot_live[s]  = 1'b0;
     last_end_time = longint'(timebase);
     if (model_valid) begin
-      model_period_end(s, reported, slot_fine[s]);
+      model_period_end(s, code == EndReported, slot_fine[s]);
+    end
+    if (search_valid) begin
+      search_end(s, code);
     end
   endtask
 
@@ -1087,27 +1321,36 @@ module tb_ff_seq;
   end
 
   always_comb begin
-    logic ring_holds;
-    ring_holds = 1'b0;
-    for (int s = 0; s < 8; s++) begin
-      ring_holds = ring_holds || ring_open[s];
-    end
     unit_idle = '1;
     unit_idle[GateIngress] = !ingress_run && (ingress_drain == 0);
-    unit_idle[GateRing] = !ring_holds;
-    unit_idle[GateFineSync] = !stage_valid[UnitFine];
-    unit_idle[GateDemod] = !stage_valid[UnitDemod];
-    unit_idle[GateSss] = !stage_valid[UnitSss];
-    unit_idle[GateDmrs] = !stage_valid[UnitDmrs];
+    unit_idle[GateRing] = !ring_holds_q;
+    unit_idle[GateFineSync] = !stage_valid_q[UnitFine];
+    unit_idle[GateDemod] = !stage_valid_q[UnitDemod];
+    unit_idle[GateSss] = !stage_valid_q[UnitSss];
+    unit_idle[GateDmrs] = !stage_valid_q[UnitDmrs];
     unit_idle[GateMeas] = 1'b1;
+    unit_idle[GatePss] = !pss_run && (pss_drain == 0);
+    unit_idle[GateCand] = (!dispatch_valid || cand_done) && cand_settled && (cand_run || cand_idle_q);
     wake = '0;
+    wake[GateCand] = cand_due_q;
     wake[GateRing] = ingress_run || (ingress_drain != 0);
-    wake[GateDemod] = stage_valid[UnitFine] && stage_done[UnitFine];
-    wake[GateSss] = stage_valid[UnitDemod] && stage_done[UnitDemod];
-    wake[GateDmrs] = stage_valid[UnitSss] && stage_done[UnitSss];
+    wake[GateDemod] = stage_valid_q[UnitFine] && stage_done_q[UnitFine];
+    wake[GateSss] = stage_valid_q[UnitDemod] && stage_done_q[UnitDemod];
+    wake[GateDmrs] = stage_valid_q[UnitSss] && stage_done_q[UnitSss];
+  end
+
+  always @(negedge clk) begin
+    if ((cycle > 889818) && (cycle < 889830)) begin
+      $display("DBG %0d t %0d cv %0d ovq %0d cri %0d oe %0d of %0d slot %0d kill %h endnow %h term %0d live %h stv %0d stvq %0d",
+        cycle, $time, cand_valid, dut.u_slots.out_valid_q, dut.u_slots.cand_ready_i, dut.u_slots.out_ended,
+        dut.u_slots.out_free, cand.slot, kill, dut.u_slots.end_now, dut.terminate, dut.u_slots.live_q,
+        stage_valid[UnitFine], stage_valid_q[UnitFine]);
+    end
   end
 
   // gate and status checks
+  logic ingress_run_prev;
+  logic [31:0] nco_prev;
   int active_cycles;
   int total_cycles;
 
@@ -1125,6 +1368,17 @@ module tb_ff_seq;
         fail("window request presented to the gated ring");
       end
       if (ingress_run && !gate_en[GateIngress]) fail("ingress gated while running");
+      if (pss_run && !gate_en[GatePss]) fail("PSS search gated while it runs");
+      if ((outcome_valid || cand_start || cand_clear || (cand_run != cand_run_q)) &&
+          !gate_en[GateCand]) begin
+        fail("candidate manager gated while it is given an input");
+      end
+      if (dispatch_valid && dispatch_ready && !gate_en[GateCand]) fail("dispatch taken while gated");
+      if (ingress_run && ingress_run_prev && (job.nco_step != nco_prev)) begin
+        fail("NCO step changed while the ingress runs");
+      end
+      ingress_run_prev <= ingress_run;
+      nco_prev <= job.nco_step;
       if ((kill != '0) && !(gate_en[GateFineSync] && gate_en[GateDemod] && gate_en[GateSss] &&
                             gate_en[GateDmrs])) begin
         fail("kill presented to a gated candidate unit");
@@ -1146,7 +1400,7 @@ module tb_ff_seq;
     for (int w = 0; w < DescriptorWords; w++) begin
       stage[w] = '0;
     end
-    stage[0][3:0]   = j.tracking ? 4'd3 : 4'd1;
+    stage[0][3:0]   = j.tracking ? 4'd3 : (j.kind == 2) ? 4'd2 : 4'd1;
     stage[0][31:16] = j.job_id[15:0];
     stage[1][2:0]   = j.scs[2:0];
     stage[1][6:4]   = j.dec[2:0];
@@ -1162,8 +1416,22 @@ module tb_ff_seq;
           stage[10+3*c] = {16'(cell_cfo(c)), j.half_frame[47:32]};
         end
       end
+    end else if (j.kind == 3) begin
+      stage[6][15:0] = 16'd0;
     end else begin
-      stage[6][15:0] = 16'd1;
+      stage[2]        = j.nco_step;
+      stage[3][15:0]  = j.symbol_phase[15:0];
+      stage[3][31:24] = j.cells_wanted[7:0];
+      stage[4]        = j.start[31:0];
+      stage[5][15:0]  = j.start[47:32];
+      if (j.kind == 2) begin
+        stage[6][23:0] = j.window_offset[23:0];
+        stage[7][23:0] = j.window_length[23:0];
+      end else begin
+        stage[6][15:0] = (j.raster_count == 0) ? 16'd1 : j.raster_count[15:0];
+        stage[7]       = j.raster_nco;
+        stage[8][15:0] = j.raster_phase[15:0];
+      end
     end
   endtask
 
@@ -1261,6 +1529,10 @@ module tb_ff_seq;
     seen_dropped = 0;
     seen_aborted = 0;
     seen_skipped = 0;
+    seen_duplicate = 0;
+    seen_retired = 0;
+    search_valid = 1'b0;
+    entries_clear();
     cmpl_fail_next = 1'b0;
     for (int i = 0; i < MemEntries; i++) begin
       for (int w = 0; w < DescriptorWords; w++) begin
@@ -1281,6 +1553,17 @@ module tb_ff_seq;
     rst_n = 1'b1;
   endtask
 
+  // an initial job without raster points, rejected at once
+  function automatic job_t quick_job(input int id);
+    job_t j;
+    j = tracking_job(id, 1, 1, 0, 0);
+    j.tracking = 1'b0;
+    j.kind = 3;
+    j.status = JobMalformed;
+    return j;
+  endfunction
+
+  `include "tb_ff_seq_search.svh"
   `include "tb_ff_seq_cases.svh"
 
 endmodule

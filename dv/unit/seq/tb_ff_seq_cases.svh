@@ -77,18 +77,27 @@ task automatic case_rejects();
   if (empty_events != 1) fail("no JOB_EMPTY event when enabled with an empty ring");
   posted = 0;
   expect_rejected = 0;
-  for (int n = 0; n < 18; n++) begin
+  for (int n = 0; n < 20; n++) begin
     j = tracking_job(16'h100 + n, 1, 1, 0, 0);
     j.tracking = 1'b0;
+    j.kind = 1;
     j.status = JobMalformed;
     stage_desc(j);
     case (n)
-      0:  j.status = JobUnsupported;
+      0: begin
+        // an initial job at 240 kHz needs FR2, and word 9 is reserved
+        stage[1][2:0] = 3'd4;
+        if (HasFr2) begin
+          stage[9] = 32'h8000_0000;
+        end else begin
+          j.status = JobUnsupported;
+        end
+      end
       1: begin
+        // a neighbour window past the end of its 5 ms period
         stage[0][3:0] = 4'd2;
         stage[6] = 32'd100;
-        stage[7] = 32'd10;
-        j.status = JobUnsupported;
+        stage[7] = 32'd19101;
       end
       2:  stage[0][3:0] = 4'd5;
       3:  stage[0][4] = 1'b1;
@@ -136,7 +145,19 @@ task automatic case_rejects();
           j.status = JobUnsupported;
         end
       end
-      16: j.status = JobBusError;
+      16: begin
+        // an empty neighbour window
+        stage[0][3:0] = 4'd2;
+        stage[6] = 32'd100;
+        stage[7] = 32'd0;
+      end
+      17: begin
+        // a neighbour window with bits set above its 24-bit length
+        stage[0][3:0] = 4'd2;
+        stage[6] = 32'd100;
+        stage[7] = 32'h0100_0010;
+      end
+      18: j.status = JobBusError;
       default: begin
         j.status = JobBusError;
         j.job_id = 0;
@@ -146,7 +167,7 @@ task automatic case_rejects();
     if ((j.status == JobMalformed) || (j.status == JobUnsupported)) begin
       expect_rejected++;
     end
-    post(j, n >= 16, n == 16);
+    post(j, n >= 18, n == 18);
     posted++;
     // firmware keeps one entry free
     if (posted % 3 == 0) begin
@@ -357,9 +378,7 @@ task automatic case_enable();
 
   // read outstanding while ENABLE clears, no job active
   fetch_latency = 60;
-  c = tracking_job(16'h602, 1, 1, 0, 0);
-  c.tracking = 1'b0;
-  c.status = JobUnsupported;
+  c = quick_job(16'h602);
   fetches = fetch_count;
   post_job(c);
   waited = 0;
@@ -431,9 +450,7 @@ task automatic case_fatal();
   int fetches;
   start_phase("completion write failure", 32'hfa7a_0001);
   enable_block();
-  j = tracking_job(16'h700, 1, 1, 0, 0);
-  j.tracking = 1'b0;
-  j.status = JobUnsupported;
+  j = quick_job(16'h700);
   cmpl_fail_next = 1'b1;
   post_job(j);
   j.job_id = 16'h701;
@@ -504,6 +521,211 @@ task automatic case_power();
   wait_idle(2000);
 endtask
 
+// search jobs at 15 kHz with no halfband stage, 5 ms periods of 19,200 samples
+function automatic job_t search_base(input int id, input int kind, input int periods);
+  job_t j;
+  j = '0;
+  j.job_id = id;
+  j.status = JobOk;
+  j.kind = kind;
+  j.num_periods = periods;
+  j.nco_step = 32'h1000_0000;
+  j.symbol_phase = 32'h1234;
+  j.raster_nco = 32'hfedc_ba98;
+  j.raster_phase = 32'h0f0f;
+  return j;
+endfunction
+
+task automatic search_defaults();
+  latency_low  = '{10, 10, 10, 40, 5};
+  latency_high = '{40, 30, 30, 60, 15};
+  ctrl.search_dominance = 8'd10;
+endtask
+
+function automatic int live_count();
+  int live;
+  live = 0;
+  for (int s = 0; s < 8; s++) begin
+    live += int'(slot_live[s]);
+  end
+  return live;
+endfunction
+
+// three raster points of two periods with every end, duplicates within a
+// period, across periods and across points, and retries pending at each end
+task automatic case_search_initial();
+  job_t j;
+  start_phase("initial search", 32'h5eac_0001);
+  search_defaults();
+  enable_block();
+  j = search_base(16'hb00, 1, 2);
+  j.raster_count = 3;
+  j.start = longint'(timebase) + 4000;
+  entry_add(0, 2400, 2000, 100, PlanReport);
+  entry_add(0, 2450, 2100, 100, PlanReport);
+  entry_add(0, 2800, 2400, 100, PlanReport);
+  entry_add(0, 2900, 2010, 101, PlanReport);
+  entry_add(0, 5400, 5000, 200, PlanIdentFail);
+  entry_add(0, 6400, 6000, 201, PlanDmrsFail);
+  entry_add(0, 7400, 7000, 202, PlanFreqFail);
+  entry_add(0, 8400, 8000, 203, PlanStale);
+  entry_add(0, 9400, 9000, 204, PlanDropWait);
+  entry_add(0, 21700, 21250, 100, PlanReport);
+  entry_add(0, 31500, 31200, 300, PlanReport);
+  // dispatched after the PSS search of the point has stopped
+  entry_add(0, 2 * 19200 + TailBlocks + 20, 37900, 301, PlanReport);
+  e_when[11] = 1;
+  // the phase of the first cell again, five samples later
+  entry_add(1, 0, 5, 100, PlanReport);
+  e_align[12] = 0;
+  entry_add(1, 4400, 4000, 400, PlanReport);
+  entry_add(1, 4500, 4100, 401, PlanIdentFail);
+  entry_add(1, 27600, 27200, 402, PlanReport);
+  entry_add(2, 3400, 3000, 500, PlanReport);
+  entry_add(2, 22610, 22210, 500, PlanReport);
+  entry_add(2, 15400, 15000, 501, PlanDmrsFail);
+  // one cell either side of a period start, a duplicate across the wrap
+  entry_add(0, 19550, 19150, 700, PlanReport);
+  entry_add(0, 19700, 19280, 700, PlanReport);
+  post_job(j);
+  wait_completions(1, 200000);
+  wait_idle(2000);
+  if (point_index != 2) fail($sformatf("%0d raster points ran, expected 3", point_index + 1));
+  if (last_duplicate != 5) fail($sformatf("%0d duplicates, expected 5", last_duplicate));
+  if (last_retired != 4) fail($sformatf("%0d retired entries, expected 4", last_retired));
+  if ((last_counts[3] != 1) || (stale_answers != 1)) fail("one drop and one stale window expected");
+  if (last_counts[0] != 20) fail($sformatf("%0d candidates created, expected 20", last_counts[0]));
+  if (last_counts[1] != 9) fail($sformatf("%0d candidates reported, expected 9", last_counts[1]));
+endtask
+
+// early termination once two cells are reported, the second in point 1
+task automatic case_search_early();
+  job_t j;
+  longint done_at;
+  start_phase("early termination", 32'h5eac_0002);
+  search_defaults();
+  enable_block();
+  j = search_base(16'hb10, 1, 2);
+  j.raster_count = 3;
+  j.cells_wanted = 2;
+  j.start = longint'(timebase) + 4000;
+  entry_add(0, 2400, 2000, 10, PlanReport);
+  entry_add(0, 6400, 6000, 11, PlanFreqFail);
+  entry_add(1, 2400, 2000, 20, PlanReport);
+  entry_add(1, 2700, 2200, 21, PlanReport);
+  entry_add(1, 9400, 9000, 22, PlanReport);
+  entry_add(2, 2400, 2000, 30, PlanReport);
+  post_job(j);
+  while (!cand_done && (completions == 0)) begin
+    @(posedge clk);
+  end
+  stopping = 1'b1;
+  done_at = longint'(timebase);
+  wait_cycles(40);
+  if (pss_run || cand_run) fail("search still running after the manager was done");
+  wait_completions(1, 100000);
+  wait_idle(2000);
+  if (point_index != 1) fail($sformatf("search reached point %0d after its early end", point_index));
+  if (last_counts[1] != 3) fail($sformatf("%0d reported, expected 3", last_counts[1]));
+  if ((e_state[4] != EntryIdle) || (e_state[5] != EntryIdle)) fail("dispatched after the end");
+  if (last_end_time < done_at) fail("job ended before the candidate in flight");
+endtask
+
+// abort with candidates in flight and a dispatch under evaluation
+task automatic case_search_abort();
+  job_t j;
+  int waited;
+  start_phase("search abort", 32'h5eac_0003);
+  search_defaults();
+  latency_low  = '{300, 200, 200, 100, 50};
+  latency_high = '{600, 400, 400, 200, 100};
+  enable_block();
+  j = search_base(16'hb20, 1, 2);
+  j.raster_count = 2;
+  j.start = longint'(timebase) + 4000;
+  for (int e = 0; e < 5; e++) begin
+    entry_add(0, 2500 + 10 * e, 2000 + 100 * e, 40 + e, PlanReport);
+  end
+  entry_add(0, 3700, 3300, 45, PlanReport);
+  entry_add(1, 2400, 2000, 50, PlanReport);
+  post_job(j);
+  waited = 0;
+  while ((e_state[5] != EntrySent) && (waited < 100000)) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (live_count() < 3) fail("fewer than three candidates in flight at the abort");
+  abort_status = JobAborted;
+  terminate_expected = 1'b1;
+  stopping = 1'b1;
+  abort_at = rel_cycle + 1;
+  wait_cycles(3);
+  for (int n = 0; n < 200; n++) begin
+    @(posedge clk);
+    if (win_open_valid) fail("window opened after the abort");
+  end
+  wait_completions(1, 20000);
+  wait_idle(2000);
+  if (last_counts[4] < 3) fail("fewer than three candidates aborted");
+  if (point_index != 0) fail("second point started after the abort");
+  if (e_state[6] != EntryIdle) fail("dispatched after the abort");
+endtask
+
+// one raster point searched only inside a window of each period
+task automatic case_search_neighbour();
+  job_t j;
+  longint start_cycles;
+  longint pss_cycles;
+  real share;
+  start_phase("neighbour search", 32'h5eac_0004);
+  search_defaults();
+  enable_block();
+  j = search_base(16'hb30, 2, 3);
+  j.window_offset = 6000;
+  j.window_length = 3000;
+  // a START eleven periods old, so the first period is found by the division
+  j.start = longint'(timebase) + 5000 - 11 * 19200;
+  entry_add(0, 7400, 7000, 600, PlanReport);
+  // outside the window
+  entry_add(0, 2400, 2000, 610, PlanRefuse);
+  entry_add(0, 8900, 8500, 601, PlanIdentFail);
+  // dispatched ahead of its occurrence while the ingress is stopped
+  entry_add(0, 19200 + 6500 - 1500, 19200 + 6500, 602, PlanReport);
+  e_when[3] = 2;
+  // written by the previous run of the ingress, dispatched after it stopped
+  entry_add(0, 11500, 8900, 604, PlanReport);
+  e_when[4] = 2;
+  // a window of period 0 that the ingress no longer holds in period 1
+  entry_add(0, 19200 + 11000, 8800, 605, PlanRefuse);
+  e_when[5] = 2;
+  // the first cell again, ten samples later, in period 2
+  entry_add(0, 2 * 19200 + 7400, 2 * 19200 + 7010, 600, PlanReport);
+  // dispatched after the PSS search of the last window stopped
+  entry_add(0, 2 * 19200 + 9000 + TailBlocks + 30, 2 * 19200 + 8900, 603, PlanReport);
+  e_when[7] = 1;
+  // outside the window of period 1
+  entry_add(0, 19200 + 12400, 19200 + 12000, 611, PlanRefuse);
+  start_cycles = total_cycles;
+  pss_cycles = 0;
+  post_job(j);
+  while (completions == 0) begin
+    @(posedge clk);
+    if (pss_run) pss_cycles++;
+    if (total_cycles - start_cycles > 200000) begin
+      fail("neighbour job did not complete");
+      break;
+    end
+  end
+  share = 100.0 * real'(pss_cycles) / real'(total_cycles - start_cycles);
+  $display("neighbour search: PSS search run in %0.1f%% of the job", share);
+  if (share > 35.0) fail($sformatf("PSS search ran in %0.1f%% of the neighbour job", share));
+  if (pss_intervals != 3) fail($sformatf("%0d search intervals, expected 3", pss_intervals));
+  wait_idle(2000);
+  if (last_duplicate != 1) fail($sformatf("%0d duplicates, expected 1", last_duplicate));
+  if (last_retired != 1) fail($sformatf("%0d retired entries, expected 1", last_retired));
+  if (refusals_seen != 3) fail($sformatf("%0d refusals, expected 3", refusals_seen));
+endtask
+
 initial begin
   errors = 0;
   cycle = 0;
@@ -546,6 +768,20 @@ initial begin
         set_defaults();
         case_record_error();
       end
+    end
+    // Icarus runs one search case, in both builds
+    if ($test$plusargs("quick") || !HasTrack) begin
+      set_defaults();
+      case_search_early();
+    end else begin
+      set_defaults();
+      case_search_initial();
+      set_defaults();
+      case_search_early();
+      set_defaults();
+      case_search_abort();
+      set_defaults();
+      case_search_neighbour();
     end
     set_defaults();
     case_fatal();

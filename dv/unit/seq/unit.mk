@@ -6,9 +6,13 @@ SEQUENCER_RTL := $(RTL_DIR)/ff_ingress_pkg.sv \
   $(RTL_DIR)/ff_seq_track.sv \
   $(RTL_DIR)/ff_seq_slots.sv \
   $(RTL_DIR)/ff_seq_gate.sv \
+  $(RTL_DIR)/ff_seq_search.sv \
+  $(RTL_DIR)/ff_seq_dispatch.sv \
+  $(RTL_DIR)/ff_seq_dup.sv \
   $(RTL_DIR)/ff_seq.sv
 SEQUENCER_SRCS := $(PKG_SRCS) $(SEQUENCER_RTL) $(SEQUENCER_DIR)/tb_ff_seq.sv
-SEQUENCER_DEPS := $(SEQUENCER_SRCS) $(SEQUENCER_DIR)/tb_ff_seq_cases.svh
+SEQUENCER_DEPS := $(SEQUENCER_SRCS) $(SEQUENCER_DIR)/tb_ff_seq_cases.svh \
+  $(SEQUENCER_DIR)/tb_ff_seq_search.svh
 SEQUENCER_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 sequencer_def = $(if $(filter min,$(1)),-DFF_BUILD_MIN)
 

@@ -9,6 +9,7 @@ module formal_ff_seq_slots (
     input logic                  win_open_stale_i,
     input ff_pkg::ff_slot_mask_t win_complete_i,
     input ff_pkg::ff_slot_mask_t win_drop_i,
+    input ff_pkg::ff_slot_mask_t dup_kill_i,
     input ff_pkg::ff_sidx_t      ring_write_index_i,
     input logic                  cand_ready_i,
     input ff_pkg::ff_end_t       end_fine_i,
@@ -32,6 +33,8 @@ module formal_ff_seq_slots (
   ff_slot_mask_t kill;
   ff_slot_mask_t ended;
   ff_slot_mask_t reported;
+  ff_end_e [NumSlots-1:0] end_code;
+  ff_slot_mask_t free_slots;
   ff_slot_mask_t capturing;
   logic idle;
   ff_seq_counts_t counts;
@@ -57,6 +60,7 @@ module formal_ff_seq_slots (
       .win_close_slot_o  (win_close_slot),
       .win_complete_i    (win_complete_i),
       .win_drop_i        (win_drop_i),
+      .dup_kill_i        (dup_kill_i),
       .ring_write_index_i(ring_write_index_i),
       .cand_valid_o      (cand_valid),
       .cand_ready_i      (cand_ready_i),
@@ -68,6 +72,8 @@ module formal_ff_seq_slots (
       .kill_o            (kill),
       .ended_o           (ended),
       .reported_o        (reported),
+      .end_code_o        (end_code),
+      .free_o            (free_slots),
       .capturing_o       (capturing),
       .idle_o            (idle),
       .counts_o          (counts),

@@ -1,0 +1,690 @@
+module ff_seq_search (
+    input  logic                            clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions sample the reset, no flop takes it as data
+    input  logic                            rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                            start_i,
+    input  logic                            search_start_i,
+    input  ff_seq_pkg::ff_seq_desc_t        desc_i,
+    input  logic                            terminate_i,
+    input  ff_pkg::ff_time_t                timebase_i,
+    input  logic                            pss_idle_i,
+    input  logic                            cand_idle_i,
+    input  logic                            ingress_idle_i,
+    input  logic                            path_idle_i,
+    input  logic                            cand_done_i,
+    input  logic                            cand_settled_i,
+    input  logic                     [15:0] cand_retired_i,
+    output logic                            search_run_o,
+    output logic                            pss_run_o,
+    output logic                            cand_start_o,
+    output logic                            cand_clear_o,
+    output logic                            cand_run_o,
+    output ff_pkg::ff_sidx_t                cand_period_o,
+    output logic                     [ 7:0] cand_cells_wanted_o,
+    output logic                            taking_o,
+    output logic                            accepting_o,
+    output logic                            window_check_o,
+    output logic                     [24:0] window_first_o,
+    output logic                     [24:0] window_end_o,
+    output ff_pkg::ff_sidx_t                grid_o,
+    output logic signed              [31:0] point_nco_o,
+    output ff_pkg::ff_phase_t               point_phase_o,
+    output logic                            done_o,
+    output ff_seq_pkg::ff_count_t           retired_o
+);
+
+  import ff_pkg::*;
+  import ff_seq_pkg::*;
+
+  localparam int unsigned WideW = TimebaseW;
+  localparam int unsigned LowW = 32;
+  localparam int unsigned HighW = WideW - LowW;
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned SettleW = 3;
+  localparam int unsigned HoldW = 2;
+  localparam int unsigned WaitW = 2;
+  localparam logic [ShiftW-1:0] TopShift = 6'd32;
+
+  // Lead and tail of a search interval in SSB-rate samples, to be scaled
+  // by 2^D: two blocks before it and three after it for the PSS search. The
+  // ingress runs four blocks longer, so that a window of an occurrence near
+  // the interval end can still be captured when it is dispatched late.
+  localparam int unsigned LeadBlocks = 512;
+  localparam int unsigned TailBlocks = 768;
+  localparam int unsigned IngressTail = 1024;
+  localparam int unsigned PointMargin = 256;
+
+  typedef enum logic [4:0] {
+    PtIdle,
+    PtSettle,
+    PtThresh,
+    PtDiff,
+    PtMod,
+    PtPad,
+    PtAlign,
+    PtGrid,
+    PtOnTime,
+    PtOffTime,
+    PtWaitOn,
+    PtOn,
+    PtAdvOn,
+    PtAdvOff,
+    PtCheck,
+    PtTail,
+    PtDrain,
+    PtNext,
+    PtDone
+  } point_state_e;
+
+  typedef logic [WideW-1:0] wide_t;
+
+  // job constants
+  logic neighbour_q;
+  logic [DecW-1:0] dec_q;
+  logic [ShiftW-1:0] shift_q;
+  logic [ShiftW-1:0] grid_shift_q;
+  logic [WindowW-1:0] offset_q;
+  logic [WindowW-1:0] length_q;
+  logic [SettleW-1:0] settle_q;
+  logic [LowW-1:0] period_q;
+  logic [LowW-1:0] period_ssb_q;
+  logic [LowW-1:0] delay_q;
+  logic [LowW-1:0] warmup_q;
+  logic [LowW-1:0] lead_q;
+  logic [LowW-1:0] tail_q;
+  logic [LowW-1:0] offset_in_q;
+  logic [LowW-1:0] length_in_q;
+  logic [LowW-1:0] setup_q;
+  logic [LowW-1:0] on_offset_q;
+  logic [LowW-1:0] off_offset_q;
+  wide_t start_q;
+  logic [NumPeriodsW-1:0] num_periods_q;
+  logic [WantedW-1:0] wanted_q;
+  logic signed [31:0] raster_step_q;
+  ff_phase_t raster_phase_q;
+
+  // point state
+  point_state_e state_q;
+  point_state_e state_next;
+  logic [RasterW-1:0] points_left_q;
+  logic [NumPeriodsW-1:0] periods_left_q;
+  logic halt_q;
+  logic cand_start_q;
+  logic clear_q;
+  logic cand_run_q;
+  logic [WaitW-1:0] run_wait_q;
+  logic [WaitW-1:0] low_wait_q;
+  logic [WaitW-1:0] wait_q;
+  logic signed [31:0] nco_q;
+  ff_phase_t phase_q;
+  ff_count_t retired_q;
+  logic halt_now;
+
+  // engine
+  logic eng_phase_q;
+  wide_t thresh_q;
+  wide_t rem_q;
+  wide_t base_q;
+  logic [LowW-1:0] pad_q;
+  logic [ShiftW-1:0] term_shift_q;
+
+  // two-cycle wide adder, low word first
+  logic wide_op;
+  wide_t wide_a;
+  wide_t wide_b;
+  logic wide_sub;
+  wide_t wide_b_eff;
+  logic [LowW:0] wide_low;
+  logic [LowW-1:0] low_q;
+  logic carry_q;
+  logic [HighW-1:0] a_high_q;
+  logic [HighW-1:0] b_high_q;
+  wide_t wide_sum;
+  logic wide_done;
+  logic wide_negative;
+
+  // interval times and their compare with the timebase
+  wide_t run_on_q;
+  wide_t run_off_q;
+  logic [HoldW-1:0] hold_q;
+  logic [LowW:0] on_low_q;
+  logic [LowW:0] off_low_q;
+  logic [HighW-1:0] now_high_q;
+  logic [HighW-1:0] on_high;
+  logic [HighW-1:0] off_high;
+  logic on_reached_q;
+  logic off_reached_q;
+  logic on_reached;
+  logic off_reached;
+
+  // period grid in SSB-rate samples
+  logic grid_on_q;
+  logic grid_load_q;
+  logic grid_step_q;
+  ff_sidx_t grid_q;
+  ff_sidx_t grid_next_q;
+  ff_sidx_t now_ssb_q;
+  ff_sidx_t grid_ahead;
+
+  // ingress tail after each interval
+  logic ingress_tail_q;
+  ff_sidx_t tail_end_q;
+  ff_sidx_t tail_left;
+
+  // job constants
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      neighbour_q    <= 1'b0;
+      dec_q          <= '0;
+      shift_q        <= '0;
+      grid_shift_q   <= '0;
+      offset_q       <= '0;
+      length_q       <= '0;
+      num_periods_q  <= '0;
+      wanted_q       <= '0;
+      start_q        <= '0;
+      raster_step_q  <= '0;
+      raster_phase_q <= '0;
+    end else if (search_start_i) begin
+      neighbour_q <= desc_i.par.job_type == JobNeighbour;
+      dec_q <= desc_i.par.dec_stages;
+      shift_q <= ShiftW'(desc_i.par.period_code) + ShiftW'(desc_i.par.scs) +
+          ShiftW'(desc_i.par.dec_stages);
+      grid_shift_q <= ShiftW'(desc_i.par.period_code) + ShiftW'(desc_i.par.scs);
+      offset_q <= desc_i.window_offset;
+      length_q <= desc_i.window_length;
+      num_periods_q <= desc_i.num_periods;
+      wanted_q <= desc_i.cells_wanted;
+      start_q <= desc_i.start;
+      raster_step_q <= desc_i.raster_nco_step;
+      raster_phase_q <= desc_i.raster_phase_step;
+    end
+  end
+
+  // the derived constants settle over the first three cycles of the job
+  always_ff @(posedge clk_i) begin
+    if (settle_q != '0) begin
+      period_q     <= LowW'(BasePeriod) << shift_q;
+      delay_q      <= LowW'(ff_ingress_pkg::group_delay(dec_q));
+      warmup_q     <= LowW'(ff_ingress_pkg::warmup_samples(dec_q));
+      offset_in_q  <= neighbour_q ? LowW'(offset_q) << dec_q : '0;
+      length_in_q  <= neighbour_q ? LowW'(length_q) << dec_q : period_q;
+      lead_q       <= (LowW'(LeadBlocks) << dec_q) + warmup_q + LowW'(OpenMargin);
+      tail_q       <= (LowW'(TailBlocks) << dec_q) + delay_q;
+      setup_q      <= lead_q + LowW'(PointMargin);
+      on_offset_q  <= offset_in_q - lead_q;
+      off_offset_q <= offset_in_q + length_in_q + tail_q;
+    end
+  end
+
+  // The manager checks its period in every cycle, so it leaves reset with
+  // the shortest legal one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_ssb_q <= LowW'(BasePeriod);
+    end else if (settle_q != '0) begin
+      period_ssb_q <= LowW'(BasePeriod) << grid_shift_q;
+    end
+  end
+
+  // settle_q counts 7 cycles, enough for the longest chain above
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (search_start_i) begin
+      settle_q <= '1;
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - SettleW'(1);
+    end
+  end
+
+  // wide adder
+  always_comb begin
+    wide_op  = 1'b1;
+    wide_a   = base_q;
+    wide_b   = '0;
+    wide_sub = 1'b0;
+    case (state_q)
+      PtThresh: begin
+        wide_a = timebase_i;
+        wide_b = WideW'(setup_q);
+      end
+      PtDiff: begin
+        wide_a   = thresh_q;
+        wide_b   = start_q;
+        wide_sub = 1'b1;
+      end
+      PtMod: begin
+        wide_a   = rem_q;
+        wide_b   = WideW'(BasePeriod) << term_shift_q;
+        wide_sub = 1'b1;
+      end
+      PtAlign: begin
+        wide_a = thresh_q;
+        wide_b = WideW'(pad_q);
+      end
+      PtGrid: begin
+        wide_b = WideW'(delay_q);
+      end
+      PtOnTime: begin
+        wide_b = {{HighW{on_offset_q[LowW-1]}}, on_offset_q};
+      end
+      PtOffTime: begin
+        wide_b = WideW'(off_offset_q);
+      end
+      PtAdvOn: begin
+        wide_a = run_on_q;
+        wide_b = WideW'(period_q);
+      end
+      PtAdvOff: begin
+        wide_a = run_off_q;
+        wide_b = WideW'(period_q);
+      end
+      default: begin
+        wide_op = 1'b0;
+      end
+    endcase
+    wide_b_eff = wide_sub ? ~wide_b : wide_b;
+    wide_low   = {1'b0, wide_a[LowW-1:0]} + {1'b0, wide_b_eff[LowW-1:0]} + (LowW + 1)'(wide_sub);
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_q    <= wide_low[LowW-1:0];
+    carry_q  <= wide_low[LowW];
+    a_high_q <= wide_a[WideW-1:LowW];
+    b_high_q <= wide_b_eff[WideW-1:LowW];
+  end
+
+  assign wide_sum = {a_high_q + b_high_q + HighW'(carry_q), low_q};
+  assign wide_done = eng_phase_q;
+  assign wide_negative = wide_sum[WideW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_phase_q <= 1'b0;
+    end else begin
+      eng_phase_q <= wide_op && !eng_phase_q && (state_next == state_q);
+    end
+  end
+
+  // point schedule
+
+  // The manager's done flag of the previous job may still be up until the
+  // start of this job reaches it, so it counts only once the point runs.
+  assign halt_now = terminate_i || (cand_done_i && (state_q >= PtWaitOn) && (state_q <= PtDrain));
+
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      PtIdle: begin
+        if (search_start_i) begin
+          state_next = PtSettle;
+        end
+      end
+      PtSettle: begin
+        if (settle_q == '0) begin
+          state_next = PtThresh;
+        end
+      end
+      PtThresh: begin
+        if (wide_done) begin
+          state_next = PtDiff;
+        end
+      end
+      PtDiff: begin
+        if (wide_done && (wide_negative || (wide_sum == '0))) begin
+          state_next = PtGrid;
+        end else if (wide_done) begin
+          state_next = PtMod;
+        end
+      end
+      PtMod: begin
+        if (wide_done && (term_shift_q == shift_q)) begin
+          state_next = PtPad;
+        end
+      end
+      PtPad:   state_next = PtAlign;
+      PtAlign: begin
+        if (wide_done) begin
+          state_next = PtGrid;
+        end
+      end
+      PtGrid: begin
+        if (wide_done) begin
+          state_next = PtOnTime;
+        end
+      end
+      PtOnTime: begin
+        if (wide_done) begin
+          state_next = PtOffTime;
+        end
+      end
+      PtOffTime: begin
+        if (wide_done) begin
+          state_next = PtWaitOn;
+        end
+      end
+      PtWaitOn: begin
+        if (on_reached) begin
+          state_next = PtOn;
+        end
+      end
+      PtOn: begin
+        if (off_reached && (periods_left_q == NumPeriodsW'(1))) begin
+          state_next = PtTail;
+        end else if (off_reached) begin
+          state_next = PtAdvOn;
+        end
+      end
+      PtAdvOn: begin
+        if (wide_done) begin
+          state_next = PtAdvOff;
+        end
+      end
+      PtAdvOff: begin
+        if (wide_done) begin
+          state_next = PtCheck;
+        end
+      end
+      PtCheck: begin
+        if (hold_q == '0) begin
+          if (on_reached_q) begin
+            state_next = PtOn;
+          end else begin
+            state_next = PtWaitOn;
+          end
+        end
+      end
+      PtTail: begin
+        if ((wait_q == '0) && pss_idle_i) begin
+          state_next = PtDrain;
+        end
+      end
+      PtDrain: begin
+        if ((wait_q == '0) && !ingress_tail_q && !cand_run_q && cand_idle_i && cand_settled_i &&
+            path_idle_i && ingress_idle_i) begin
+          if (halt_q || halt_now || (points_left_q == RasterW'(1))) begin
+            state_next = PtDone;
+          end else begin
+            state_next = PtNext;
+          end
+        end
+      end
+      PtNext:  state_next = PtThresh;
+      PtDone: begin
+        if (search_start_i) begin
+          state_next = PtSettle;
+        end
+      end
+      default: state_next = PtIdle;
+    endcase
+
+    // an abort or an early end stops the search at once
+    if ((halt_now || halt_q) && (state_q >= PtSettle) && (state_q < PtTail)) begin
+      state_next = PtTail;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= PtIdle;
+      points_left_q  <= '0;
+      periods_left_q <= '0;
+      halt_q         <= 1'b0;
+      cand_start_q   <= 1'b0;
+      clear_q        <= 1'b0;
+      wait_q         <= '0;
+      nco_q          <= '0;
+      phase_q        <= '0;
+      retired_q      <= '0;
+    end else begin
+      state_q <= state_next;
+      cand_start_q <= search_start_i;
+      clear_q <= state_q == PtNext;
+      if (start_i) begin
+        nco_q   <= desc_i.par.nco_step;
+        phase_q <= desc_i.par.symbol_phase_step;
+      end else if (state_q == PtNext) begin
+        nco_q   <= nco_q + raster_step_q;
+        phase_q <= phase_q + raster_phase_q;
+      end
+      if (search_start_i) begin
+        points_left_q <= (desc_i.par.job_type == JobNeighbour) ? RasterW'(1) : desc_i.raster_count;
+        halt_q        <= 1'b0;
+        retired_q     <= '0;
+      end else begin
+        if (halt_now && (state_q >= PtSettle) && (state_q < PtDone)) begin
+          halt_q <= 1'b1;
+        end
+        if (state_q == PtNext) begin
+          points_left_q <= points_left_q - RasterW'(1);
+        end
+        // the manager's count is final once it has settled after the last outcome
+        if ((state_q == PtDrain) && (state_next == PtDone)) begin
+          retired_q <= cand_retired_i;
+        end
+      end
+      if ((state_q == PtSettle) || (state_q == PtNext)) begin
+        periods_left_q <= num_periods_q;
+      end else if ((state_q == PtOn) && off_reached) begin
+        periods_left_q <= periods_left_q - NumPeriodsW'(1);
+      end
+      if (state_next != state_q) begin
+        wait_q <= '1;
+      end else if (wait_q != '0) begin
+        wait_q <= wait_q - WaitW'(1);
+      end
+    end
+  end
+
+  // engine registers
+  always_ff @(posedge clk_i) begin
+    case (state_q)
+      PtThresh: begin
+        if (wide_done) begin
+          thresh_q <= wide_sum;
+          base_q   <= wide_sum;
+        end
+      end
+      PtDiff: begin
+        if (wide_done) begin
+          rem_q        <= wide_sum;
+          base_q       <= start_q;
+          term_shift_q <= TopShift;
+        end
+      end
+      PtMod: begin
+        if (wide_done) begin
+          if (!wide_negative) begin
+            rem_q <= wide_sum;
+          end
+          term_shift_q <= term_shift_q - ShiftW'(1);
+        end
+      end
+      PtPad: pad_q <= (rem_q == '0) ? '0 : period_q - rem_q[LowW-1:0];
+      PtAlign: begin
+        if (wide_done) begin
+          base_q <= wide_sum;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // interval times, recompared for two cycles after each change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_on_q  <= '0;
+      run_off_q <= '0;
+      hold_q    <= '0;
+    end else begin
+      if (wide_done && ((state_q == PtOnTime) || (state_q == PtAdvOn))) begin
+        run_on_q <= wide_sum;
+      end
+      if (wide_done && ((state_q == PtOffTime) || (state_q == PtAdvOff))) begin
+        run_off_q <= wide_sum;
+      end
+      if (wide_done && ((state_q == PtOnTime) || (state_q == PtAdvOn) ||
+                        (state_q == PtOffTime) || (state_q == PtAdvOff))) begin
+        hold_q <= '1;
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - HoldW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    now_high_q <= timebase_i[WideW-1:LowW];
+    on_low_q   <= {1'b0, timebase_i[LowW-1:0]} - {1'b0, run_on_q[LowW-1:0]};
+    off_low_q  <= {1'b0, timebase_i[LowW-1:0]} - {1'b0, run_off_q[LowW-1:0]};
+  end
+
+  assign on_high  = now_high_q - run_on_q[WideW-1:LowW] - HighW'(on_low_q[LowW]);
+  assign off_high = now_high_q - run_off_q[WideW-1:LowW] - HighW'(off_low_q[LowW]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_reached_q  <= 1'b0;
+      off_reached_q <= 1'b0;
+    end else begin
+      on_reached_q  <= !on_high[HighW-1];
+      off_reached_q <= !off_high[HighW-1];
+    end
+  end
+
+  assign on_reached  = on_reached_q && (hold_q == '0);
+  assign off_reached = off_reached_q && (hold_q == '0);
+
+  // period grid in SSB-rate samples, reloaded on the same grid at every point
+  always_ff @(posedge clk_i) begin
+    now_ssb_q <= LowW'(timebase_i >> dec_q);
+  end
+
+  assign grid_ahead = now_ssb_q - grid_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grid_on_q   <= 1'b0;
+      grid_load_q <= 1'b0;
+      grid_step_q <= 1'b0;
+      grid_q      <= '0;
+      grid_next_q <= '0;
+    end else begin
+      grid_load_q <= (state_q == PtGrid) && wide_done;
+      grid_step_q <= grid_on_q && !grid_step_q && !grid_load_q && !grid_ahead[LowW-1];
+      if (search_start_i) begin
+        grid_on_q <= 1'b0;
+      end else if (grid_load_q) begin
+        grid_on_q <= 1'b1;
+      end
+      if ((state_q == PtGrid) && wide_done) begin
+        grid_q <= LowW'(wide_sum >> dec_q);
+      end else if (grid_step_q) begin
+        grid_q <= grid_next_q;
+      end
+      if (grid_load_q) begin
+        grid_next_q <= grid_q + period_ssb_q;
+      end else if (grid_step_q) begin
+        grid_next_q <= grid_next_q + period_ssb_q;
+      end
+    end
+  end
+
+  // The manager runs with each search interval until the PSS search has
+  // delivered its last block, and so flushes that block at once. Once
+  // lowered, its run waits for the manager to go idle before it rises.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_run_q <= 1'b0;
+      run_wait_q <= '0;
+      low_wait_q <= '0;
+    end else begin
+      if (pss_run_o) begin
+        run_wait_q <= '1;
+      end else if (run_wait_q != '0) begin
+        run_wait_q <= run_wait_q - WaitW'(1);
+      end
+      if (cand_run_q) begin
+        low_wait_q <= '1;
+      end else if (low_wait_q != '0) begin
+        low_wait_q <= low_wait_q - WaitW'(1);
+      end
+      if (pss_run_o && !cand_run_q && (low_wait_q == '0) && cand_idle_i && !cand_start_q &&
+          !clear_q) begin
+        cand_run_q <= 1'b1;
+      end else if (!pss_run_o && (run_wait_q == '0) && pss_idle_i) begin
+        cand_run_q <= 1'b0;
+      end
+    end
+  end
+
+  // the ingress tail, counted in SSB-rate samples from the end of the PSS run
+  assign tail_left = tail_end_q - now_ssb_q;
+
+  // The tail is armed throughout the run, so the ingress sees no gap when
+  // the PSS search stops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ingress_tail_q <= 1'b0;
+      tail_end_q     <= '0;
+    end else begin
+      if (pss_run_o) begin
+        tail_end_q <= now_ssb_q + LowW'(IngressTail);
+      end
+      if (halt_q || search_start_i) begin
+        ingress_tail_q <= 1'b0;
+      end else if (pss_run_o) begin
+        ingress_tail_q <= 1'b1;
+      end else if (tail_left[LowW-1]) begin
+        ingress_tail_q <= 1'b0;
+      end
+    end
+  end
+
+  // outputs
+  assign pss_run_o = (state_q == PtOn) || (state_q == PtAdvOn) || (state_q == PtAdvOff) ||
+      (state_q == PtCheck);
+  assign search_run_o = pss_run_o || ingress_tail_q;
+  assign cand_start_o = cand_start_q;
+  assign cand_clear_o = clear_q;
+  assign cand_run_o = cand_run_q;
+  assign cand_period_o = period_ssb_q;
+  assign cand_cells_wanted_o = wanted_q;
+  assign taking_o = (state_q >= PtWaitOn) && (state_q <= PtDrain);
+  assign accepting_o = (state_q >= PtWaitOn) && (state_q <= PtDrain) && !halt_q && !halt_now;
+  assign window_check_o = neighbour_q;
+  assign window_first_o = 25'(offset_q);
+  assign window_end_o = 25'(offset_q) + 25'(length_q);
+  assign grid_o = grid_q;
+  assign point_nco_o = nco_q;
+  assign point_phase_o = phase_q;
+  assign done_o = state_q == PtDone;
+  assign retired_o = retired_q;
+
+  logic unused;
+  assign unused = ^{desc_i.status, desc_i.index, desc_i.num_cells, desc_i.cells};
+
+  // assertions
+  a_engine_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q != PtMod) || (term_shift_q >= shift_q))
+  else $error("period search ran past its last term");
+
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !search_start_i || (state_q == PtIdle) || (state_q == PtDone))
+  else $error("search job started while a search ran");
+
+  a_run_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !search_run_o || grid_on_q)
+  else $error("search ran before its period grid was set");
+
+  a_clear_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(cand_start_o || cand_clear_o) || (!cand_run_o && cand_settled_i))
+  else $error("candidate lists cleared while the manager runs or settles");
+
+endmodule
