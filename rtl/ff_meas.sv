@@ -28,6 +28,11 @@ module ff_meas #(
   localparam int unsigned PeriodBaseShift = 8;
   localparam int unsigned BarrettMult = 28633116;
   localparam int unsigned BarrettShift = 31;
+  localparam int unsigned TimingW = 32;
+  localparam int unsigned QuadrantW = 2;
+  localparam int unsigned NumCenters = 3;
+  localparam logic [2:0] KeyPhaseStep = 3'd2;
+  localparam logic [2:0] KeyLastStep = 3'd6;
   localparam int signed RsrpExpOffset = 85;
   localparam int signed RssiExpOffset = 40;
   // 256 x 10 log10(480 n) and 256 x 10 log10(n) for n antennas
@@ -47,6 +52,30 @@ module ff_meas #(
   } state_e;
 
   typedef logic signed [MeasW-1:0] meas_t;
+  typedef logic [PhaseW-1:0] phase_t;
+
+  // the phase an SSB is compared at, by the side of an index wrap the entry lies on
+  typedef enum logic [1:0] {
+    CenterSame,
+    CenterEarlier,
+    CenterLater
+  } center_e;
+
+  // 2^(32 - s) mod 75, which shifted left by s gives 2^32 mod (75 x 2^s)
+  function automatic logic [6:0] wrap_residue(logic [4:0] shift);
+    unique case (shift)
+      5'd8:    return 7'd16;
+      5'd9:    return 7'd8;
+      5'd10:   return 7'd4;
+      5'd11:   return 7'd2;
+      5'd12:   return 7'd1;
+      5'd13:   return 7'd38;
+      5'd14:   return 7'd19;
+      5'd15:   return 7'd47;
+      5'd16:   return 7'd61;
+      default: return 7'd68;
+    endcase
+  endfunction
 
   function automatic meas_t saturate(logic signed [DbW:0] value);
     if (value > $signed((DbW + 1)'(MeasMax))) begin
@@ -164,17 +193,19 @@ module ff_meas #(
   logic phase_key;
   logic [5:0] key_index;
   logic [4:0] period_shift;
-  logic [PhaseW-1:0] period;
-  logic [31:0] timing;
-  logic [PhaseW-1:0] reduced_q;
+  phase_t period;
+  phase_t wrap_offset;
+  logic [TimingW-1:0] timing;
+  phase_t reduced_q;
   logic [PhaseW+25-1:0] barrett_q;
-  logic [PhaseW-1:0] remainder;
-  logic [PhaseW-1:0] phase_q;
-  logic [PhaseW-1:0] low_mask;
+  phase_t remainder;
+  phase_t phase_q;
+  phase_t low_mask;
 
   assign phase_key = !cand_q.sss.demod.sync.cand.ssb_index_known && job_i.lmax == ff_pkg::Lmax64;
   assign period_shift = 5'(PeriodBaseShift) + 5'(job_i.scs) + 5'(job_i.period_code);
   assign period = PhaseW'(PeriodFactor) << period_shift;
+  assign wrap_offset = PhaseW'(wrap_residue(period_shift)) << period_shift;
   assign timing = cand_q.sss.demod.sync.fine_timing;
   assign low_mask = (PhaseW'(1) << period_shift) - PhaseW'(1);
 
@@ -194,9 +225,41 @@ module ff_meas #(
   always_ff @(posedge clk_i) begin
     reduced_q <= PhaseW'(timing >> period_shift);
     barrett_q <= (PhaseW + 25)'(reduced_q) * (PhaseW + 25)'(BarrettMult);
-    if (state_q == StKey && step_q == 3'd2) begin
+    if (state_q == StKey && step_q == KeyPhaseStep) begin
       phase_q <= (((remainder >= PhaseW'(PeriodFactor)) ? remainder - PhaseW'(PeriodFactor)
           : remainder) << period_shift) | (PhaseW'(timing) & low_mask);
+    end
+  end
+
+  // the phase as seen from an entry on the other side of an index wrap, then the tolerance
+  // bounds around each of the three centers
+  logic [PhaseW:0] later_sum_q;
+  logic [PhaseW:0] earlier_sum_q;
+  phase_t [NumCenters-1:0] center_q;
+  logic signed [PhaseW+1:0] low_sum_q[NumCenters];
+  logic [PhaseW:0] high_sum_q[NumCenters];
+  phase_t [NumCenters-1:0] low_q;
+  phase_t [NumCenters-1:0] high_q;
+  logic [NumCenters-1:0] around_q;
+
+  always_ff @(posedge clk_i) begin
+    earlier_sum_q <= (PhaseW + 1)'(phase_q) + (PhaseW + 1)'(wrap_offset);
+    later_sum_q <= (PhaseW + 1)'(phase_q) - (PhaseW + 1)'(wrap_offset);
+
+    center_q[CenterSame] <= phase_q;
+    center_q[CenterEarlier] <= (earlier_sum_q >= (PhaseW + 1)'(period)) ?
+        PhaseW'(earlier_sum_q - (PhaseW + 1)'(period)) : PhaseW'(earlier_sum_q);
+    center_q[CenterLater] <= later_sum_q[PhaseW] ? PhaseW'(later_sum_q + (PhaseW + 1)'(period))
+        : PhaseW'(later_sum_q);
+
+    for (int c = 0; c < NumCenters; c++) begin
+      low_sum_q[c] <= (PhaseW + 2)'(center_q[c]) - (PhaseW + 2)'(PhaseTolerance);
+      high_sum_q[c] <= (PhaseW + 1)'(center_q[c]) + (PhaseW + 1)'(PhaseTolerance);
+      low_q[c] <= low_sum_q[c] < 0 ? PhaseW'(low_sum_q[c] + (PhaseW + 2)'(period))
+          : PhaseW'(low_sum_q[c]);
+      high_q[c] <= (high_sum_q[c] >= (PhaseW + 1)'(period)) ?
+          PhaseW'(high_sum_q[c] - (PhaseW + 1)'(period)) : PhaseW'(high_sum_q[c]);
+      around_q[c] <= low_sum_q[c] < 0 || high_sum_q[c] >= (PhaseW + 1)'(period);
     end
   end
 
@@ -205,7 +268,8 @@ module ff_meas #(
   logic entry_phase_key_q[Entries];
   logic [9:0] entry_nid_q[Entries];
   logic [5:0] entry_index_q[Entries];
-  logic [PhaseW-1:0] entry_phase_q[Entries];
+  phase_t entry_phase_q[Entries];
+  logic [QuadrantW-1:0] entry_quadrant_q[Entries];
   meas_t entry_rsrp_q[Entries];
   meas_t entry_rssi_q[Entries];
   meas_t entry_sinr_q[Entries];
@@ -216,15 +280,31 @@ module ff_meas #(
   logic [EntryW-1:0] target_q;
   logic target_hit_q;
   logic [EntryW-1:0] first_hit;
+  logic [QuadrantW-1:0] quadrant;
 
+  assign quadrant = timing[TimingW-1-:QuadrantW];
+
+  // the top two timing bits tell whether the index wrapped between an entry's last SSB and this
+  // one, which is exact while the two are less than 2^30 samples apart
   for (genvar e = 0; e < Entries; e++) begin : g_compare
-    logic [PhaseW-1:0] distance;
+    center_e center;
+    phase_t low;
+    phase_t high;
     logic near;
 
-    assign distance = (entry_phase_q[e] > phase_q) ? entry_phase_q[e] - phase_q
-        : phase_q - entry_phase_q[e];
-    assign near = distance <= PhaseW'(PhaseTolerance)
-        || period - distance <= PhaseW'(PhaseTolerance);
+    always_comb begin
+      center = CenterSame;
+      if (entry_quadrant_q[e] == '1 && quadrant == '0) begin
+        center = CenterEarlier;
+      end else if (entry_quadrant_q[e] == '0 && quadrant == '1) begin
+        center = CenterLater;
+      end
+    end
+
+    assign low = low_q[center];
+    assign high = high_q[center];
+    assign near = around_q[center] ? (entry_phase_q[e] >= low || entry_phase_q[e] <= high)
+        : (entry_phase_q[e] >= low && entry_phase_q[e] <= high);
     assign hit[e] = entry_valid_q[e] && entry_nid_q[e] == cand_q.sss.nid
         && entry_phase_key_q[e] == phase_key && entry_index_q[e] == key_index
         && (!phase_key || near);
@@ -289,6 +369,7 @@ module ff_meas #(
       entry_nid_q[target_q]       <= cand_q.sss.nid;
       entry_index_q[target_q]     <= key_index;
       entry_phase_q[target_q]     <= phase_q;
+      entry_quadrant_q[target_q]  <= quadrant;
       entry_rsrp_q[target_q]      <= meas_q.rsrp;
       entry_rssi_q[target_q]      <= meas_q.rssi;
       entry_sinr_q[target_q]      <= meas_q.sinr;
@@ -329,7 +410,7 @@ module ff_meas #(
           end
         end
         StKey: begin
-          if (step_q == 3'd2) begin
+          if (step_q == KeyLastStep) begin
             state_q <= StMatch;
             step_q  <= '0;
           end

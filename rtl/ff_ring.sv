@@ -38,6 +38,7 @@ module ff_ring #(
   localparam int unsigned Lanes = ff_pkg::WordSamples;
   localparam int unsigned SlotW = ff_pkg::RingBlocksW;
   localparam int unsigned WordIndexW = ff_pkg::SampleIndexW - 3;
+  localparam int unsigned RingSamplesW = ff_pkg::BlockLenW + ff_pkg::RingBlocksW;
 
   // input register
   logic in_valid_q;
@@ -70,17 +71,25 @@ module ff_ring #(
 
   ff_block_t in_block;
   logic [SlotW-1:0] in_slot;
+  ff_pkg::ff_sidx_t jump;
+  ff_pkg::ff_sidx_t step_back;
+  logic far;
   logic gap;
+  logic restart;
   logic claim;
   logic [WordIndexW-1:0] in_word;
   logic [2:0] in_lane;
 
-  assign in_block = block_of(in_q.index);
-  assign in_slot  = in_block[SlotW-1:0];
-  assign gap      = have_prev_q && in_q.index != expected_q;
-  assign claim    = !have_prev_q || in_block != current_block_q;
-  assign in_word  = in_q.index[ff_pkg::SampleIndexW-1:3];
-  assign in_lane  = in_q.index[2:0];
+  assign in_block  = block_of(in_q.index);
+  assign in_slot   = in_block[SlotW-1:0];
+  assign jump      = in_q.index - expected_q;
+  assign step_back = expected_q - in_q.index;
+  assign far       = jump[ff_pkg::SampleIndexW-1:RingSamplesW] != '0;
+  assign gap       = have_prev_q && !far && jump != '0;
+  assign restart   = !have_prev_q || far;
+  assign claim     = restart || in_block != current_block_q;
+  assign in_word   = in_q.index[ff_pkg::SampleIndexW-1:3];
+  assign in_lane   = in_q.index[2:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,8 +130,9 @@ module ff_ring #(
   logic ev_tail_bad_q;
   ff_block_t ev_tail_block_q;
   logic ev_gap_q;
+  logic ev_restart_q;
   ff_pkg::ff_sidx_t ev_gap_first_q;
-  ff_pkg::ff_sidx_t ev_gap_end_q;
+  ff_pkg::ff_sidx_t ev_index_q;
   ff_pkg::ff_bexp_t ev_exp_q;
   logic ev_write_q;
   logic [WordIndexW-1:0] ev_word_q;
@@ -141,15 +151,16 @@ module ff_ring #(
   always_ff @(posedge clk_i) begin
     if (in_valid_q) begin
       ev_claim_q      <= claim;
-      ev_old_valid_q  <= slot_valid_q[in_slot];
+      ev_old_valid_q  <= slot_valid_q[in_slot] && !restart;
       ev_old_block_q  <= slot_block_q[in_slot];
       ev_block_q      <= in_block;
       ev_bad_q        <= in_q.bad || (claim && in_q.index[ff_pkg::BlockLenW-1:0] != '0);
       ev_tail_bad_q   <= gap && expected_q[ff_pkg::BlockLenW-1:0] != '0;
       ev_tail_block_q <= current_block_q;
       ev_gap_q        <= gap;
+      ev_restart_q    <= restart;
       ev_gap_first_q  <= expected_q;
-      ev_gap_end_q    <= in_q.index;
+      ev_index_q      <= in_q.index;
       ev_exp_q        <= in_q.exp;
       ev_word_q       <= in_word;
       ev_data_q       <= gather_next;
@@ -170,6 +181,9 @@ module ff_ring #(
       slot_block_q <= '0;
       slot_exp_q   <= '0;
     end else if (ev_valid_q) begin
+      if (ev_restart_q) begin
+        slot_valid_q <= '0;
+      end
       if (ev_tail_bad_q) begin
         slot_bad_q[ev_tail_slot] <= 1'b1;
       end
@@ -184,17 +198,26 @@ module ff_ring #(
     end
   end
 
-  // write index, a multiple of eight after the last word written
-  logic written_q;
+  // received index and write index
+  // a gap moves the write index to the word of the new sample, so it never trails the received
+  // index by more than a word, and the gap marks every window over the samples passed over bad
+  logic received_q;
+  ff_pkg::ff_sidx_t received_index_q;
   ff_pkg::ff_sidx_t write_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q     <= 1'b0;
-      write_index_q <= '0;
-    end else if (ev_write_q) begin
-      written_q     <= 1'b1;
-      write_index_q <= {ev_word_q + 1'b1, 3'b000};
+      received_q       <= 1'b0;
+      received_index_q <= '0;
+      write_index_q    <= '0;
+    end else if (ev_valid_q) begin
+      received_q       <= 1'b1;
+      received_index_q <= ev_index_q + 1'b1;
+      if (ev_write_q) begin
+        write_index_q <= {ev_word_q + 1'b1, 3'b000};
+      end else if (ev_gap_q || ev_restart_q) begin
+        write_index_q <= {ev_word_q, 3'b000};
+      end
     end
   end
 
@@ -205,38 +228,40 @@ module ff_ring #(
   logic windows_pending;
 
   ff_ring_windows u_windows (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .ev_valid_i     (ev_valid_q),
-      .ev_claim_i     (ev_claim_q),
-      .ev_old_valid_i (ev_old_valid_q),
-      .ev_old_block_i (ev_old_block_q),
-      .ev_bad_i       (ev_bad_q),
-      .ev_block_i     (ev_block_q),
-      .ev_tail_bad_i  (ev_tail_bad_q),
-      .ev_tail_block_i(ev_tail_block_q),
-      .ev_gap_i       (ev_gap_q),
-      .ev_gap_first_i (ev_gap_first_q),
-      .ev_gap_end_i   (ev_gap_end_q),
-      .written_i      (written_q),
-      .write_index_i  (write_index_q),
-      .slot_block_i   (slot_block_q),
-      .slot_valid_i   (slot_valid_q),
-      .slot_bad_i     (slot_bad_q),
-      .open_valid_i   (win_open_valid_i),
-      .open_i         (win_open_i),
-      .close_valid_i  (win_close_valid_i),
-      .close_slot_i   (win_close_slot_i),
-      .release_valid_i(release_valid_i),
-      .release_slot_i (release_slot_i),
-      .open_ok_o      (win_open_ok_o),
-      .open_stale_o   (win_open_stale_o),
-      .complete_o     (win_complete_o),
-      .drop_o         (win_drop_o),
-      .end_now_o      (end_now),
-      .open_o         (open_mask),
-      .held_o         (held_mask),
-      .pending_o      (windows_pending)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ev_valid_i      (ev_valid_q),
+      .ev_claim_i      (ev_claim_q),
+      .ev_old_valid_i  (ev_old_valid_q),
+      .ev_old_block_i  (ev_old_block_q),
+      .ev_bad_i        (ev_bad_q),
+      .ev_block_i      (ev_block_q),
+      .ev_tail_bad_i   (ev_tail_bad_q),
+      .ev_tail_block_i (ev_tail_block_q),
+      .ev_gap_i        (ev_gap_q),
+      .ev_restart_i    (ev_restart_q),
+      .ev_gap_first_i  (ev_gap_first_q),
+      .ev_index_i      (ev_index_q),
+      .received_i      (received_q),
+      .received_index_i(received_index_q),
+      .write_index_i   (write_index_q),
+      .slot_block_i    (slot_block_q),
+      .slot_valid_i    (slot_valid_q),
+      .slot_bad_i      (slot_bad_q),
+      .open_valid_i    (win_open_valid_i),
+      .open_i          (win_open_i),
+      .close_valid_i   (win_close_valid_i),
+      .close_slot_i    (win_close_slot_i),
+      .release_valid_i (release_valid_i),
+      .release_slot_i  (release_slot_i),
+      .open_ok_o       (win_open_ok_o),
+      .open_stale_o    (win_open_stale_o),
+      .complete_o      (win_complete_o),
+      .drop_o          (win_drop_o),
+      .end_now_o       (end_now),
+      .open_o          (open_mask),
+      .held_o          (held_mask),
+      .pending_o       (windows_pending)
   );
 
   // reads
@@ -262,7 +287,7 @@ module ff_ring #(
       .alive_i      (open_mask),
       .cancel_i     (kill_i | end_q),
       .write_busy_i (ev_write_q),
-      .written_i    (written_q),
+      .written_i    (received_q),
       .write_index_i(write_index_q),
       .slot_exp_i   (slot_exp_q),
       .ram_req_o    (read_req),
@@ -328,9 +353,8 @@ module ff_ring #(
 
   a_index_forward :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(in_valid_q && have_prev_q) || index_before(
-      expected_q, in_q.index + 1'b1
-  ))
+      !(in_valid_q && have_prev_q && step_back != '0) ||
+      step_back[ff_pkg::SampleIndexW-1:RingSamplesW] != '0)
   else $error("sample index went backwards");
 
   a_held_is_open :

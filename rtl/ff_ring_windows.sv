@@ -13,10 +13,12 @@ module ff_ring_windows #(
     input  logic                                            ev_tail_bad_i,
     input  ff_ring_pkg::ff_block_t                          ev_tail_block_i,
     input  logic                                            ev_gap_i,
+    input  logic                                            ev_restart_i,
     input  ff_pkg::ff_sidx_t                                ev_gap_first_i,
-    input  ff_pkg::ff_sidx_t                                ev_gap_end_i,
-    // written part of the ring
-    input  logic                                            written_i,
+    input  ff_pkg::ff_sidx_t                                ev_index_i,
+    // received and written part of the ring
+    input  logic                                            received_i,
+    input  ff_pkg::ff_sidx_t                                received_index_i,
     input  ff_pkg::ff_sidx_t                                write_index_i,
     input  ff_ring_pkg::ff_block_t [ff_pkg::RingBlocks-1:0] slot_block_i,
     input  logic                   [ff_pkg::RingBlocks-1:0] slot_valid_i,
@@ -67,20 +69,23 @@ module ff_ring_windows #(
   ff_pkg::ff_slot_mask_t complete_q;
   ff_pkg::ff_slot_mask_t drop_q;
 
-  // open check
+  // open check against the received blocks
+  // samples between the write index and the received index are written only if no gap follows,
+  // and such a gap marks their block bad, so the received index bounds the checked blocks
   ff_block_t new_first_block;
   ff_block_t new_last_block;
   ff_block_t new_span_full;
   logic [SpanW-1:0] new_span;
-  ff_block_t written_block;
-  ff_block_t written_span;
-  logic first_written;
-  logic last_written;
+  ff_block_t received_block;
+  ff_block_t received_span;
+  logic first_received;
+  logic last_received;
   logic holds_first;
   logic [SpanW-1:0] checked_span;
   logic [ff_pkg::RingBlocks-1:0] slot_checked;
   logic [ff_pkg::RingBlocks-1:0] slot_covered;
   logic [CountW-1:0] present;
+  logic restart_now;
   logic open_stale;
   logic open_bad;
   logic [SpanW-1:0] first_slot;
@@ -89,11 +94,12 @@ module ff_ring_windows #(
   assign new_last_block  = open_i.last[ff_pkg::BlockLenW+:BlockW];
   assign new_span_full   = new_last_block - new_first_block;
   assign new_span        = new_span_full[SpanW-1:0];
-  assign written_block   = block_of(write_index_i - ff_pkg::ff_sidx_t'(1));
-  assign written_span    = written_block - new_first_block;
-  assign first_written   = written_i && !written_span[BlockW-1];
-  assign last_written    = first_written && written_span >= new_span_full;
-  assign checked_span    = last_written ? new_span : written_span[SpanW-1:0];
+  assign received_block  = block_of(received_index_i - ff_pkg::ff_sidx_t'(1));
+  assign received_span   = received_block - new_first_block;
+  assign restart_now     = ev_valid_i && ev_restart_i;
+  assign first_received  = received_i && !restart_now && !received_span[BlockW-1];
+  assign last_received   = first_received && received_span >= new_span_full;
+  assign checked_span    = last_received ? new_span : received_span[SpanW-1:0];
   assign first_slot      = new_first_block[SpanW-1:0];
   assign holds_first     = slot_valid_i[first_slot] && slot_block_i[first_slot] == new_first_block;
 
@@ -107,24 +113,25 @@ module ff_ring_windows #(
   end
 
   // the writer events of this cycle apply to the new window as well
-  assign open_stale = (first_written && !holds_first) ||
-      (ev_valid_i && ev_claim_i && ev_old_valid_i &&
-       covers(
+  assign open_stale = (first_received && !holds_first) || (restart_now && index_before(
+      open_i.first, ev_index_i
+  )) || (ev_valid_i && ev_claim_i && ev_old_valid_i && covers(
       new_first_block, new_span, ev_old_block_i
   ));
 
   assign open_bad = |(slot_covered & slot_bad_i) ||
-      (first_written && present != CountW'(checked_span) + CountW'(1)) ||
+      (first_received && present != CountW'(checked_span) + CountW'(1)) ||
       (ev_valid_i && ev_bad_i && covers(
       new_first_block, new_span, ev_block_i
   )) || (ev_valid_i && ev_tail_bad_i && covers(
       new_first_block, new_span, ev_tail_block_i
   )) || (ev_valid_i && ev_gap_i && meets_gap(
-      open_i.first, open_i.last, ev_gap_first_i, ev_gap_end_i
+      open_i.first, open_i.last, ev_gap_first_i, ev_index_i
   ));
 
   // events against the open windows
   logic [NumWin-1:0] claim_drop;
+  logic [NumWin-1:0] restart_drop;
   logic [NumWin-1:0] bad_mark;
   logic [NumWin-1:0] passed;
   logic [NumWin-1:0] complete_now;
@@ -142,20 +149,27 @@ module ff_ring_windows #(
         first_block, span_q[k], ev_old_block_i
     );
 
+    // a restart empties the slot table, so every window over earlier samples goes with it, and
+    // held windows go by their state alone because a long stop can make them look ahead
+    assign restart_drop[k] = open_q[k] && restart_now && (done_q[k] || index_before(
+        first_q[k], ev_index_i
+    ));
+
     assign bad_mark[k] = open_q[k] && ev_valid_i && ((ev_bad_i && covers(
         first_block, span_q[k], ev_block_i
     )) || (ev_tail_bad_i && covers(
         first_block, span_q[k], ev_tail_block_i
     )) || (ev_gap_i && meets_gap(
-        first_q[k], last_q[k], ev_gap_first_i, ev_gap_end_i
+        first_q[k], last_q[k], ev_gap_first_i, ev_index_i
     )));
 
-    assign passed[k] = open_q[k] && !done_q[k] && written_i && index_before(
+    assign passed[k] = open_q[k] && !done_q[k] && received_i && !restart_now && index_before(
         last_q[k], write_index_i
     );
 
     assign complete_now[k] = passed[k] && !bad_q[k] && !bad_mark[k] && !claim_drop[k];
-    assign drop_now[k] = claim_drop[k] || (passed[k] && (bad_q[k] || bad_mark[k]));
+    assign drop_now[k] = claim_drop[k] || restart_drop[k] ||
+        (passed[k] && (bad_q[k] || bad_mark[k]));
     assign close_mask[k] = close_valid_i && close_slot_i == ff_pkg::ff_slot_t'(k);
     assign release_mask[k] = release_valid_i && release_slot_i == ff_pkg::ff_slot_t'(k);
     assign open_mask[k] = open_valid_i && open_i.slot == ff_pkg::ff_slot_t'(k) && !open_stale;

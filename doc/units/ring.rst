@@ -7,6 +7,8 @@ Each antenna has two ``ff_ram_1p`` banks of 256 words by 160 bits, one for the e
 
 A slot table in flops holds, for each of the 16 block slots, the absolute number of the block it holds (index >> 8, 24 bits), the block exponent, a bad flag and a valid flag. Every check against a block compares with this stored number, never with a number derived from the write index, so the ring stays correct after the ingress was stopped for any number of blocks.
 
+Besides the write index, the ring keeps the received index, one past the last sample that has been entered in the slot table. The samples between the two lie in the word being gathered.
+
 Ports
 -----
 
@@ -69,7 +71,7 @@ Ports
    * - ``write_index_o``
      - out
      - ``ff_sidx_t``
-     - one past the last sample written, a multiple of 8
+     - start of the word being gathered, a multiple of 8 (every sample below it was written or skipped)
    * - ``kill_i``
      - in
      - ``ff_slot_mask_t``
@@ -100,22 +102,39 @@ Writing
 
 A sample is registered on entry. The block of a sample is taken over (claimed) when the first received sample of that block arrives, which happens at least 7 samples before the first word of the block is written. At that point the slot's stored block number, exponent, valid flag and bad flag are replaced, and every open window that covers the block previously stored in the slot is dropped. The block about to be overwritten is therefore found from eight parallel range compares against its stored number.
 
-The samples of a word are gathered in a register and written to the bank when the sample in position 7 arrives. ``write_index_o`` then becomes the index after that word. A word that is not completed, because the ingress stopped or skipped samples, is never written. The sequencer must therefore keep the ingress running until the word that contains a window's last sample is complete. A window completes at most 4 cycles after the sample that completes its last word.
+A sample whose index lies 4,096 samples (the ring length) or more after the expected index, or behind it, restarts the ring, and so does the first sample after reset. A restart clears the valid flag of every slot before the sample claims its own, drops every held window and every open window that starts before the sample, and keeps the windows that start at or after it. A stop of more than 2^31 samples reads as a step back, which is why a step back also restarts the ring. Because the slot table is emptied, a stored block number can never be mistaken for a block 2^24 blocks later.
+
+The samples of a word are gathered in a register and written to the bank when the sample in position 7 arrives. ``write_index_o`` then becomes the index after that word. A word that is not completed, because the ingress stopped or skipped samples, is never written. The sequencer must therefore keep the ingress running until the word that contains a window's last sample is complete. A window completes at most 4 cycles after the sample that completes its last word. A gap or a restart moves ``write_index_o`` to the start of the word of the new sample, so it never trails the received index by more than a word, and the samples it passes over lie in blocks that are bad, skipped or emptied by the restart.
 
 A block is marked bad when:
 
 - a sample of the block arrives with ``bad`` set,
 - the first sample received in the block is not its first sample, or
-- the samples after the last one received in the block are skipped (the next received index is not the expected one and the expected one lies inside the block).
+- the samples after the last one received in the block are skipped (the next received index is not the expected one and the expected one lies inside the block), unless the skip restarts the ring.
 
 Windows
 -------
 
-A window is opened with its slot, first and last index. The ring answers one cycle after the request. The window is stale, and is not opened, when its first block lies at or below the last written block and its slot does not hold it (it was overwritten or never written), or when the block being overwritten in the cycle of the request is one that the window covers. A window may span at most 16 blocks, and the sequencer's windows span at most 6. A window may be opened ahead of the write index, and it then holds nothing until its own samples are written, so a window opened a period ahead is never dropped by the blocks written before it.
+A window is opened with its slot, first and last index, and the ring answers one cycle after the request. Search windows are normally opened behind the received index and tracking windows ahead of it. The open is judged against the received index, not the write index. A sample between the write index and the received index will be written with its word unless a gap follows, and such a gap marks its block bad.
 
-An open window is marked bad when it is opened over a block that is already bad, over a block at or below the last written block that is not stored, or when later a bad sample arrives in a block it covers, or a gap in the received indices meets its range. A window completes when ``write_index_o`` has passed its last index. At that moment ``win_complete_o`` pulses if the window is not bad, and ``win_drop_o`` pulses otherwise. A dropped window is closed by the ring. A completed window stays open (held) until it is released or closed, and an overwrite of any block it covers drops it with a ``win_drop_o`` pulse, so a drop can follow a completion but not the other way round. A kill cancels the reads of its slot at once, and a close, release or drop cancels them from the next cycle. A kill does not close the window.
+The window is stale, and is not opened, when:
+
+- its first block lies at or below the last received block and its slot does not hold it (it was overwritten, or skipped by a gap or a restart),
+- the block being taken over in the cycle of the request is one that the window covers, or
+- a restart happens in the cycle of the request and the window starts before the restarting sample.
+
+A window may span at most 16 blocks, and the sequencer's windows span at most 6. A window opened ahead of the received index holds nothing until its own samples arrive, so a window opened a period ahead is never dropped by the blocks written before it.
+
+An open window is marked bad when it is opened over a block that is already bad or over a block at or below the last received block that is not stored, or when later a bad sample arrives in a block it covers or a gap in the received indices meets its range. A window completes when ``write_index_o`` has passed its last index, except in the cycle of a restart. At that moment ``win_complete_o`` pulses if the window is not bad, and ``win_drop_o`` pulses otherwise. A dropped window is closed by the ring. A completed window stays open (held) until it is released or closed, and an overwrite of any block it covers drops it with a ``win_drop_o`` pulse, so a drop can follow a completion but not the other way round. A kill cancels the reads of its slot at once, and a close, release or drop cancels them from the next cycle. A kill does not close the window.
 
 When events meet in one cycle, a drop wins over a completion, and an open in the cycle in which one of the window's blocks is taken over is stale. A slot may be opened only while its window is closed, and not in the cycle in which it is closed or released.
+
+Index wrap
+~~~~~~~~~~
+
+The 32-bit SSB-rate index wraps after about 70 seconds at 240 kHz and 19 minutes at 15 kHz, and the 24-bit block number wraps with it. Every order of two indices is taken from the sign of their 32-bit difference, every order of two block numbers from the sign of their 24-bit difference, and every test of whether a window covers a block from the block's offset to the window's first block modulo 2^24. The ring therefore behaves the same across a wrap, provided that every window is opened less than 2^31 samples from the received index. Stored block numbers are compared only for equality.
+
+The received index does not advance while the ingress is stopped. After a stop of more than 2^31 samples, a window opened before the ingress delivers its first sample lies at a random distance from the received index, and in about half the cases it reads as lying behind the stream and is answered stale although it lies ahead. A stop of a whole multiple of 2^32 samples, to within a ring length, looks like no stop at all.
 
 Reads
 -----
@@ -127,4 +146,44 @@ The read engine serves one request at a time. It accepts a request only when it 
 Assertions
 ----------
 
-The ring checks that a window is opened only on a free slot and spans less than 16 blocks, that no window completes and is dropped in the same cycle, that a release names an open window, that the exponent does not change within a block, that indices do not go backwards, that no read is issued in a write cycle or reaches past the write index, and that a stalled read beat is held.
+The ring checks that a window is opened only on a free slot and spans less than 16 blocks, that no window completes and is dropped in the same cycle, that a release names an open window, that the exponent does not change within a block, that no sample index steps back by less than a ring length, that no read is issued in a write cycle or reaches past the write index, and that a stalled read beat is held.
+
+Verification
+------------
+
+The testbench ``dv/unit/ring/tb_ff_ring.sv`` writes samples whose values and block exponents are functions of their index, so every beat read is checked against the index it stands for. Its expectations follow the rules of this section. It runs in phases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Phase
+     - Content and checks
+   * - reads
+     - unaligned reads of two complete windows from both clients across block edges, with random backpressure and writes in between
+   * - window ahead
+     - a window opened 40 blocks ahead is kept through several wraps of the ring and completes only when its last word is written
+   * - wrap
+     - a held window is dropped in the cycle its first block is taken over, and a reopen is stale
+   * - overrun during a read
+     - the drop ends a slow read, and no beat follows it
+   * - stale
+     - an open in the cycle in which its first block is taken over is stale
+   * - bad block
+     - a bad sample drops the windows over its block at completion, and a window opened over a bad block later is dropped as well
+   * - kill
+     - a kill cancels the reads of its slot and leaves the window open
+   * - stop for 5 blocks
+     - a held window survives a stop shorter than the ring and is dropped exactly when its first slot is taken again
+   * - stop for 300 blocks
+     - the restart drops a held window and an open window over skipped samples at the first sample, refuses a window over the old blocks as stale, and keeps a window ahead, which completes
+   * - behind the stream
+     - a window behind the write index completes at once, windows that start in a word being gathered complete with that word, and after a stop inside a word and three skipped blocks a window over a skipped block is stale and windows over the two bad blocks are dropped
+   * - reset
+     - reset in mid-traffic clears the outputs, then a sample and an open come in the first cycle after it
+   * - first sample after reset
+     - windows opened before the first sample and starting before it are dropped, and a window opened after it over an earlier block is stale
+   * - index wrap
+     - from 10 blocks before the 32-bit wrap: a window across the wrap opened ahead and one opened behind it, both read in full, a held window dropped when its slot is taken after the wrap, a stale open of an overwritten block, and a stop of 3 × 2^30 samples, which reads as a step back and restarts the ring
+
+``make test-ring`` and ``test-ring-min`` run it in Verilator with random initial state and assertions on, and ``test-ring-icarus`` and ``test-ring-icarus-min`` in Icarus. The phases behind the stream, first sample after reset and stop for 300 blocks fail on a ring that judges opens by the write index and has no restart, and the index wrap phase stops there on the assertion against indices that go backwards. The formal proof of the ring is described under Formal verification, Capture ring.

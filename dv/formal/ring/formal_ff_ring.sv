@@ -24,8 +24,9 @@ module formal_ff_ring (
   localparam int unsigned WordW = SampleIndexW - 3;
 
   // the proof runs with a 10-bit sample index, so jumps and open distances stay well below half
-  // its range, where the wrapped index compares would change their meaning
-  localparam ff_pkg::ff_sidx_t JumpMax = 16;
+  // its range, where the wrapped index compares would change their meaning, but a jump can still
+  // pass the ring and restart it
+  localparam ff_pkg::ff_sidx_t JumpMax = 200;
   localparam ff_pkg::ff_sidx_t OpenReach = 128;
 
   typedef logic [WordW-1:0] word_t;
@@ -92,19 +93,15 @@ module formal_ff_ring (
   // environment
   logic sample_q;
   logic have_prev_q;
-  ff_sidx_t first_index_q;
   ff_sidx_t next_index_q;
   logic [1:0] req_stall_q;
   ff_ring_rd_req_t [1:0] req_q;
-  ff_sidx_t unchecked_from;
   logic [NumSlots-1:0] open;
   logic [NumSlots-1:0] held;
   ff_sidx_t [NumSlots-1:0] first;
   ff_sidx_t [NumSlots-1:0] last;
 
   assign open = dut.u_windows.open_q;
-  assign unchecked_from = dut.written_q ?
-      ff_sidx_t'({block_of(write_index - 1'b1) + 1'b1, BlockLenW'(0)}) : first_index_q;
   assign held = dut.u_windows.open_q & dut.u_windows.done_q;
 
   always_comb begin
@@ -118,15 +115,11 @@ module formal_ff_ring (
     if (!rst_ni) begin
       sample_q     <= 1'b0;
       have_prev_q  <= 1'b0;
-      first_index_q <= '0;
       next_index_q <= '0;
       req_stall_q  <= '0;
       req_q        <= '0;
     end else begin
       sample_q <= sample_valid_i;
-      if (sample_valid_i && !have_prev_q) begin
-        first_index_q <= sample_index_i;
-      end
       if (sample_valid_i) begin
         have_prev_q  <= 1'b1;
         next_index_q <= sample_index_i + 1'b1;
@@ -148,25 +141,6 @@ module formal_ff_ring (
       assume (!(sample_valid_i && have_prev_q) || (!index_before(sample_index_i, next_index_q) &&
                                                    ff_sidx_t'(sample_index_i - next_index_q) < JumpMax));
       assume (!(sample_valid_i && !have_prev_q) || sample_index_i < OpenReach);
-
-      // the ring has no gap check before its first sample after reset and no stale check before
-      // its first word, so until then no window starts behind that sample, as the sequencer
-      // starts the ingress ahead of every window
-      for (int s = 0; s < NumSlots; s++) begin
-        if (sample_valid_i && !have_prev_q && open[s]) begin
-          assume (!index_before(first[s], sample_index_i));
-        end
-      end
-      if (win_open_valid_i && !dut.written_q && (have_prev_q || sample_valid_i)) begin
-        assume (!index_before(win_open_i.first, have_prev_q ? first_index_q : sample_index_i));
-      end
-
-      // nor does a window start between the last written block and the last received sample,
-      // where neither the stale check nor the gap check sees it
-      if (win_open_valid_i && have_prev_q) begin
-        assume (index_before(win_open_i.first, unchecked_from) ||
-                !index_before(win_open_i.first, next_index_q));
-      end
 
       // opens on a closed slot, at most the ring long, not closed in the same cycle
       if (win_open_valid_i) begin
@@ -219,7 +193,7 @@ module formal_ff_ring (
   assign last_word = word_t'(last[watch_slot_q] >> 3);
   assign watched_word = first_word +
       word_t'(RingWordsW'(watch_address_q - first_word[RingWordsW-1:0]));
-  assign watched_written = dut.written_q && !index_before(last[watch_slot_q],
+  assign watched_written = dut.received_q && !index_before(last[watch_slot_q],
       ff_sidx_t'({watched_word, 3'b000})) && index_before(ff_sidx_t'({watched_word, 3'b000}),
       write_index);
 

@@ -103,11 +103,12 @@ module tb_formal_ff_ring;
 
   always_ff @(posedge clk) begin
     pick <= 16'($urandom);
-    step <= ff_sidx_t'($urandom_range(1, 15));
+    step <= ff_sidx_t'(($urandom_range(0, 7) == 0) ? $urandom_range(16, 199) :
+                                                    $urandom_range(1, 15));
     reach <= ff_sidx_t'($urandom_range(0, 100));
     span <= ff_sidx_t'($urandom_range(0, 40));
     slot_pick <= ff_slot_t'($urandom);
-    sample_gap <= $urandom_range(0, 99) == 0;
+    sample_gap <= $urandom_range(0, 39) == 0;
     close_pick <= $urandom_range(0, 299) == 0;
     release_pick <= $urandom_range(0, 299) == 0;
     sample_bad <= $urandom_range(0, 499) == 0;
@@ -130,16 +131,12 @@ module tb_formal_ff_ring;
     sample_valid = rst_n && !u_formal.sample_q && pick[1:0] != '0;
     sample_index = next + (sample_gap ? step : '0);
 
-    // windows ahead of the stream, or behind the last written block to draw stale answers
+    // windows ahead of the stream, or behind it down to stale ones, also before the first sample
     slot = slot_pick;
-    ahead = next + (sample_valid ? step + 1'b1 : '0) + reach;
+    ahead = next + ((sample_valid && step < 16) ? step + 1'b1 : '0) + reach;
     open_valid = rst_n && pick[4:2] == '0 && !u_formal.open[slot];
     open_request.slot = slot;
-    open_request.first = ahead;
-    if (pick[5] && u_formal.dut.written_q &&
-        !index_before(u_formal.unchecked_from - (reach >> 1) - 1'b1, next - 10'd120)) begin
-      open_request.first = u_formal.unchecked_from - (reach >> 1) - 1'b1;
-    end
+    open_request.first = pick[5] ? next - (reach >> {pick[6], 1'b0}) - 1'b1 : ahead;
     open_request.last = open_request.first + span;
     close_valid = rst_n && close_pick;
     close_slot = ff_slot_t'(pick[9]);

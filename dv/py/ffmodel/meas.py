@@ -61,6 +61,12 @@ def timing_phase(timing, scs_code, period_code):
     return 75 << shift, ((t >> shift) % 75 << shift) + (t & ((1 << shift) - 1))
 
 
+def wrap_step(scs_code, period_code):
+    """W = 2^32 mod P, the jump of the phase where the 32-bit index wraps."""
+    shift = 8 + SCS_MU[scs_code] + period_code
+    return (1 << shift) * ((1 << (32 - shift)) % 75)
+
+
 class MeasTable:
     """The 64-entry table of averages, kept across jobs."""
 
@@ -71,33 +77,40 @@ class MeasTable:
 
     def key(self, ssb, job):
         if ssb["index_known"]:
-            return ("full", int(ssb["ssb_index"]), None, None)
+            return ("full", int(ssb["ssb_index"]), None, None, None)
         if job["lmax"] == 4:
-            return ("full", int(ssb["issb"]) % 4, None, None)
+            return ("full", int(ssb["issb"]) % 4, None, None, None)
         if job["lmax"] == 8:
-            return ("full", int(ssb["issb"]), None, None)
+            return ("full", int(ssb["issb"]), None, None, None)
         period, phase = timing_phase(ssb["fine_timing"], job["scs_code"], job["period_code"])
-        return ("phase", int(ssb["issb"]) & 7, phase, period)
+        return ("phase", int(ssb["issb"]) & 7, phase, period, wrap_step(job["scs_code"], job["period_code"]))
 
-    def _matches(self, entry, nid, key):
+    def _matches(self, entry, nid, key, msbs):
         if entry is None or entry["nid"] != nid or entry["key"][:2] != key[:2]:
             return False
         if key[0] == "full":
             return True
-        period = key[3]
-        distance = abs(key[2] - entry["key"][2])
+        _, _, phase, period, step = key
+        # move the phase to the entry's side of the index wrap
+        if entry["msbs"] == 3 and msbs == 0:
+            phase = (phase + step) % period
+        elif entry["msbs"] == 0 and msbs == 3:
+            phase = (phase - step) % period
+        distance = abs(phase - entry["key"][2])
         return min(distance, period - distance) <= PHASE_TOLERANCE
 
     def update(self, ssb, job, commit=True):
         """Averages and count after this SSB; the table changes only when commit is set."""
         nid = int(ssb["nid"])
         key = self.key(ssb, job)
+        msbs = (int(ssb["fine_timing"]) & 0xFFFF_FFFF) >> 30
         values = instant(ssb, self.antennas)
-        match = next((n for n, entry in enumerate(self.entries) if self._matches(entry, nid, key)), None)
+        match = next((n for n, entry in enumerate(self.entries) if self._matches(entry, nid, key, msbs)), None)
         if match is None:
             averages, count = list(values), 1
             if commit:
-                self.entries[self.pointer] = {"nid": nid, "key": key, "avg": averages, "count": count}
+                self.entries[self.pointer] = {"nid": nid, "key": key, "msbs": msbs, "avg": averages,
+                                              "count": count}
                 self.pointer = (self.pointer + 1) % ENTRIES
             return (*averages, count)
         entry = self.entries[match]
@@ -106,6 +119,9 @@ class MeasTable:
         averages = [a + ((x - a) >> k) for a, x in zip(entry["avg"], values)]
         count = min(c + 1, COUNT_MAX)
         if commit:
+            # the phase and the MSBs follow the entry's last SSB
+            entry["key"] = key
+            entry["msbs"] = msbs
             entry["avg"] = averages
             entry["count"] = count
         return (*averages, count)

@@ -90,6 +90,24 @@ class MeasTest(unittest.TestCase):
         table.update(ssb_fields(known=False, timing=period - 10), job)
         self.assertEqual(table.update(ssb_fields(known=False, timing=2 * period + 20), job)[3], 2)
 
+    def test_phase_across_the_index_wrap(self):
+        # 120 kHz, 20 ms: 2^32 is not a multiple of the period, so the phase jumps at the wrap
+        job = {"lmax": 64, "scs_code": 3, "period_code": 2}
+        period, _ = meas.timing_phase(0, 3, 2)
+        self.assertEqual(meas.wrap_step(3, 2), (1 << 32) % period)
+        table = meas.MeasTable(1)
+
+        def count(nid, unwrapped):
+            return table.update(ssb_fields(nid=nid, known=False, timing=unwrapped & 0xFFFF_FFFF), job)[3]
+        first = (1 << 32) - 2 * period + 500
+        self.assertEqual([count(7, first + k * period) for k in range(4)], [1, 2, 3, 4])
+        # an entry made after the wrap, then an SSB one period before it
+        after = (1 << 32) + 3000
+        self.assertEqual((count(8, after), count(8, after - period)), (1, 2))
+        # across the wrap, 64 from a whole period matches and 65 does not
+        self.assertEqual((count(9, after - 100 - period), count(9, after - 100 + 64)), (1, 2))
+        self.assertEqual((count(10, after - 200 - period), count(10, after - 200 + 65)), (1, 1))
+
     def test_levels_of_a_known_ssb(self):
         rng = np.random.default_rng(81)
         bits = rng.integers(0, 2, 864)

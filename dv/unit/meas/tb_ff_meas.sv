@@ -4,6 +4,15 @@ module tb_ff_meas;
   localparam int unsigned MaxItems = 128;
   localparam int unsigned Fields = 19;
   localparam int unsigned Watchdog = 100000;
+  localparam int unsigned WrapItems = 16;
+  localparam int unsigned WrapCells = 8;
+  localparam int unsigned WrapNidBase = 900;
+  localparam int unsigned Tolerance = 64;
+  // FR2 search at 120 kHz with a 20 ms period, so s = 13 and P = 75 x 2^13
+  localparam int unsigned WrapScs = 3;
+  localparam int unsigned WrapPeriodCode = 2;
+  localparam longint WrapPeriod = 75 * (64'd1 << 13);
+  localparam longint Wrap = 64'h1_0000_0000;
 
   logic clk;
   logic rst_n;
@@ -24,6 +33,14 @@ module tb_ff_meas;
   int outputs = 0;
   int current = 0;
   logic stall;
+
+  // timings across the 32-bit wrap, unwrapped here, with counts from the matching rule
+  bit wrap_phase = 1'b0;
+  longint wrap_timing[WrapItems];
+  int wrap_nid[WrapItems];
+  int wrap_count[WrapItems];
+  int num_wrap;
+  logic signed [15:0] wrap_first;
 
   ff_meas #(
       .Cfg(Cfg)
@@ -62,8 +79,65 @@ module tb_ff_meas;
     $display("error: item %0d: %s", current, text);
   endtask
 
+  function automatic bit phase_near(longint timing, longint last);
+    longint offset;
+    offset = (timing - last) % WrapPeriod;
+    if (offset < 0) begin
+      offset += WrapPeriod;
+    end
+    return offset <= Tolerance || WrapPeriod - offset <= Tolerance;
+  endfunction
+
+  task automatic add_wrap(input int nid, input longint timing);
+    wrap_nid[num_wrap] = nid;
+    wrap_timing[num_wrap] = timing;
+    num_wrap++;
+  endtask
+
+  // an item continues the entry of the last earlier item of its cell when their timings are near
+  task automatic wrap_expectations();
+    longint last_timing[WrapCells];
+    int last_count[WrapCells];
+    for (int c = 0; c < WrapCells; c++) begin
+      last_count[c] = 0;
+    end
+    for (int i = 0; i < num_wrap; i++) begin
+      int offset;
+      offset = wrap_nid[i] - WrapNidBase;
+      if (last_count[offset] != 0 && phase_near(wrap_timing[i], last_timing[offset])) begin
+        wrap_count[i] = last_count[offset] + 1;
+      end else begin
+        wrap_count[i] = 1;
+      end
+      last_timing[offset] = wrap_timing[i];
+      last_count[offset]  = wrap_count[i];
+    end
+  endtask
+
   always @(posedge clk) begin
-    if (rst_n && out_valid && out_ready) begin
+    if (rst_n && out_valid && out_ready && wrap_phase) begin
+      outputs <= outputs + 1;
+      if (current == 0) begin
+        wrap_first = out_data.meas.rsrp;
+      end
+      if (out_data.meas.count != 8'(wrap_count[current])
+          || out_data.dmrs.sss.nid != 10'(wrap_nid[current])
+          || out_data.meas.rsrp != wrap_first) begin
+        fail($sformatf(
+             "wrap item: nid %0d count %0d rsrp %0d, expected %0d %0d %0d",
+             out_data.dmrs.sss.nid,
+             out_data.meas.count,
+             $signed(
+                 out_data.meas.rsrp
+             ),
+             wrap_nid[current],
+             wrap_count[current],
+             $signed(
+                 wrap_first
+             )
+             ));
+      end
+    end else if (rst_n && out_valid && out_ready) begin
       outputs <= outputs + 1;
       if (items[current][14] != 0) begin
         fail("output for a killed SSB");
@@ -164,9 +238,51 @@ module tb_ff_meas;
         while (outputs == outputs_before) @(negedge clk);
       end
     end
+
+    // FR2 search SSBs whose timings cross the wrap of the 32-bit index
+    num_wrap = 0;
+    for (int burst = 0; burst < 4; burst++) begin
+      add_wrap(WrapNidBase, Wrap - 2 * WrapPeriod + 1000 + burst * WrapPeriod + (burst % 2) * 3);
+    end
+    add_wrap(WrapNidBase + 1, Wrap + 300);
+    add_wrap(WrapNidBase + 1, Wrap + 305 - WrapPeriod);
+    add_wrap(WrapNidBase + 2, Wrap - 500);
+    add_wrap(WrapNidBase + 2, Wrap - 500 + WrapPeriod + Tolerance);
+    add_wrap(WrapNidBase + 2, Wrap - 500 + 2 * WrapPeriod - 1);
+    add_wrap(WrapNidBase + 3, Wrap - 40);
+    add_wrap(WrapNidBase + 3, Wrap - 40 + WrapPeriod - Tolerance);
+    add_wrap(WrapNidBase + 4, Wrap - 700);
+    add_wrap(WrapNidBase + 4, Wrap - 700 + WrapPeriod + Tolerance + 1);
+    wrap_expectations();
+    wrap_phase = 1'b1;
+    for (int i = 0; i < num_wrap; i++) begin
+      current = i;
+      outputs_before = outputs;
+      job.scs = ff_pkg::ff_scs_e'(WrapScs);
+      job.lmax = ff_pkg::Lmax64;
+      job.period_code = 3'(WrapPeriodCode);
+      in_data = '0;
+      in_data.sss.nid = 10'(wrap_nid[i]);
+      in_data.issb = 3'd2;
+      in_data.sss.demod.sync.fine_timing = 32'(wrap_timing[i]);
+      in_data.sss.demod.sync.cand.slot = 3'(i % 8);
+      in_data.signal_power = 32'd5_000_000;
+      in_data.noise_power = 32'd400_000;
+      in_data.power_exp = 6'd20;
+      in_data.sss.demod.re_exp = 6'd9;
+      in_data.sss.demod.rssi_energy = 32'd90_000_000;
+      in_data.sss.demod.rssi_exp = 4'd3;
+      in_valid = 1'b1;
+      while (!in_ready) @(negedge clk);
+      @(negedge clk);
+      in_valid = 1'b0;
+      while (outputs == outputs_before) @(negedge clk);
+    end
+    wrap_phase = 1'b0;
+
     repeat (4) @(negedge clk);
     if (!idle) fail("not idle at the end");
-    $display("%0d SSBs checked", num_items);
+    $display("%0d SSBs checked, %0d across the index wrap", num_items, num_wrap);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

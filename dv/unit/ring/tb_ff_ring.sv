@@ -292,6 +292,15 @@ module tb_ff_ring;
     beat_ready[client] = 1'b0;
   endtask
 
+  task automatic reset_ring(input longint unsigned first_index);
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_inputs();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    next_sample = first_index;
+  endtask
+
   task automatic reset_inputs();
     sample_valid = 1'b0;
     sample = '0;
@@ -309,10 +318,8 @@ module tb_ff_ring;
 
   initial begin
     longint unsigned base;
+    longint unsigned wrap;
     longint unsigned held_first;
-    longint unsigned slot_taken;
-    int block_count;
-    bit held_done = 1'b0;
 
     reset_inputs();
     repeat (5) @(negedge clk);
@@ -433,7 +440,19 @@ module tb_ff_ring;
     read_window(0, 0, held_first + 8, 10, 1'b0);
     close_window(0, 1'b0);
 
-    // the ingress stops for 300 blocks; the stored block number catches the overwrite
+    // a held window outlives a stop shorter than the ring until its first slot is taken again
+    $display("phase: stop for 5 blocks");
+    held_first = (next_sample / BlockLen - 2) * BlockLen + 20;
+    open_window(1, held_first, held_first + 300, 1'b1);
+    wait_complete(1);
+    next_sample = (next_sample / BlockLen + 5) * BlockLen;
+    write_until((held_first / BlockLen + 16) * BlockLen);
+    expect_events(1, 1, 0);
+    write_samples(1);
+    expect_events(1, 1, 1);
+
+    // a stop of 300 blocks restarts the ring, which drops the windows over earlier samples at the
+    // first sample, held or not, and keeps a window ahead of it
     $display("phase: stop for 300 blocks");
     held_first = (next_sample / BlockLen - 2) * BlockLen + 20;
     open_window(1, held_first, held_first + 300, 1'b1);
@@ -442,28 +461,55 @@ module tb_ff_ring;
     open_window(2, base + 100, base + 1100, 1'b1);
     open_window(3, next_sample + 100, next_sample + 2000, 1'b1);
     next_sample = base;
-    block_count = 0;
-    while (block_count < 16 && !held_done) begin
-      slot_taken = (base / BlockLen + block_count) % 16;
-      write_samples(BlockLen);
-      if (slot_taken == (held_first / BlockLen) % 16 ||
-          slot_taken == ((held_first + 300) / BlockLen) % 16) begin
-        expect_events(1, 1, 1);
-        held_done = 1'b1;
-      end else if (drop_count[1] != 0) begin
-        error($sformatf("held window dropped before its slot was taken, block %0d", block_count));
-        held_done = 1'b1;
-      end
-      block_count++;
-    end
-    if (!held_done) begin
-      error("held window never dropped");
-    end
+    write_samples(1);
+    expect_events(1, 1, 1);
+    expect_events(3, 0, 1);
+    open_window(4, held_first + 8, held_first + 200, 1'b0);
     write_until(base + 16 * BlockLen);
     expect_events(2, 1, 0);
-    expect_events(3, 0, 1);
     read_window(1, 2, base + 100, 120, 1'b0);
     close_window(2, 1'b1);
+
+    // windows opened behind the stream, as search windows are
+    $display("phase: behind the stream");
+    write_until((next_sample / BlockLen + 1) * BlockLen + 3);
+    base = next_sample;
+    open_window(0, base - 1500, base - 700, 1'b1);
+    wait_complete(0);
+    expect_events(0, 1, 0);
+    read_window(0, 0, base - 1497, 90, 1'b0);
+    close_window(0, 1'b1);
+    open_window(1, base - 3, base - 1, 1'b1);
+    open_window(2, base - 2, base + 100, 1'b1);
+    expect_events(1, 0, 0);
+    write_until(base + 5);
+    wait_complete(1);
+    expect_events(1, 1, 0);
+    write_until(base + 110);
+    wait_complete(2);
+    expect_events(2, 1, 0);
+    read_window(0, 1, base - 3, 1, 1'b0);
+    read_window(1, 2, base - 2, 12, 1'b0);
+    close_window(1, 1'b1);
+    close_window(2, 1'b1);
+
+    // the ingress stops in the middle of a word and resumes three blocks on, so the word and the
+    // skipped blocks are never written and no window over them may complete
+    write_until((next_sample / BlockLen + 1) * BlockLen + 100);
+    base = (next_sample / BlockLen) * BlockLen;
+    next_sample = base + 3 * BlockLen + 40;
+    write_samples(1);
+    open_window(3, base + 120, base + 400, 1'b1);
+    open_window(4, base + BlockLen + 10, base + 2 * BlockLen + 10, 1'b0);
+    open_window(5, base + 3 * BlockLen + 20, base + 3 * BlockLen + 60, 1'b1);
+    open_window(6, base + 4 * BlockLen + 8, base + 4 * BlockLen + 80, 1'b1);
+    write_until(base + 4 * BlockLen + 100);
+    expect_events(3, 0, 1);
+    expect_events(4, 0, 0);
+    expect_events(5, 0, 1);
+    expect_events(6, 1, 0);
+    read_window(1, 6, base + 4 * BlockLen + 8, 9, 1'b0);
+    close_window(6, 1'b1);
 
     // reset in mid-traffic, then a sample and an open in the first cycle after it
     $display("phase: reset");
@@ -486,6 +532,67 @@ module tb_ff_ring;
     wait_complete(4);
     read_window(0, 4, 5 * BlockLen + 2, 11, 1'b0);
     close_window(4, 1'b1);
+
+    // nothing before the first sample after reset exists
+    $display("phase: first sample after reset");
+    reset_ring(8 * BlockLen);
+    open_window(5, 7 * BlockLen + 10, 7 * BlockLen + 300, 1'b1);
+    open_window(6, 8 * BlockLen, 8 * BlockLen + 100, 1'b1);
+    open_window(0, 8 * BlockLen - 4, 8 * BlockLen + 2, 1'b1);
+    write_samples(3);
+    open_window(7, 6 * BlockLen, 6 * BlockLen + 50, 1'b0);
+    write_until(8 * BlockLen + 320);
+    expect_events(5, 0, 1);
+    expect_events(6, 1, 0);
+    expect_events(7, 0, 0);
+    expect_events(0, 0, 1);
+    read_window(0, 6, 8 * BlockLen, 13, 1'b0);
+    close_window(6, 1'b1);
+
+    // windows across the wrap of the 32-bit index, overwrite and stale after it
+    $display("phase: index wrap");
+    wrap = 64'h1_0000_0000;
+    reset_ring(wrap - 10 * BlockLen);
+    write_until(wrap - 3 * BlockLen + 5);
+    open_window(0, wrap - 2 * BlockLen + 17, wrap + 3 * BlockLen + 40, 1'b1);
+    open_window(1, wrap - 9 * BlockLen + 3, wrap - 4 * BlockLen, 1'b1);
+    wait_complete(1);
+    expect_events(1, 1, 0);
+    write_until(wrap + 3 * BlockLen + 40);
+    expect_events(0, 0, 0);
+    write_until(wrap + 3 * BlockLen + 48);
+    wait_complete(0);
+    expect_events(0, 1, 0);
+    fork
+      read_window(0, 0, wrap - 2 * BlockLen + 17, 160, 1'b0);
+      read_window(1, 1, wrap - 9 * BlockLen + 3, 100, 1'b0);
+    join
+    close_window(0, 1'b1);
+    write_until(wrap + 7 * BlockLen);
+    expect_events(1, 1, 0);
+    write_samples(1);
+    expect_events(1, 1, 1);
+    write_until(wrap + 7 * BlockLen + 30);
+    open_window(2, wrap - 10 * BlockLen, wrap - 8 * BlockLen, 1'b0);
+    open_window(3, wrap - 2 * BlockLen + 5, wrap + 2 * BlockLen + 9, 1'b1);
+    wait_complete(3);
+    expect_events(3, 1, 0);
+    read_window(1, 3, wrap - 2 * BlockLen + 5, 129, 1'b0);
+    close_window(3, 1'b0);
+
+    // a stop of more than half the index range reads as a step back, and is a restart too
+    held_first = next_sample - 2 * BlockLen;
+    open_window(4, held_first, held_first + 100, 1'b1);
+    wait_complete(4);
+    next_sample = (next_sample / BlockLen + 3 * (64'd1 << 22)) * BlockLen;
+    write_samples(1);
+    expect_events(4, 1, 1);
+    open_window(5, next_sample + 7, next_sample + 300, 1'b1);
+    write_until(next_sample + 320);
+    wait_complete(5);
+    expect_events(5, 1, 0);
+    read_window(0, 5, next_sample - 313, 30, 1'b0);
+    close_window(5, 1'b1);
 
     repeat (10) @(negedge clk);
     if (!idle) begin
