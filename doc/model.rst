@@ -25,7 +25,13 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``cordic_float(x, y, phase, vector)``
    * - ``ingress``
      - ``ingress(samples, first_index, dec_stages, nco_step, exp_floor, headroom, num_ant, received=None, start=None)`` as in the ingress section, and ``run(...)`` with the same arguments returning arrays
-     - ``ingress_float(samples, first_index, dec_stages, nco_step, num_ant)``
+     - ``ingress_float(samples, first_index, dec_stages, nco_step, num_ant)``, and ``search_float(ssb_index, z)`` for the search stage
+   * - ``pss``
+     - ``pss_search(runs, num_ant, dropped=())``, ``pss_spectra()`` and ``lag_to_ssb(index, lag)`` as in the PSS search section, and ``process_blocks(...)`` on arrays of blocks
+     - ``pss_search_float(first, x)``, which returns 2^32 times the summed correlation power per lag with its hypothesis
+   * - ``cand``
+     - ``CandModel(cfar, dispatch, dominance, merge, period, budget, cells_wanted)`` with ``start``, ``clear``, ``block``, ``stop``, ``take``, ``offer``, ``take_one`` and ``outcome``
+     - ``CandFloat`` with the same methods, on float powers with exponent 0
    * - ``ring``
      - ``window(index, exps, bad, mantissa, window_first, window_last)`` and ``block_flags(index, bad)``
      - none
@@ -48,41 +54,127 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``process(x_re, x_im, exps, first, cand, settings)`` runs one candidate from fine sync to the DMRS detector and returns its end and every unit's result
      - ``process_float(x, first, cand, settings)``, which adds the three measurements
 
-The floating-point functions take complex samples at the ingress output scale. Their metrics are in the units of the bit-accurate fields (Q8.8 metrics, CFO in 2^-12 subcarrier) but unrounded, so the two modes can be compared field by field. In the DMRS channel estimate the floating-point mode uses √2 where the unit multiplies by 181/128, and exact weights of 1/8, 1/3 and 1/2 for the averages.
+The candidate manager model follows the model interface of its section. ``offer()`` returns the dispatch the unit offers, and ``take_one()`` takes it, so a caller can take dispatches one at a time at the moments it chooses. Outcome codes are those of ``ff_end_e`` (reported 0, frequency failure 1, identity failure 2, DMRS failure 3, duplicate 4, dropped 5, aborted 6).
+
+The floating-point functions take complex samples at the ingress output scale. Their metrics are in the units of the bit-accurate fields (Q8.8 metrics, CFO in 2^-12 subcarrier) but unrounded, so the two modes can be compared field by field. In the DMRS channel estimate the floating-point mode uses √2 where the unit multiplies by 181/128, and exact weights of 1/8, 1/3 and 1/2 for the averages. The floating-point PSS search computes the correlation of every lag exactly, with the bin shift as a rotation of the samples. The floating-point candidate manager keeps the floor as an exact power, uses 256 × log2 of the power for the levels and 256 × log2(10) / 10 per decibel, and accumulates the power over the floor without rounding.
 
 Block model
 -----------
 
 ``block.BlockModel(program, base_dir)`` takes the program that ``ffwave`` writes (build options, register writes, descriptors in ring order and the beat file) and returns the records, soft bits and final register values that the block must produce. It applies the register writes with their access rules, decodes each descriptor, and completes it as malformed, unsupported or done with the rules of the interface specification. A tracking job follows the schedule of the sequencer section: the first period of each cell, the window and coarse timing of each period, the issue order by window completion with the lowest slot first, the late skip, and the timing and drift update after each end. For every window the model runs the ingress from the warm-up deadline of the window's first block, takes the window through the ring and passes the candidate through the chain. Each reported candidate updates the measurement table, which is kept across jobs as in the block, and gives a cell record and its soft bits. The completion follows the job's cell records.
 
+A search job follows the search rules of the interface specification and the search schedule of the sequencer section. For each raster point the model forms the shift and the per-symbol phase, sets the point up after the previous one has drained, finds its first period and the search intervals of its periods, and merges the intervals that meet. An interval that starts while the ingress still runs for the previous one (its ingress tail or a window that has not completed) continues that run, so its first block needs no warm-up and the coverage rule counts the run from its start. Otherwise the ingress starts again with the interval. The PSS search output of every block comes from the ingress output with the point's shift, computed once per block. The candidate manager model takes the processed blocks of each interval and flushes at its end, and it is cleared at every new point. An event list in timebase order then plays the sequencer: block ends, dispatches taken while a slot is free, the refusal rules (neighbour window, bound on the offset to the period grid, ingress coverage, early end), the stale answer of the ring, issue in the order of window completion, and the ends of fine sync, the SSS detector, the DMRS detector and the result DMA. The duplicate rule is applied when a candidate leaves the SSS detector, against the 32 cells reported last and the claims of the candidates ahead of it. Each end returns its outcome with the identity fields of the SSS result and the dominance of the second N_ID1. The completion counts come from the same list, and RETIRED is the manager's count after the last point.
+
+An abort of a search job is taken at a timebase value. From then on every dispatch is refused as aborted, the PSS search keeps only the blocks whose last sample came before the abort, the manager flushes, and every live candidate ends as aborted two cycles later, whatever stage it has reached. Candidates that ended before that keep their ends, and no later point is searched. The completion has status aborted, and RETIRED is the manager's count once the point has drained, so it includes entries still waiting for a retry but not retry requests that were refused after the abort. An abort that falls before the job starts, or after the job has decided its completion, is discarded and is tested against the next job. An ENABLE clear changes no record of the job in which it falls, and it delays the start of the next job by the time firmware takes to set ENABLE again.
+
+A dropped beat takes its samples out of the ingress input as the ingress section states. The PSS search then skips every block whose frame holds a gap, so the block of the gap and the one after it are not processed, and the manager flushes at the next processed block. The search stage presents its transient after the gap with no flag, so peaks can appear there. A window over a bad block is dropped when it completes, the candidate ends as dropped and is counted in CNT_OVERRUN, and its entry waits for the next peak. Around a dropped beat the ingress is run from the start of the search run, or from the open time of a tracking window, because a gap in the warm-up moves the first presented block.
+
+The cycle timing of the block decides some of these steps, for example whether the first block of an interval is processed or when an outcome arrives. The model therefore runs a search job three times, with the earliest timing that the specification allows for each step, with the latest, and with one in between, and stops with an error when the runs give different records or counts. With an abort it runs five times: the earliest and the latest timing each with the earliest and the latest abort, and the middle timing with the abort in between. A SLOT field that differs between the runs is masked.
+
+.. list-table:: Timing bounds of a search job, in cycles unless stated
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - Earliest
+     - Between
+     - Latest
+   * - interval start and stop after the timebase compare
+     - 0 input samples
+     - 0 input samples
+     - 12 input samples
+   * - search sample after its input sample
+     - 64
+     - 64
+     - 0
+   * - block end in the manager after the block's last sample
+     - 700
+     - 1,300
+     - 2,600
+   * - fine sync, demodulator, SSS detector, DMRS detector
+     - 900, 600, 1,400, 900
+     - 1,200, 1,000, 1,450, 1,200
+     - 1,500 each
+   * - record visible after the DMRS detector
+     - 300
+     - 1,000
+     - 3,000
+   * - point drained after its last end
+     - 0
+     - 1,000
+     - 3,000
+   * - ingress run that reaches the next interval, against the interval start
+     - 12 input samples early
+     - exact
+     - 12 input samples late
+   * - abort taken after the sample of its event
+     - 0
+     - halfway
+     - 64, and 16 input samples
+   * - live candidates killed after the abort
+     - 2
+     - 2
+     - 2
+   * - point drained after the abort
+     - 0
+     - 1,000
+     - 1,024 SSB-rate samples and 3,000
+
+The earliest bound processes the most blocks at the start of an interval and the fewest at its end, and the latest bound the reverse.
+
 The command line runs the model on a case folder:
 
 .. code-block:: text
 
-   python -m ffmodel DIR/program.json --out DIR/expected [--verbose]
+   python -m ffmodel DIR/program.json --out DIR/expected [--abort EVENT] [--enable-clear EVENT] [--verbose]
 
-It writes ``records.hex`` and ``soft.hex`` in the format of the verification section, and two further files. ``registers.hex`` holds the expected register values after the last job, one line per register with its offset, value and mask in hex. ``notes.txt`` lists the reason of every rejected job. The command exits with status 1, and writes nothing, when the program asks for something the model cannot predict.
+``--abort`` and ``--enable-clear`` name the event at which firmware writes CTRL.ABORT or clears CTRL.ENABLE. EVENT is a key of the program's ``events`` or a timebase value. Besides the fields that ``ffwave`` writes, the model reads these optional fields of the program:
 
-TIMING extends the 32-bit fine timing around the SSB-rate time of the candidate's window, as the result DMA extends it around the timebase. The expected registers are JOB_CI, RES_PI, the four counters and STATUS, which holds only IDLE once every posted job has completed.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
 
-Record fields that depend on cycle timing are masked. They are END_TIME in every completion, and CNT_SATURATION among the registers, because the ingress presents samples after a window's last one for a number of cycles that the model does not know. SLOT is the cell number, as the sequencer assigns it.
+   * - Field
+     - Content
+   * - ``events``
+     - timebase value of each named event of the case, as in ``program.txt``
+   * - ``actions``
+     - firmware actions as objects with ``action`` (``abort`` or ``enable_clear``) and ``at`` (timebase value), added to those of the options
+   * - ``dropped_beats``
+     - numbers of the beats, counted from 0, that the ingress input FIFO drops
+
+It writes ``records.hex`` and ``soft.hex`` in the format of the verification section, and two further files. ``registers.hex`` holds the expected register values after the last job, one line per register with its offset, value and mask in hex. ``notes.txt`` lists the reason of every rejected job. The command exits with status 1, and writes nothing, when the program asks for something the model cannot predict, such as a search job whose result depends on cycle timing.
+
+TIMING extends the 32-bit fine timing around the SSB-rate time of the candidate's window, as the result DMA extends it around the timebase. The expected registers are JOB_CI, RES_PI, the four counters (CNT_BEAT_DROP is the number of listed dropped beats) and STATUS, which holds only IDLE once every posted job has completed.
+
+Record fields that depend on cycle timing are masked. They are END_TIME in every completion, and CNT_SATURATION among the registers, because the ingress presents samples after a window's last one for a number of cycles that the model does not know. SLOT is the cell number in tracking jobs, as the sequencer assigns it.
 
 Limits
 ------
 
 The model predicts what the stream and the program determine. It assumes the following of a case, and a case that breaks an assumption must mask the affected fields:
 
-- no input beat is dropped, so no block is bad,
+- every beat that the ingress drops is listed in ``dropped_beats``, and each falls while the ingress runs,
 - no window is overwritten before its last read, which a result ring left full for long can cause,
 - no AXI response is an error,
-- no job is aborted, and ENABLE stays set,
+- an abort falls in a search job or between jobs, never in a tracking or rejected job,
+- ENABLE is cleared only while a job runs, and firmware sets it again within 8,192 cycles of that job's completion,
 - the first period of a tracking cell does not depend on the exact cycle in which its schedule is set up,
+- a search job ends within the stream,
 - HALF_FRAME lies within 2^47 input samples of the timebase,
 - whether a tracking window is skipped as late does not depend on the exact cycle in which the cell's previous period ends.
 
 The model bounds the timebase at a job start. The earliest is 0 for the first job and the end of the previous job's last window for a later one. The latest follows the earliest by 1,536 cycles for the first job, by 24,576 cycles after a tracking job (its completion follows its last window by up to the latency target) and by 1,536 more cycles for each rejected job in between. Cell c is set up within 8 + 100 (c + 1) cycles of the job start. Cycles are converted to input samples at the job's input rate, 256 × SCS × 2^D per second, rounded up, and a burst of 8 beats (16 samples) is added to the latest bound. The end of a period falls between the completion of its window and 24,576 cycles later. When the bounds give different first periods or different skip decisions, the model stops with an error instead of guessing.
 
-Initial and neighbour jobs complete as unsupported, as the interface specification states while the PSS search and the candidate manager are not built, and the model has no search path.
+A search job ends, for the bounds of the next job's start, between the drain of its last point under the earliest timing and that under the latest timing, plus the 24,576 cycles used after a tracking job. A case in which a strong cell's own SSS and PBCH symbols pass the dominance mask creates many candidates that fail, and such a case is usually refused as timing dependent.
+
+The abort is taken between the sample of its event and 64 cycles later (a register read and the write of CTRL), plus a burst of 16 samples. An abort of which some timing bounds say that it falls before or after the job, or that changes a count or a record between them, stops the model with an error. This happens when the abort falls close to a dispatch, to the end of a candidate or to the start or completion of a job. The next job's start bounds follow from the drain of the aborted point.
+
+Some outcomes are not fixed by the specification, and the model does not predict them:
+
+- Which beats a burst drops. The ingress reads at most one beat every R(D) cycles, so the drops of a burst depend on the read phase and on the FIFO level when it starts. The model takes the dropped beats from the program and does not derive them from the stream's timing.
+- Whether the ingress tail of 1,024 SSB-rate samples runs after an abort cuts an interval short. It changes only the end of the job, so the model takes both for the bounds of the next job's start.
+- An abort of a tracking job. The model has no cycle timing for tracking candidates and stops with an error.
 
 Self-tests
 ----------
@@ -96,7 +188,7 @@ Self-tests
    * - Name
      - Checks
    * - ``fft``
-     - every bin of random frames at every shift count, impulses, DC, Nyquist patterns and a tone within the bound B of ``numpy.fft``, the bound values, the output exponent, forward and inverse round trips, and the signal-to-error ratios of full-scale and 10-bit frames within 1 dB of the stated figures
+     - every bin of random frames at every shift count the rule gives (0 and 5 to 9), impulses, DC, Nyquist patterns and a tone within the bound B of ``numpy.fft``, the bound values, the output exponent and the left shift in each row of the normalization, forward and inverse round trips, and the signal-to-error ratios of full-scale, 10-bit, ±40 and ±8 frames within 1 dB of the stated figures (the test prints the measured ratios)
    * - ``cordic``
      - the examples of the CORDIC section bit for bit, the arctangent table, and the rotation and vectoring bounds on 100,000 vectors per mode
    * - ``tables``
@@ -104,7 +196,7 @@ Self-tests
    * - ``ingress``
      - group delay against tones for every D, agreement with the floating-point chain with an NCO shift, the warm-up W(D), exponents from the previous block, the NCO direction, bad flags around a dropped beat, and the search stage
    * - ``fine_sync``
-     - the CFO estimate over ±0.6 subcarrier and after a coarse correction up to 1.25 subcarriers, the earliest-path rule on two paths at two fractions, and the quality of a clean PSS against the replica's own loss
+     - the CFO estimate over ±0.6 subcarrier and after a coarse correction up to 1.25 subcarriers, the span rule of the fine lag against its definition on a single path and on two paths at two fractions, and the quality of a clean PSS against the replica's own loss
    * - ``pss_invariant``
      - an aligned noiseless PSS gives a PSS metric of exactly 127 for every N_ID2, one and two antennas, random channel phases and levels, window advances and symbol phases
    * - ``detect``
@@ -114,10 +206,18 @@ Self-tests
    * - ``float``
      - the two modes agree on clean SSBs at 10 and 30 dB SNR: the same timing, N_ID and i_SSB, 0.5 dB on the three metrics, RSRP and RSSI (and the SINR at 10 dB), 3 units of 2^-12 subcarrier on the CFO, an RMS difference of the channel estimates below 2 %, and a soft-bit correlation above 0.99
    * - ``meas``
-     - the logarithm, the antenna offsets, the zero cases, the averaging steps, count saturation, both key forms with the phase tolerance and its wrap, replacement of the oldest entry, an uncommitted update, and RSRP, RSSI and SINR of an SSB of known level
+     - the logarithm, the antenna offsets, the zero cases, the averaging steps, count saturation, both key forms with the phase tolerance and its wrap around the period, the phase match across the 32-bit index wrap (W = 2^32 mod P, four periods of one cell, an entry matched from before the wrap, and 64 and 65 samples from a whole period), replacement of the oldest entry, an uncommitted update, and RSRP, RSSI and SINR of an SSB of known level
    * - ``meas_log``
      - the logarithm against 256 × 10 log10 within the 0.0125 dB that the measurement section states
    * - ``tracking``
      - the period, the window and coarse timing of a cell, the first-period bound on both sides and the error when it is ambiguous, the later set-up of higher cells, a HALF_FRAME 10^11 samples old, the 2^47 range, the late skip and its ambiguity, the cell words above NUM_CELLS, the drift and expectation rule over eight periods with one missed report, and the issue order within one ring word and across words
+   * - ``pss``
+     - the stored spectra against an FFT of py3gpp's ``nrPSS`` and their bounds, the lag relation around the 32-bit wrap, the rounded alignment, the peak lag and hypothesis of a noiseless PSS for every N_ID2 at offsets of 0, ±0.5 and ±1 subcarrier, the scale of an aligned PSS (127 × 128), agreement with the floating-point search within 1% RMS of the power, the collector rules for a gap, a new run and an overflow, a search index that wraps, and the floating-point search stage against the bit-accurate one
+   * - ``cand``
+     - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, and the same dispatches from the floating-point manager
+   * - ``search``
+     - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the dominance constant R(d), and the check that the two timing bounds agree
+   * - ``search_control``
+     - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells
    * - ``block``
      - a generated case with tracking, malformed and unsupported jobs: one completion per job in ring order, the count identity, REPORTED against the cell records, CREATED + SKIPPED against cells times periods, the cell records against the waveform's truth, the final STATUS, JOB_CI and RES_PI, and the reduced build

@@ -1,5 +1,6 @@
 MODEL_BUILD := $(BUILD)/model
-MODEL_TESTS := fft cordic tables ingress fine_sync pss_invariant detect dmrs float meas meas_log tracking block
+MODEL_TESTS := fft cordic tables ingress fine_sync pss_invariant detect dmrs float meas meas_log tracking block \
+  pss cand search search_control
 MODEL_RUN := env PYTHONPATH=dv/py $(PYTHON) -m ffmodel
 
 UNIT_TESTS += $(addprefix test-model-,$(MODEL_TESTS))

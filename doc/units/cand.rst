@@ -58,11 +58,11 @@ Ports
    * - ``start_i``
      - in
      - pulse
-     - a new job: empty the lists and zero every count
+     - a new job: empty the lists, discard a block still waiting for its dominance test and zero every count
    * - ``clear_i``
      - in
      - pulse
-     - a new raster point: empty the lists and count the pending retries as retired
+     - a new raster point: empty the lists, discard a block still waiting for its dominance test and count the pending retries as retired
    * - ``run_i``
      - in
      - level
@@ -111,7 +111,7 @@ An outcome is applied three to five cycles after it arrives, later if the list e
 Normal operation
 ----------------
 
-The PSS search sends, for every block, the 16 beats of N_ID2 0, then of N_ID2 1 and 2. The unit takes the whole block if ``run_i`` is high when the first beat of the block (N_ID2 0, group 0) arrives, and otherwise takes the 48 beats and discards them. A block is *contiguous* when its ``index`` is the ``index`` of the previously processed block plus 128 and no flush came in between.
+The PSS search sends, for every block, the 16 beats of N_ID2 0, then of N_ID2 1 and 2. The unit takes the whole block if ``run_i`` is high when the first beat of the block (N_ID2 0, group 0) arrives, and otherwise takes the 48 beats and discards them. A block is *contiguous* when its ``index`` is the ``index`` of the previously processed block plus 128 modulo 2^32 and no flush came in between.
 
 For each region (one block and one N_ID2) the unit computes the CFAR and clip thresholds from the floor, passes the 128 lags through the CFAR test and the local-maximum test, keeps the strongest peak of each bin of 32 lags, and updates the floor from the region's clipped mean. The strongest lag power of each bin, over all three N_ID2, goes to the bin history.
 
@@ -152,7 +152,7 @@ At the end of the region, S = Σ min(P_l, C) over its 128 lags and M = S >> 7. W
 
 where A is the rounded alignment of the PSS search section (A(v, 0) = v, A(v, d) = ((v >> (2d − 1)) + 1) >> 1). If N = 0 the floor becomes invalid. A new or updated floor is normalized: with z the number of leading zeros of the 32-bit value and j = min(X, z >> 1) (X = E for a new floor), F ← value × 4^j and E_F ← X − j.
 
-The clip at twice the floor keeps a strong cell from lifting the floor by more than 1/16 of the floor per block. For noise alone the floor settles near 0.89 of the mean lag power, and the CFAR threshold applies to that value.
+The clip at twice the floor keeps a strong cell from lifting the floor by more than 1/16 of the floor per block. For exponentially distributed lag powers the floor settles near 0.80 of the mean. On the PSS search output for noise alone it settles near 0.95 of the mean with one antenna and 0.99 with two, as computed with the reference model, and the CFAR threshold applies to that value.
 
 Peaks
 ~~~~~
@@ -180,7 +180,7 @@ A surviving peak at lag l of the block with search index I, hypothesis h and lev
 - phase x = (φ + 2l − 27) modulo the period, where φ is the phase of the block;
 - coarse CFO (h − 2) × 2,048 in units of 2^−12 subcarrier.
 
-The first block processed after ``start_i`` or ``clear_i`` has phase 0. Every later processed block with index I' has phase (φ + 2 × (I' − I)) modulo the period, where I and φ belong to the previously processed block. The unit keeps this with a wrapping counter that adds at most 64 blocks (16,384 samples) per cycle and subtracts the period once when it is reached. A jump of k blocks therefore costs k / 64 cycles before the block is processed, and the period must be at least 16,384.
+The first block processed after ``start_i`` or ``clear_i`` has phase 0. Every later processed block with index I' has phase (φ + 2 × ((I' − I) mod 2^32)) modulo the period, where I and φ belong to the previously processed block. The unit keeps this with a wrapping counter that adds at most 64 blocks (16,384 samples) per cycle and subtracts the period once when it is reached. A jump of k blocks therefore costs k / 64 cycles before the block is processed, and the period must be at least 16,384.
 
 Lists
 -----
@@ -402,12 +402,12 @@ Limitations
 - Of several peaks of one N_ID2 within one bin of 32 lags (64 SSB-rate samples) only the strongest is kept. Two cells of one N_ID2 closer than that form one entry, and the weaker one is found only by the retry with the first N_ID1 excluded.
 - A weak cell inside the dominance window of a cell more than SEARCH_DOMINANCE stronger is never listed.
 - A duplicate outcome returns the entry to waiting, so an entry that keeps matching another entry's cell is dispatched once per burst period and ends as a duplicate each time.
-- Phases are consistent only while the indices since the first block stay within 2^31, and a jump of the search index by k blocks stalls the input for k / 64 cycles.
+- The search-rate index wraps at 2^32, and the SSB-rate timings wrap at 2^32 when the search-rate index crosses a multiple of 2^31. Contiguity, the phase step and every timing are taken modulo 2^32, so lists merge and retries fall due across both wraps. This holds while consecutive processed blocks are less than 2^32 search-rate samples apart and a retry's timing lies less than 2^31 samples from the scan's Q, which the period and the retry lead keep far inside. A jump of the search index by k blocks stalls the input for k / 64 cycles.
 
 Verification
 ------------
 
-``dv/unit/cand`` holds the model, the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the model, checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. Beats are sent back to back or with random gaps.
+``dv/unit/cand`` holds the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the candidate manager of the reference model (``ffmodel.cand``), checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. Beats are sent back to back or with random gaps.
 
 .. list-table::
    :header-rows: 1
@@ -427,6 +427,12 @@ Verification
      - 16 entries dispatched, 15 reported and the weakest kept in flight; a stronger cell in the next burst takes a replaceable entry, the entry in flight keeps its tag, and its late outcome confirms it
    * - stale
      - a dispatch answered stale, dispatched again on the next peak and then confirmed
+   * - ssb_index_wrap, search_index_wrap
+     - cells on both sides of the wrap of the SSB-rate index and of the search-rate index, and a retry whose occurrence lies across the wrap
+   * - clear_waiting
+     - a clear while the block holding a peak still waits for its dominance test, which discards the block
+   * - retry_after_jump
+     - a retry that falls due in the first block after a jump, with a new peak in the same block
    * - retries
      - identity and DMRS failures up to a budget of 2 and retirement, a frequency failure of a retry, and a retry pending at the job end; RETIRED is 2 before and after a clear and 0 after a start
    * - early
@@ -438,12 +444,12 @@ Verification
    * - random0 to random5
      - random thresholds, period, budget, slots, CELLS_WANTED, cells and outcomes over five bursts with random run gaps and a clear in the middle
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 900,000 cycles, 5 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries and reset in Icarus (about 25 s). Both pass. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit has not been synthesized for ASAP7 or timed, and it is not instantiated at the top level.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 900,000 cycles, 5 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries and reset in Icarus (about 25 s). Both pass. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------
 
-The bit-accurate model (``dv/unit/cand/cand_model.py``) offers:
+The candidate manager of the reference model (``ffmodel.cand``) offers:
 
 .. code-block:: python
 
@@ -453,10 +459,13 @@ The bit-accurate model (``dv/unit/cand/cand_model.py``) offers:
    model.block(index, regions, run=True)
    model.stop()
    model.take(slots)
+   model.offer()
+   model.take_one()
    model.outcome(tag, created, code, nid1=0, second_valid=0, second_nid1=0, second_dominant=0)
 
 - ``regions``: three tuples ``(exp, power, hyp)``, one per N_ID2 in order, each with 128 powers and hypotheses.
 - ``block`` with ``run`` false discards the block (after a flush if ``run_i`` was still high); ``stop`` is ``run_i`` low between blocks, which flushes.
 - ``take(slots)`` moves requests from the queue to the taken list while fewer than ``slots`` dispatches are outstanding and ``done`` is low, in the way a sequencer with ``slots`` candidate slots would. The vector script calls it after every block and wherever the testbench settles.
+- ``offer()`` returns the dispatch offered now, or None, and ``take_one()`` takes it, so a caller that models the sequencer can take dispatches one at a time.
 
 The model keeps ``dispatched`` (every dispatch taken, as a dict of the fields of ``ff_dispatch_t``), ``done``, ``retired_count``, and the ``floor``, ``lists`` and ``peaks`` of the last block for debugging.

@@ -5,7 +5,7 @@ PSS search
 
 The hypotheses are bin shifts. A 256-point bin at the search rate is half a subcarrier, so shifts of −2 to +2 bins test offsets of −1, −0.5, 0, +0.5 and +1 subcarrier, and an offset within ±1.25 subcarriers is never more than a quarter subcarrier from a hypothesis.
 
-The unit runs on its own gated clock. It is not yet instantiated at the top level, where the FFT engine's client port 0 is still tied off.
+The unit runs on its own gated clock and uses client port 0 of the FFT engine, which has priority over the demodulator.
 
 Ports
 -----
@@ -137,7 +137,7 @@ and the candidate manager finds it in the capture ring at n0 modulo 4,096. A PSS
 Blocks
 ------
 
-Search-rate sample k belongs to block b = k >> 7, which is also the SSB-rate block of the same number, so the 128 samples of a block share the block exponent. A block is *collected* when its 128 samples are accepted one after the other in index order within one stretch of ``run_i`` high. The frame of block b is the samples 128 × (b − 1) to 128 × b + 127, and block b is *processed* when blocks b − 1 and b are collected and the first sample of b directly follows the last sample of b − 1. Any accepted sample whose index is not the previous accepted index plus 1 abandons the block being collected and the history before it. A sample whose index is a multiple of 128 starts a new block. The first block after ``run_i`` rises or after a gap is collected but not processed, and so is the block that follows an overflowed one. ``run_i`` low for one cycle abandons the block being collected. Blocks already collected are processed after ``run_i`` falls.
+Search-rate sample k belongs to block b = k >> 7, which is also the SSB-rate block of the same number, so the 128 samples of a block share the block exponent. Block numbers are 25 bits and wrap with the 32-bit index. The successor of a sample is taken modulo 2^32, and the block slot and the overflow distance below modulo 2^25, so the search runs through the wrap of its index without a break. A block is *collected* when its 128 samples are accepted one after the other in index order within one stretch of ``run_i`` high. The frame of block b is the samples 128 × (b − 1) to 128 × b + 127, and block b is *processed* when blocks b − 1 and b are collected and the first sample of b directly follows the last sample of b − 1. Any accepted sample whose index is not the previous accepted index plus 1 abandons the block being collected and the history before it. A sample whose index is a multiple of 128 starts a new block. The first block after ``run_i`` rises or after a gap is collected but not processed, and so is the block that follows an overflowed one. ``run_i`` low for one cycle abandons the block being collected. Blocks already collected are processed after ``run_i`` falls.
 
 Sample buffer and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -173,7 +173,7 @@ and its 256-point spectrum after padding with 128 zeros is P_N[k] = Σ_{n=0}^{12
 
   T_N[k].re = fl(4 × Re P_N[k]), T_N[k].im = fl(−4 × Im P_N[k])
 
-as 12-bit signed components for k = 0 to 255. No search-halfband response is included. The largest component is 1,091 in magnitude, and |T.re| + |T.im| never exceeds 1,095, below the 2^11 on which the product shift relies. The even bins are exactly ±512. ``scripts/gen_pss_spectra.py`` computes the table in double precision, stops if a scaled component lies within 10^−6 of a half-integer, and writes ``ff_pss_spectra_pkg``. The table is read as 8 banks, bank i holding the bins k ≡ i (mod 8) of all three N_ID2.
+as 12-bit signed components for k = 0 to 255. No search-halfband response is included. The largest component is 1,091 in magnitude, and |T.re| + |T.im| never exceeds 1,095, below the 2^11 on which the product shift relies. The even bins are exactly ±512, except bin 126, which is 0 because subcarrier 63 of the padded spectrum carries no PSS. ``scripts/gen_pss_spectra.py`` computes the table in double precision, stops if a scaled component lies within 10^−6 of a half-integer, and writes ``ff_pss_spectra_pkg``. The table is read as 8 banks, bank i holding the bins k ≡ i (mod 8) of all three N_ID2.
 
 Product and inverse frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -311,7 +311,7 @@ It returns the list of output beats in order, each a dict with ``index``, ``nid2
 Verification
 ------------
 
-The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, whose second client port either stays idle or offers dummy frames back to back. ``pss_vectors.py`` builds SSBs with py3gpp through ``ffwave`` at the SSB rate, passes them through the ingress model without a decimation stage to obtain search-rate samples with block exponents, and writes the expected output beats from ``pss_model.py``, which implements the arithmetic above on top of the FFT engine model. The testbench presents one sample every 12 cycles (240 kHz) or every 96 cycles (30 kHz), compares every output beat bit for bit, and checks from the RTL output that the strongest lag of the cell's N_ID2 lies within one lag of the known PSS start (by the relation of lag and SSB-rate index above), is a local maximum over four lags either side, and carries a hypothesis within a quarter subcarrier of the applied offset.
+The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, whose second client port either stays idle or offers dummy frames back to back. ``pss_vectors.py`` builds SSBs with py3gpp through ``ffwave`` at the SSB rate, passes them through the ingress model without a decimation stage to obtain search-rate samples with block exponents, and writes the expected output beats from the PSS search of the reference model (``ffmodel.pss``). The testbench presents one sample every 12 cycles (240 kHz) or every 96 cycles (30 kHz), compares every output beat bit for bit, and checks from the RTL output that the strongest lag of the cell's N_ID2 lies within one lag of the known PSS start (by the relation of lag and SSB-rate index above), is a local maximum over four lags either side, and carries a hypothesis within a quarter subcarrier of the applied offset.
 
 .. list-table::
    :header-rows: 1
@@ -339,9 +339,11 @@ The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, w
      - ``out_ready_i`` low for 12,000 cycles, at least one ``overflow_o`` pulse, and exactly the blocks that the overflow rule drops are missing
    * - reset
      - reset in mid-traffic, no handshake offered during reset, idle in reset, the beats sent before it match the expectation, and the next case presents its first sample in the first cycle after reset
+   * - index wraps
+     - six blocks at 240 kHz starting just below the wrap of the 32-bit SSB-rate index, and six starting just below the wrap of the search-rate index, bit-exact across both
 
 ``make test-pss`` runs all cases with RX2 and ``make test-pss-rx1`` without it, both in Verilator with random initial state and assertions on (about 2 s of simulation each). ``make test-pss-icarus`` runs a short budget case and the two-cell case in Icarus. All three pass. The vector log lists the model's own peak for every case beside the known timing and offset.
 
 Eight one-line faults put into the RTL by hand were each caught: the tie rule of the maximum, the peak measure of the spectrum, the bank address of a shifted read, the product rounding increment, the stall of a region waiting for readout, the read-port priority of the power pipeline, the overflow distance and the history rule of the collector. The read-port priority and the history rule were caught only after the slow-consumer and index-jump cases had been added for them.
 
-Verilator lint with ``-Wall`` and slang accept both builds of the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit has not been synthesized or timed, it is not yet instantiated at the top level, and the candidate manager that consumes its output does not exist yet.
+Verilator lint with ``-Wall`` and slang accept both builds of the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it. ``make test-pss-spectra`` reads ``ff_pss_spectra_pkg`` as data and checks every entry against an FFT of py3gpp's ``nrPSS``, independently of the table generator.

@@ -1,16 +1,32 @@
 """python -m ffmodel PROGRAM --out DIR: expected records, soft bits and registers of a case."""
 
 import argparse
+import json
 import os
 import sys
 
-from .block import ModelError, run_file
+from .block import ModelError, run_program
+
+
+def event_sample(program, name):
+    """Timebase of a named event of the program, or a number given directly."""
+    events = program.get("events", {})
+    if name in events:
+        return int(events[name])
+    try:
+        return int(name, 0)
+    except ValueError:
+        raise ModelError(f"the program has no event '{name}' (events: {', '.join(events) or 'none'})") from None
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="ffmodel")
     parser.add_argument("program", help="program.json written by ffwave")
     parser.add_argument("--out", required=True, help="folder for the expected files")
+    parser.add_argument("--abort", metavar="EVENT", action="append", default=[],
+                        help="firmware writes CTRL.ABORT at this event (a name of the program's events or a sample)")
+    parser.add_argument("--enable-clear", metavar="EVENT", action="append", default=[],
+                        help="firmware clears CTRL.ENABLE at this event and sets it again after the completion")
     parser.add_argument("--verbose", action="store_true", help="print every candidate and note")
     args = parser.parse_args(argv)
     for name in ("records.hex", "soft.hex", "registers.hex", "notes.txt"):
@@ -18,7 +34,13 @@ def main(argv=None):
         if os.path.exists(stale):
             os.remove(stale)
     try:
-        expected = run_file(args.program, args.out)
+        with open(args.program, encoding="utf-8") as handle:
+            program = json.load(handle)
+        actions = list(program.get("actions", []))
+        for kind, names in (("abort", args.abort), ("enable_clear", args.enable_clear)):
+            actions.extend({"action": kind, "at": event_sample(program, name)} for name in names)
+        program["actions"] = actions
+        expected = run_program(program, os.path.dirname(os.path.abspath(args.program)), args.out)
     except (ModelError, OSError, ValueError, KeyError) as error:
         print(f"ffmodel: {error}", file=sys.stderr)
         return 1

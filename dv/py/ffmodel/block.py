@@ -4,7 +4,9 @@ import json
 import os
 from dataclasses import dataclass, field
 
-from . import beats, ingress, jobs, meas, ring, tracking
+import numpy as np
+
+from . import beats, ingress, jobs, meas, ring, search, tracking
 from .chain import END_REPORTED, Settings, process
 from .records import cell_record, completion_record, soft_bytes, status_name
 from .registers import REGISTERS, RegisterFile
@@ -18,6 +20,13 @@ STATUS_IDLE = 0x10
 FIRST_JOB_CYCLES = 1536
 REJECTED_JOB_CYCLES = 1536
 TRACKING_JOB_CYCLES = tracking.TURN_CYCLES
+# an abort is taken within this many cycles of the sample at which the
+# testbench acts (a register read and the write of CTRL)
+ABORT_CYCLES = 64
+# firmware sets ENABLE again within this many cycles of the completion of the
+# job in which it cleared it (a poll every 2,000 cycles and a wait of 3,100)
+RESUME_CYCLES = 8192
+ACTIONS = ("abort", "enable_clear")
 
 
 @dataclass
@@ -32,10 +41,28 @@ class Expected:
 class Stream:
     """The input beats and the ingress output around the windows that need it."""
 
-    def __init__(self, path, antennas):
+    def __init__(self, path, antennas, dropped=()):
         self.path = path
         self.antennas = antennas
         self._samples = None
+        self.dropped = np.unique(np.asarray(dropped, dtype=np.int64))
+
+    def drops_between(self, begin, end):
+        """A dropped beat carries an input sample from begin to end."""
+        beats = self.dropped
+        if beats.size == 0:
+            return False
+        low = int(np.searchsorted(beats, begin // 2))
+        return low < beats.size and 2 * int(beats[low]) < end
+
+    def received(self, begin, end):
+        """Received flags of the beats of input samples begin to end (begin even), or None."""
+        if not self.drops_between(begin, end):
+            return None
+        flags = np.ones((end - begin) // 2, dtype=bool)
+        inside = self.dropped[(2 * self.dropped >= begin) & (2 * self.dropped < end)]
+        flags[(inside - begin // 2)] = False
+        return flags
 
     @property
     def samples(self):
@@ -47,21 +74,28 @@ class Stream:
     def length(self):
         return self.samples.shape[1]
 
-    def window(self, job, headroom, window_first, window_last):
-        """Ring contents of a window, with the ingress started just early enough for it."""
+    def window(self, job, headroom, window_first, window_last, run_start=None):
+        """Ring contents of a window, with the ingress started just early enough for it.
+
+        A dropped beat in the warm-up sends the ingress back to its warm-up, so
+        with a drop near the window the ingress starts where the block started
+        it: at run_start, or for a tracking window at its open time.
+        """
         scale = 1 << job.dec_stages
         first_block = window_first >> 8
         start = 256 * first_block * scale - ingress.warmup_samples(job.dec_stages)
+        end = window_last * scale + 2 - (window_last * scale) % 2
+        if self.drops_between(min(start, run_start if run_start is not None else start), end):
+            start = run_start if run_start is not None else start - tracking.OPEN_LEAD
         if start < 0:
             raise ModelError(f"window at SSB-rate index {window_first} is too close to the stream start "
                              f"for the ingress warm-up")
         start -= start % 2
-        end = window_last * scale + 2 - (window_last * scale) % 2
         if end > self.length:
             raise ModelError(f"window ending at SSB-rate index {window_last} runs past the stream "
                              f"({self.length} input samples)")
         out = ingress.run(self.samples[:, start:end], start, job.dec_stages, job.nco_step,
-                          job.exp_floor, headroom, self.antennas)
+                          job.exp_floor, headroom, self.antennas, received=self.received(start, end))
         held = ring.window(out["ssb_index"], out["ssb_exp"], out["ssb_bad"], out["ssb_mantissa"],
                            window_first, window_last)
         if held["status"] == "incomplete":
@@ -82,10 +116,12 @@ class BlockModel:
         self.registers = RegisterFile(self.build)
         for offset, value in program.get("registers", []):
             self.registers.write(int(offset), int(value))
-        self.stream = Stream(os.path.join(base_dir, program["beats"]), self.antennas)
+        self.stream = Stream(os.path.join(base_dir, program["beats"]), self.antennas,
+                             program.get("dropped_beats", ()))
+        self.actions = actions_of(program)
         self.expected = Expected()
         self.res_index = self.registers.get("RES_PI")
-        self.counters = {"CNT_OVERRUN": 0}
+        self.counters = {"CNT_OVERRUN": 0, "CNT_BEAT_DROP": int(self.stream.dropped.size)}
         self.saturation_seen = 0
         self.rejected = 0
         self.start_low = 0
@@ -118,30 +154,122 @@ class BlockModel:
     def run_job(self, job):
         counts = {"created": 0, "reported": 0, "failed": 0, "duplicate": 0, "dropped": 0,
                   "aborted": 0, "retired": 0, "skipped": 0}
+        status = job.status
+        start_low = self.start_low
+        start_high = start_low + self.samples(job, self.start_cycles) + tracking.BURST_SAMPLES
+        self.discard_abort(job, start_low)
         if job.status != jobs.STATUS_DONE:
             self.rejected += 1
             self.expected.notes.append(f"job {job.job_id} at ring index {job.ring_index}: "
                                        f"{status_name(job.status)} ({job.reason})")
+            end_high = start_high + self.samples(job, REJECTED_JOB_CYCLES)
+            self.refuse_abort(job, start_low, end_high)
             self.start_cycles += REJECTED_JOB_CYCLES
+            end_low = start_low
+        elif job.search:
+            status, end_low, end_high = self.run_search(job, counts, start_high)
         else:
-            self.run_tracking(job, counts)
-        values, masks = completion_record(job, counts)
+            end_low, end_high = self.run_tracking(job, counts, start_high)
+        self.apply_enable_clear(job, start_high, end_low, end_high)
+        values, masks = completion_record(job, counts, status)
         self.expected.records.append((values, masks))
         self.res_index = (self.res_index + 1) % self.registers.get("RES_SIZE")
 
-    def run_tracking(self, job, counts):
+    def run_tracking(self, job, counts, start_high):
         settings = self.settings(job)
         headroom = self.registers.get("INGRESS") & 0x7
         try:
-            start_high = self.start_low + tracking.input_samples(job, self.start_cycles) + tracking.BURST_SAMPLES
             schedule = tracking.Schedule(job, self.registers.ssb_table, settings.half_range,
                                          self.start_low, start_high)
+            end_high = schedule.last_sample + self.samples(job, TRACKING_JOB_CYCLES)
+            self.refuse_abort(job, self.start_low, end_high)
             self.run_schedule(job, schedule, settings, headroom, counts)
         except tracking.ScheduleError as error:
             raise ModelError(str(error)) from error
         counts["skipped"] += schedule.skipped
         self.start_low = max(self.start_low, schedule.last_sample)
         self.start_cycles = TRACKING_JOB_CYCLES
+        return schedule.last_sample, end_high
+
+    def run_search(self, job, counts, start_high):
+        settings = self.settings(job)
+        headroom = self.registers.get("INGRESS") & 0x7
+        abort = self.pending("abort")
+        bracket = None
+        if abort is not None:
+            bracket = (abort, abort + self.samples(job, ABORT_CYCLES) + tracking.BURST_SAMPLES)
+        try:
+            result = search.SearchJob(self, job, settings, headroom).run(self.start_low, start_high, bracket)
+        except search.SearchError as error:
+            raise ModelError(str(error)) from error
+        status = jobs.STATUS_DONE
+        if result.abort == "taken":
+            status = jobs.STATUS_ABORTED
+            self.actions.remove(("abort", abort))
+            self.expected.notes.append(f"job {job.job_id} aborted at {abort}")
+        elif result.abort == "before":
+            self.actions.remove(("abort", abort))
+            self.expected.notes.append(f"abort at {abort} discarded because no job was active")
+        counts.update(result.counts)
+        self.saturation_seen += result.saturated
+        self.counters["CNT_OVERRUN"] += result.overrun
+        self.expected.notes.extend(f"job {job.job_id}: {note}" for note in result.notes)
+        for report in result.reports:
+            cand = report["cand"]
+            out = report["out"]
+            point_job = search.SearchJob.point_job_of(job, cand.extra["point"])
+            self.expected.candidates.append((job.job_id, cand, out))
+            timing = record_timing(out["sync"]["fine_timing"], cand.extra["expected"], job.dec_stages)
+            rsrp, rssi, sinr, count = self.meas_table.update(measurement_input(cand, out),
+                                                              measurement_job(point_job))
+            fields = {"rsrp": rsrp, "rssi": rssi, "sinr": sinr, "count": count}
+            cand.extra["slot"] = report["slot"]
+            values, masks = cell_record(point_job, cand, out, timing, fields, self.res_index)
+            self.expected.records.append((values, masks))
+            self.expected.soft.append(soft_bytes(out["dmrs"]["soft"]))
+            self.res_index = (self.res_index + 1) % self.registers.get("RES_SIZE")
+        # the completion follows the last point's drain, which the timing bounds enclose
+        self.start_low = max(self.start_low, result.end)
+        rate = jobs.SCS_KHZ[job.scs] * 256 << job.dec_stages
+        self.start_cycles = TRACKING_JOB_CYCLES + -(-(result.end_high - result.end) * tracking.CLOCK_KHZ // rate)
+        return status, result.end, result.end_high + self.samples(job, TRACKING_JOB_CYCLES)
+
+    # firmware actions at stream samples
+    @staticmethod
+    def samples(job, cycles):
+        """Input samples in a number of cycles at the job's rate, or at the highest rate of the
+        stream (one beat every 3 cycles) for a descriptor whose rate is not valid."""
+        if job.scs not in jobs.SCS_KHZ or job.dec_stages > 6:
+            return -(-2 * cycles // 3)
+        return tracking.input_samples(job, cycles)
+
+    def pending(self, kind):
+        times = [at for name, at in self.actions if name == kind]
+        return min(times) if times else None
+
+    def discard_abort(self, job, start_low):
+        """An abort between two jobs finds no job active and is discarded."""
+        at = self.pending("abort")
+        if at is not None and at + self.samples(job, ABORT_CYCLES) + tracking.BURST_SAMPLES < start_low:
+            self.actions.remove(("abort", at))
+            self.expected.notes.append(f"abort at {at} discarded before job {job.job_id}")
+
+    def refuse_abort(self, job, start_low, end_high):
+        at = self.pending("abort")
+        if at is not None and at <= end_high:
+            raise ModelError(f"abort at {at} may fall in job {job.job_id}, and the model aborts search jobs only")
+
+    def apply_enable_clear(self, job, start_high, end_low, end_high):
+        """ENABLE cleared while a job runs: the job completes, and the next job waits for ENABLE."""
+        at = self.pending("enable_clear")
+        if at is None or at > end_high:
+            return
+        if at < start_high or at >= end_low:
+            raise ModelError(f"ENABLE cleared at {at}, which may fall outside job {job.job_id} "
+                             f"(from {start_high} to {end_low})")
+        self.actions.remove(("enable_clear", at))
+        self.expected.notes.append(f"ENABLE cleared at {at} in job {job.job_id}")
+        self.start_cycles += RESUME_CYCLES
 
     def run_schedule(self, job, schedule, settings, headroom, counts):
         for cand in schedule.candidates():
@@ -176,7 +304,7 @@ class BlockModel:
         final = []
         final.append(("JOB_CI", (job_ci + posted) % job_size, FULL))
         final.append(("RES_PI", self.res_index, FULL))
-        final.append(("CNT_BEAT_DROP", 0, FULL))
+        final.append(("CNT_BEAT_DROP", self.counters["CNT_BEAT_DROP"], FULL))
         final.append(("CNT_OVERRUN", self.counters["CNT_OVERRUN"], FULL))
         final.append(("CNT_BUS_ERROR", 0, FULL))
         # no job held, nothing prefetched or in flight once every posted job has completed
@@ -184,6 +312,17 @@ class BlockModel:
         # the ingress runs longer than the windows by a cycle-dependent margin
         final.append(("CNT_SATURATION", self.saturation_seen, 0))
         self.expected.registers = final
+
+
+def actions_of(program):
+    """Firmware actions as (kind, timebase) pairs, in time order."""
+    out = []
+    for action in program.get("actions", []):
+        kind = action["action"]
+        if kind not in ACTIONS:
+            raise ModelError(f"unknown action {kind}; the model knows {', '.join(ACTIONS)}")
+        out.append((kind, int(action["at"])))
+    return sorted(out, key=lambda pair: pair[1])
 
 
 def record_timing(fine, expected, stages):
@@ -231,10 +370,14 @@ def write_expected(expected, out_dir):
         handle.writelines(f"{note}\n" for note in expected.notes)
 
 
-def run_file(program_path, out_dir):
-    with open(program_path, encoding="utf-8") as handle:
-        program = json.load(handle)
-    model = BlockModel(program, os.path.dirname(os.path.abspath(program_path)))
+def run_program(program, base_dir, out_dir):
+    model = BlockModel(program, base_dir)
     expected = model.run()
     write_expected(expected, out_dir)
     return expected
+
+
+def run_file(program_path, out_dir):
+    with open(program_path, encoding="utf-8") as handle:
+        program = json.load(handle)
+    return run_program(program, os.path.dirname(os.path.abspath(program_path)), out_dir)

@@ -331,3 +331,15 @@ def _halfband_kernel(taps):
         kernel[2 * k_count - 2 - 2 * i] = h / 65536.0
         kernel[2 * k_count + 2 * i] = h / 65536.0
     return kernel
+
+
+def search_float(ssb_index, z):
+    """Floating-point search stage on a contiguous SSB-rate stream from ingress_float.
+
+    Returns (search_index, complex values [ant, n]) for the even SSB-rate indices.
+    """
+    kernel = _halfband_kernel(HALFBAND_LONG)
+    z = np.asarray(z, dtype=complex)
+    filtered = np.stack([np.convolve(row, kernel)[: row.size] for row in z])
+    keep = (np.asarray(ssb_index) & 1) == 0
+    return np.asarray(ssb_index)[keep] >> 1, filtered[:, keep]

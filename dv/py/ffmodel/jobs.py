@@ -57,6 +57,11 @@ class Job:
     cells_wanted: int = 0
     start: int = 0
     cells: list = field(default_factory=list)
+    raster_count: int = 0
+    raster_nco_step: int = 0
+    raster_phase_step: int = 0
+    window_offset: int = 0
+    window_length: int = 0
     status: int = STATUS_DONE
     reason: str = ""
 
@@ -75,6 +80,10 @@ class Job:
     def period_input_samples(self):
         """P = period in ms x 3,840 x 2^mu x 2^D."""
         return self.period_ms * 3840 * (1 << self.mu) * (1 << self.dec_stages)
+
+    @property
+    def search(self):
+        return self.job_type in (INITIAL, NEIGHBOUR)
 
 
 def decode(words, ring_index, build):
@@ -137,8 +146,21 @@ def decode(words, ring_index, build):
             if tracked.ssb_index >= table_length:
                 reasons.append(f"SSB_INDEX of cell {cell}")
             job.cells.append(tracked)
-    if job.job_type == INITIAL and words[6] & 0xFFFF == 0:
-        reasons.append("RASTER_COUNT")
+    if job.job_type == INITIAL:
+        job.raster_count = words[6] & 0xFFFF
+        job.raster_nco_step = signed(words[7], 32)
+        job.raster_phase_step = words[8] & 0xFFFF
+        if job.raster_count == 0:
+            reasons.append("RASTER_COUNT")
+    if job.job_type == NEIGHBOUR:
+        job.raster_count = 1
+        job.window_offset = words[6] & 0xFF_FFFF
+        job.window_length = words[7] & 0xFF_FFFF
+        # the window is checked against the period of the SCS and PERIOD codes as written
+        if job.window_length == 0:
+            reasons.append("WINDOW_LENGTH")
+        elif job.window_offset + job.window_length > 19200 << ((w1 >> 10 & 0x7) + (w1 & 0x7)):
+            reasons.append("WINDOW_OFFSET + WINDOW_LENGTH")
 
     if reasons:
         job.status = STATUS_MALFORMED
@@ -149,7 +171,4 @@ def decode(words, ring_index, build):
     elif job.scs in (3, 4) and not build["fr2"]:
         job.status = STATUS_UNSUPPORTED
         job.reason = "FR2 numerology without FR2"
-    elif job.job_type in (INITIAL, NEIGHBOUR):
-        job.status = STATUS_UNSUPPORTED
-        job.reason = "search not built"
     return job

@@ -12,10 +12,12 @@ def _saturate(value):
     return min(COUNT_MAX, value)
 
 
-def completion_record(job, counts):
+def completion_record(job, counts, status=None):
+    """Completion words and masks; status defaults to the one the descriptor decoded to."""
     values = [0] * WORDS
     masks = [FULL] * WORDS
-    values[0] = COMPLETION | (job.status << 4) | (job.job_id << 16)
+    status = job.status if status is None else status
+    values[0] = COMPLETION | (status << 4) | (job.job_id << 16)
     values[1] = _saturate(counts["created"]) | _saturate(counts["reported"]) << 16
     values[2] = _saturate(counts["failed"]) | _saturate(counts["duplicate"]) << 16
     values[3] = _saturate(counts["dropped"]) | _saturate(counts["aborted"]) << 16

@@ -22,8 +22,8 @@ CASE = {
         {"type": "tracking", "job_id": 21, "num_periods": 2, "exp_floor": 4,
          "cells": [{"cell": 0, "ssb_index": 0}, {"cell": 0, "ssb_index": 3}, {"cell": 1, "ssb_index": 5}]},
         {"type": "raw", "job_id": 22, "words": {"0": 0x0016_0004, "1": 0x0100_0000}},
-        {"type": "initial", "job_id": 23},
-        {"type": "neighbour", "job_id": 24},
+        {"type": "initial", "job_id": 23, "raster_count": 0},
+        {"type": "neighbour", "job_id": 24, "window_offset": 100},
         {"type": "tracking", "job_id": 25, "cells": [{"cell": 0, "ssb_index": 0}], "set_bits": {"0": 0x10}},
         {"type": "tracking", "job_id": 26, "cells": [{"cell": 0, "ssb_index": 0}], "words": {"1": 0x0100_0005}},
         {"type": "tracking", "job_id": 27, "cells": [{"cell": 0, "ssb_index": 0}], "words": {"6": 9}},
@@ -32,7 +32,7 @@ CASE = {
          "words": {"8": 211 | 9 << 16}},
     ],
 }
-EXPECTED_STATUS = {21: 0, 22: 2, 23: 3, 24: 3, 25: 2, 26: 2, 27: 2, 28: 2, 29: 0}
+EXPECTED_STATUS = {21: 0, 22: 2, 23: 2, 24: 2, 25: 2, 26: 2, 27: 2, 28: 2, 29: 0}
 
 
 def read_records(path):

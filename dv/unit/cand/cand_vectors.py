@@ -1,14 +1,17 @@
 #!/usr/bin/env python3
-"""Candidate manager test cases and their expected dispatches.
+"""Candidate manager test cases with the dispatches expected by the reference model.
 
 usage: cand_vectors.py OUT full|short
 """
 
+import pathlib
 import sys
 
 import numpy as np
 
-import cand_model as cm
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "py"))
+
+from ffmodel import cand as cm  # noqa: E402
 
 MASK32 = (1 << 32) - 1
 NOISE = float(1 << 22)
@@ -50,7 +53,7 @@ class Case:
 
     # stimulus
     def block_powers(self, index, cells, exp_floor):
-        """true lag powers [3][128] and hypotheses for the block at search index"""
+        """true lag powers [3][128] and hypotheses for the block at search index, before the wrap"""
         value = self.rng.exponential(NOISE, size=(3, LAGS))
         hyp = self.rng.integers(0, 5, size=(3, LAGS))
         lag_index = index + np.arange(LAGS)
@@ -91,8 +94,8 @@ class Case:
         return regions
 
     def send_block(self, block, cells, run=True):
+        regions = self.block_powers(block * 128, cells, int(self.rng.integers(0, 3)))
         index = (block * 128) & MASK32
-        regions = self.block_powers(index, cells, int(self.rng.integers(0, 3)))
         self.lines.append("block %x" % index)
         for n in range(3):
             e, power, hyp = regions[n]
@@ -435,6 +438,80 @@ def case_retries(rng):
     return case
 
 
+def case_wrap(rng, name, base):
+    """Cells on both sides of an index wrap, and a retry whose occurrence wraps."""
+    case = Case(name, rng, budget=1, dominance=60)
+    case.run()
+    before = Cell(0, base - 701, 40.0)
+    after = Cell(1, base + 1001, 40.0)
+    cells = [before, after]
+    period = case.cfg["period"]
+    case.burst(0, cells, before=6, length=16)
+    timings = sorted(d["coarse_timing"] for d in case.model.dispatched)
+    require(timings == sorted(c.position & MASK32 for c in cells),
+            "both cells dispatched at their wrapped timing")
+
+    def first(k, d):
+        if d["nid2"] == 0:
+            return {"code": cm.END_IDENTITY}
+        return {}
+    case.answer_all(first)
+    case.check()
+    case.burst(1, cells, before=6, length=16)
+    retries = [d for d in case.model.dispatched if d["retry"]]
+    require(len(retries) == 1 and retries[0]["coarse_timing"] == (before.position + period) & MASK32,
+            "the retry keeps its timing across the wrap")
+    case.answer_all(reported)
+    case.stop()
+    case.check()
+    return case
+
+
+def case_clear_waiting(rng):
+    """A clear while the block holding a peak still waits for its dominance test."""
+    case = Case("clear_waiting", rng)
+    case.run()
+    cell = Cell(1, 4001, 40.0)
+    start = cell.position // 256 - 4
+    last = ((cell.position + 27) // 2) >> 7
+    case.burst(0, [cell], before=4, length=last - start + 1)
+    require(len(case.model.dispatched) == 0, "the peak is not judged before its next block")
+    case.clear()
+    case.noise_blocks(last + 1, 4)
+    require(len(case.model.dispatched) == 0, "a clear discards the waiting block")
+    case.burst(1, [cell], before=4, length=14)
+    require(len(case.model.dispatched) == 1, "the cell is found again after the clear")
+    case.answer_all(reported)
+    case.stop()
+    case.check()
+    return case
+
+
+def case_retry_after_jump(rng):
+    """A retry due in the first block after a jump, with a new peak in the same block."""
+    case = Case("retry_after_jump", rng, budget=1, dominance=60)
+    case.run()
+    period = case.cfg["period"]
+    a = Cell(0, 6001 + 300, 40.0)
+    c = Cell(2, 6001 + 100, 40.0)
+    case.burst(0, [a], before=4, length=14)
+    require(len(case.model.dispatched) == 1, "first dispatch")
+    case.answer_all(lambda k, d: {"code": cm.END_IDENTITY})
+    case.check()
+    case.stop()
+    case.run()
+    first = (c.position + period) // 256
+    require(((c.position + period + 27) // 2) >> 7 == first, "the new peak lies in the first block")
+    case.burst(1, [a, c], before=0, length=12)
+    tail = case.model.dispatched[1:]
+    require([d["retry"] for d in tail] == [1, 0] and tail[1]["nid2"] == 2,
+            "the retry scanned at the first block end leaves ahead of the new peak")
+    case.answer_all(reported)
+    case.stop()
+    case.check()
+    return case
+
+
 def case_early(rng):
     case = Case("early", rng, wanted=2, slots=1, dominance=60)
     case.run()
@@ -522,11 +599,13 @@ def main():
     mode = sys.argv[2]
     rng = np.random.default_rng(20240611)
     if mode == "short":
-        cases = [case_two_cells(rng), case_r4(rng), case_retries(rng), case_reset(rng)]
+        cases = [case_two_cells(rng), case_r4(rng), case_retries(rng),
+                 case_wrap(rng, "search_index_wrap", 1 << 33), case_reset(rng)]
     else:
         cases = [case_two_cells(rng), case_dominance(rng), case_sidelobes(rng), case_slots(rng),
-                 case_r4(rng), case_stale(rng), case_retries(rng), case_early(rng),
-                 case_budget(rng), case_reset(rng)]
+                 case_r4(rng), case_stale(rng), case_retries(rng),
+                 case_wrap(rng, "ssb_index_wrap", 1 << 32), case_wrap(rng, "search_index_wrap", 1 << 33),
+                 case_clear_waiting(rng), case_retry_after_jump(rng), case_early(rng), case_budget(rng), case_reset(rng)]
         for seed in range(6):
             cases.append(case_random(rng, "random%d" % seed, 5))
     for case in cases:

@@ -9,7 +9,7 @@ CAND_RTL := $(RTL_DIR)/ff_pss_pkg.sv \
   $(RTL_DIR)/ff_cand_list.sv \
   $(RTL_DIR)/ff_cand_mgr.sv
 CAND_SRCS := $(PKG_SRCS) $(CAND_RTL) $(CAND_DIR)/tb_ff_cand_mgr.sv
-CAND_PY := $(CAND_DIR)/cand_vectors.py $(CAND_DIR)/cand_model.py
+CAND_PY := $(CAND_DIR)/cand_vectors.py $(wildcard dv/py/ffmodel/*.py)
 CAND_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
 UNIT_TESTS += test-cand test-cand-icarus

@@ -21,13 +21,13 @@ PSS_RTL := $(RTL_DIR)/ff_pss_pkg.sv \
   $(RTL_DIR)/ff_pss_result.sv \
   $(RTL_DIR)/ff_pss_search.sv
 PSS_SRCS := $(PKG_SRCS) $(PSS_RTL) $(PSS_DIR)/tb_ff_pss_search.sv
-PSS_PY := $(PSS_DIR)/pss_vectors.py $(PSS_DIR)/pss_model.py scripts/gen_pss_spectra.py \
-  dv/unit/fine_sync/ssb_cases.py $(wildcard dv/py/ffmodel/*.py) $(wildcard dv/py/ffwave/*.py)
+PSS_PY := $(PSS_DIR)/pss_vectors.py dv/unit/fine_sync/ssb_cases.py \
+  $(wildcard dv/py/ffmodel/*.py) $(wildcard dv/py/ffwave/*.py)
 PSS_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
-UNIT_TESTS += test-pss test-pss-rx1 test-pss-icarus
+UNIT_TESTS += test-pss test-pss-rx1 test-pss-icarus test-pss-spectra
 
-.PHONY: test-pss test-pss-rx1 test-pss-icarus
+.PHONY: test-pss test-pss-rx1 test-pss-icarus test-pss-spectra
 
 # the vector log lists the model's peak against the known timing and offset of every case
 $(PSS_BUILD)/cases_rx2.txt: $(PSS_PY)
@@ -68,3 +68,9 @@ test-pss-rx1: $(PSS_BUILD)/rx1/Vtb $(PSS_BUILD)/cases_rx1.txt
 test-pss-icarus: $(PSS_BUILD)/icarus/tb.vvp $(PSS_BUILD)/cases_short.txt
 	@$(RUN_TEST) test-pss-icarus $(PSS_BUILD)/test-pss-icarus.log vvp -n \
 	  $(PSS_BUILD)/icarus/tb.vvp +cases=$(PSS_BUILD)/cases_short.txt
+
+# the stored spectra against an FFT of py3gpp's nrPSS, with the package read as data
+test-pss-spectra:
+	@mkdir -p $(PSS_BUILD)
+	@$(RUN_TEST) test-pss-spectra $(PSS_BUILD)/test-pss-spectra.log \
+	  $(PYTHON) $(PSS_DIR)/check_spectra.py $(RTL_DIR)/ff_pss_spectra_pkg.sv

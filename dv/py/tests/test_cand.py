@@ -1,0 +1,163 @@
+import unittest
+
+import numpy as np
+
+from ffmodel import cand
+
+NOISE = float(1 << 22)
+PERIOD = 19200
+
+
+def regions(rng, index, cells=(), exp=2):
+    """Three regions of exponential noise with cells as (nid2, SSB-rate start, power over noise, hyp)."""
+    out = []
+    for nid2 in range(3):
+        value = rng.exponential(NOISE, 128)
+        hyp = np.full(128, 2)
+        for cell_nid2, start, power, cell_hyp in cells:
+            lag = (start + 27) // 2 - index
+            if cell_nid2 == nid2 and 0 <= lag < 128:
+                value[lag] += power * NOISE
+                hyp[lag] = cell_hyp
+        out.append((exp, np.floor(value / 4.0 ** exp).astype(np.int64), hyp))
+    return out
+
+
+def run(model, rng, blocks, cells, float_model=False, slots=8):
+    for block in blocks:
+        index = 128 * block
+        data = regions(rng, index, cells)
+        if float_model:
+            data = [(0, power.astype(float) * 4.0 ** exp, hyp) for exp, power, hyp in data]
+        model.block(index, data)
+        model.take(slots)
+    model.stop()
+    model.take(slots)
+
+
+class LevelTest(unittest.TestCase):
+    def test_examples(self):
+        self.assertEqual(cand.level(0, 5), 0)
+        self.assertEqual(cand.level(1, 0), 0)
+        self.assertEqual(cand.level(3, 0), 384)
+        self.assertEqual(cand.level(1 << 31, 1), 256 * 33)
+
+    def test_monotonic(self):
+        rng = np.random.default_rng(1)
+        values = sorted(int(v) for v in rng.integers(1, 1 << 32, 5000))
+        levels = [cand.level(v, 3) for v in values]
+        self.assertEqual(levels, sorted(levels))
+        for v in values[::50]:
+            self.assertLess(abs(cand.level(v, 3) - 256 * (np.log2(v) + 6)), 23)
+
+    def test_metric(self):
+        self.assertEqual(cand.metric_of(1000, 1000), 256)
+        self.assertEqual(cand.metric_of(1256, 1000), 512)
+        self.assertEqual(cand.metric_of(0, 3000), 0)
+        self.assertEqual(cand.metric_of(5000, 0), 65535)
+
+
+class FloorTest(unittest.TestCase):
+    def test_noise_floor_settles(self):
+        # with the clip at twice the floor, exponential noise settles where f = 1 - exp(-2 f)
+        settled = 0.8
+        for _ in range(50):
+            settled = 1 - np.exp(-2 * settled)
+        rng = np.random.default_rng(2)
+        model = cand.CandModel(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
+        run(model, rng, range(100, 260), [])
+        for floor in model.floor:
+            self.assertTrue(floor.valid)
+            value = floor.value * 4.0 ** floor.exp / NOISE
+            self.assertLess(abs(value - settled), 0.04)
+            self.assertTrue(floor.value >> 30 or floor.exp == 0)
+        self.assertEqual(model.dispatched, [])
+
+    def test_new_floor_normalized(self):
+        floor = cand.Floor()
+        floor.update(5, 3)
+        self.assertEqual((floor.value, floor.exp), (5 << 6, 0))
+        floor.update(0, 0)
+        self.assertTrue(floor.valid)
+
+
+class ListTest(unittest.TestCase):
+    def test_cell_dispatched_with_timing_and_cfo(self):
+        rng = np.random.default_rng(3)
+        model = cand.CandModel(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
+        run(model, rng, range(8, 30), [(1, 4001, 40.0, 4)])
+        self.assertEqual([(d["nid2"], d["coarse_timing"], d["coarse_cfo"], d["retry"]) for d in model.dispatched],
+                         [(1, 4001, 4096, 0)])
+
+    def test_merge_and_confirm(self):
+        rng = np.random.default_rng(4)
+        model = cand.CandModel(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
+        cells = [(0, 3001, 40.0, 2)]
+        run(model, rng, range(10, 30), cells)
+        tag = model.dispatched[0]["tag"]
+        model.outcome(tag, 1, cand.END_REPORTED, nid1=5)
+        # the next burst, 10 samples later: the confirmed entry absorbs the peak
+        shifted = [(0, 3001 + PERIOD + 10, 40.0, 2)]
+        run(model, rng, range(10 + PERIOD // 256, 30 + PERIOD // 256), shifted)
+        self.assertEqual(len(model.dispatched), 1)
+        nid2, entry = model.find(tag)
+        self.assertEqual(entry.state, cand.CONFIRMED)
+        self.assertGreater(entry.metric, model.dispatched[0]["metric"])
+
+    def test_busy_entries_are_never_replaced(self):
+        rng = np.random.default_rng(5)
+        model = cand.CandModel(0x0C00, 0x1000, 60, 15, PERIOD, 1, 0)
+        cells = [(0, 2 * (128 * (10 + i // 2) + (40 if i % 2 else 100)) - 27, 200.0 - 10 * i, 2) for i in range(16)]
+        run(model, rng, range(8, 22), cells, slots=16)
+        self.assertEqual(len(model.dispatched), 16)
+        tags = {d["tag"] for d in model.dispatched}
+        stronger = [(0, 2 * (128 * 9 + 70) - 27, 400.0, 2)]
+        run(model, rng, range(6, 22), stronger, slots=16)
+        self.assertEqual(len(model.dispatched), 16)
+        self.assertEqual({e.id + 0 for e in model.lists[0]}, set(range(16)))
+        self.assertEqual({16 * 0 + e.id for e in model.lists[0] if e.state == cand.BUSY}, tags)
+
+    def test_retry_and_retire(self):
+        rng = np.random.default_rng(6)
+        model = cand.CandModel(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
+        run(model, rng, range(20, 40), [(2, 6001, 40.0, 2)])
+        first = model.dispatched[0]
+        model.outcome(first["tag"], 1, cand.END_IDENTITY)
+        self.assertEqual(model.retired_count, 1)
+        run(model, rng, range(20 + PERIOD // 256, 40 + PERIOD // 256), [(2, 6001 + PERIOD, 40.0, 2)])
+        retry = model.dispatched[1]
+        self.assertEqual((retry["retry"], retry["coarse_timing"]), (1, 6001 + PERIOD))
+        self.assertEqual(model.retired_count, 0)
+        model.outcome(retry["tag"], 1, cand.END_DMRS)
+        self.assertEqual(model.retired_count, 1)
+        model.clear()
+        self.assertEqual(model.retired_count, 1)
+        model.start()
+        self.assertEqual(model.retired_count, 0)
+
+    def test_phase_tolerance_wraps(self):
+        model = cand.CandModel(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
+        model.lists[0][0].state = cand.WAITING
+        model.lists[0][0].phase = 3
+        model.lists[0][0].metric = 100
+        peak = cand.Peak(0, 20, 1 << 20, 0, 2, 0)
+        block = {"index": 0, "phase": PERIOD - 50, "bins": None}
+        model._update(block, peak, cand.level(1 << 20, 0))
+        self.assertGreater(model.lists[0][0].metric, 100)
+
+
+class FloatTest(unittest.TestCase):
+    def test_same_dispatches(self):
+        cells = [(0, 3001, 30.0, 1), (1, 4201, 60.0, 3), (2, 5001, 200.0, 2)]
+        fixed = cand.CandModel(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
+        floating = cand.CandFloat(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
+        run(fixed, np.random.default_rng(7), range(8, 30), cells)
+        run(floating, np.random.default_rng(7), range(8, 30), cells, float_model=True)
+        key = [(d["tag"], d["coarse_timing"], d["coarse_cfo"]) for d in fixed.dispatched]
+        self.assertEqual(key, [(d["tag"], d["coarse_timing"], d["coarse_cfo"]) for d in floating.dispatched])
+        for a, b in zip(fixed.dispatched, floating.dispatched):
+            self.assertLess(abs(np.log2(a["metric"] / b["metric"])), 0.05)
+
+
+if __name__ == "__main__":
+    unittest.main()
