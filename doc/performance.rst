@@ -1,7 +1,7 @@
 Performance
 ===========
 
-The quantization and detection targets rest on the candidate path: fine sync, the SSB demodulator, the SSS detector and the DMRS detector with their thresholds. They are measured on the reference model, whose bit-accurate mode follows the specification of every unit and whose floating-point mode runs the same algorithms without rounding, saturation or block scaling. The RTL of the same path is compared with the bit-accurate model on a subset of the same windows, so the figures apply to the RTL as long as that comparison holds. The scripts are in ``dv/perf``, the chain testbench in ``dv/chain``, and the make targets in ``dv/perf.mk``.
+The acceptance figures are measured on the reference model from the input sample stream. Every trial is one SSB burst in a stream at four times the SSB rate. The stream passes through the ingress (NCO, two halfband stages and block floating point), the PSS search and the candidate manager, and every dispatch runs through the candidate path of fine sync, the SSB demodulator, the SSS detector and the DMRS detector. The bit-accurate mode of the model follows the specification of every unit. The floating-point mode runs the same algorithms without rounding, saturation or block scaling. The RTL of the candidate path is compared with the bit-accurate model on the dispatches of the same streams. The scripts are in ``dv/perf``, the chain testbench in ``dv/chain``, and the make targets in ``dv/perf.mk``.
 
 Results
 -------
@@ -14,159 +14,210 @@ Results
      - Requirement
      - Measured
      - Make target
-   * - Quantization loss at 90% detection and 1% false alarm per window, two antennas
+   * - Quantization loss at 90% detection, two antennas
      - at most 0.5 dB
-     - −0.01 dB (bit-accurate −4.81 dB, floating-point −4.81 dB per-RE SNR)
+     - 0.00 dB (−0.47 dB per-RE SNR in both modes), at a false alarm of 0 in 10,000 streams
      - ``make perf-quant``
-   * - RTL bit-exact on 100 windows of the quantization set
-     - every output equal
-     - 100 of 100 windows, no mismatch in 111,331 fields
-     - ``make perf-rtl-exact``
-   * - Correct N_ID among detections at −3 dB, two antennas
+   * - Correct N_ID among reports at −3 dB, two antennas
      - at least 99%
-     - 100.00% (1,995 of 1,995)
+     - 100.00% (1,078 of 1,078)
      - ``make perf-detect``
-   * - Correct N_ID among detections at −3 dB, one antenna
+   * - Correct N_ID among reports at −3 dB, one antenna
      - at least 99%
-     - 98.56% (1,638 of 1,662), missed
+     - 99.33% (887 of 893)
      - ``make perf-detect``
    * - Residual CFO RMS at 0 dB, two antennas
      - at most 2% of the subcarrier spacing
-     - 0.488%
+     - 0.468%
      - ``make perf-detect``
    * - Residual CFO RMS at 0 dB, one antenna
      - at most 2% of the subcarrier spacing
-     - 0.697%
+     - 0.642%
      - ``make perf-detect``
+   * - FFT window never after the first path at 0 dB, two antennas
+     - no late window in 1,000 streams
+     - 0 late
+     - ``make perf-earliest``
+   * - The same with one antenna
+     - no late window in 1,000 streams
+     - 5 late, missed
+     - ``make perf-earliest``
+   * - RTL candidate path bit-exact on the dispatches of 100 streams of the quantization set
+     - every output equal
+     - 74 of 74 dispatches, no mismatch in 88,578 fields
+     - ``make perf-rtl-exact``
 
-The one-antenna accuracy misses its target. The requirement names no antenna count, and the reduced build has one antenna, so both counts are held to the same targets and ``make perf-detect`` fails on either.
+The false alarm lies below its 1% limit, not at it. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing in any of the 10,000 noise-only streams of either antenna count, so the rule below sets the three candidate thresholds to 0, and the detection figures are set by the search's dispatch threshold on a single burst. A measurement at 1% false alarm per window would need a lower dispatch threshold, which is a choice of operating point and is not made by these scripts.
 
-Test windows
+With one antenna the FFT window placement misses its target. Neither the rule nor the requirements name an antenna count, and the reduced build has one antenna, so both counts are held to the same targets.
+
+Test streams
 ------------
 
-Every trial is one candidate window. It is generated at the SSB rate with the functions of the waveform generator ``ffwave`` and the impairments of the verification section, in this order:
+Every trial is generated at the input rate with the functions of the waveform generator ``ffwave`` and the impairments of the verification section, in this order:
 
-1. an SSB with a random N_ID, a random i_SSB (L_max of 8) and 864 random PBCH bits, every RE at unit power,
-2. the per-symbol carrier phase of an SSB centre drawn between 3.3 and 4.2 GHz at 30 kHz, with SYMBOL_PHASE set by the rule of the interface specification,
+1. an SSB at 30 kHz with a random N_ID, a random i_SSB (L_max of 8) and 864 random PBCH bits, every RE at unit power,
+2. the per-symbol carrier phase of an SSB centre drawn between 3.3 and 4.2 GHz, with SYMBOL_PHASE set by the rule of the interface specification,
 3. per antenna, the three-path channel with paths at 0, 1 and 12 SSB-rate samples and an independent uniform phase per path,
-4. a carrier frequency offset drawn uniformly within ±1.25 subcarriers,
-5. complex white Gaussian noise per antenna at the per-RE SNR of the point,
+4. a carrier frequency offset drawn uniformly within ±1.25 subcarriers, and a raster offset of the SSB from the input DC drawn uniformly within ±10 MHz,
+5. complex white Gaussian noise over the whole input band, per antenna, at the per-RE SNR of the point,
 6. scaling to an RMS of 0.25 of full scale over signal and noise, and rounding to 16 bits.
 
-The stream of a window is 8 blocks long. The PSS starts at a random position in the third block, and the coarse timing differs from it by a random whole lag that keeps all three paths within the 16 lags on either side that fine sync searches. The PSS search is not built, so the coarse CFO of the candidate is taken as the nearest of its five hypotheses (−1 to +1 subcarrier in half steps). Noise-only windows are drawn the same way without the SSB.
+The stream holds 12 SSB-rate blocks (12,288 input samples per antenna). DEC_STAGES is 2, and NCO_STEP moves the raster offset to DC. The offset that the NCO leaves, below 10^−6 subcarrier, is added to the true CFO. The first path's PSS useful part starts at a random SSB-rate index among the lags of search block 5. The ingress warms up on blocks 0 and 1, the first processed search block (block 3) sets the noise floors, and the CFAR test runs from block 4. The search stops after block 7, when the candidate manager is flushed, so the window of every dispatch lies within the stream. A sequencer with eight slots takes every dispatch at once and answers it. Within one burst no entry can be dispatched twice, so the answers do not change the dispatches. The duplicate rule of search jobs applies to the reports of a trial. Noise-only streams are drawn the same way without the SSB.
 
-The bit-accurate model receives the 16-bit samples through the ingress model with no decimation stage (D = 0, NCO step 0, headroom 1, exponent floor 0), so the first block only warms up the block exponent and every window is served by the ring model as the RTL ring would serve it. The floating-point model receives the same samples before rounding. The FINE_SYNC register keeps its reset value (fraction 0x80, half range 16, advance 4). Every random draw of a trial is made from a seed that is fixed by the trial's measurement, antenna count and number. The SNR only scales the noise, so the points of one trial number share their signal, channel and noise shape, and the two models always see the same window.
+Every random draw of a trial is made from a seed that is fixed by the trial's measurement, antenna count and number. The SNR only scales the noise, so the points of one trial number share their signal, channel and noise shape, and the two models see the same stream.
+
+.. list-table:: Settings of every run
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Register or field
+     - Value
+     - Note
+   * - FINE_SYNC
+     - 0x0004_1080
+     - reset value: fraction 0x80, half range 16, advance 4
+   * - INGRESS
+     - 0x1
+     - reset value, headroom 1
+   * - SEARCH_CFAR, SEARCH_DISPATCH
+     - 0x0C00, 0x1000
+     - reset values
+   * - SEARCH_DOMINANCE, SEARCH_MERGE
+     - 10, 15
+     - reset values
+   * - DEC_STAGES, EXP_FLOOR
+     - 2, 0
+     -
+   * - SCS, LMAX, PERIOD
+     - 30 kHz, 8, 20 ms
+     -
+   * - RETRY, CELLS_WANTED
+     - 1, 0
+     - neither acts within one burst
+
+The floating-point mode takes the stream before rounding through the ingress without quantization or block scaling, the search halfband and the exact correlations of the PSS search. Its lag powers are put into the 32-bit mantissa and exponent form that the candidate manager takes, with the exponent chosen per region, so both modes share the candidate manager. Its dispatches go through the floating-point candidate path.
 
 Thresholds
 ----------
 
-A noise-only window is a false alarm when its candidate would be reported, with any N_ID. The three thresholds (THR_PSS_QUALITY, THR_SSS and THR_DMRS) are set by one rule for each model and antenna count. Each model runs 10,000 noise-only windows with the thresholds at zero, and each threshold is then placed at the same rank of its own sorted noise metrics. The lowest rank at which at most 1% of the windows pass all three steps is taken, so each step rejects the same share of noise on its own. The bit-accurate thresholds are whole register values.
+A noise-only stream is a false alarm when any of its dispatches would be reported, with any N_ID. The three thresholds (THR_PSS_QUALITY, THR_SSS and THR_DMRS) are set by one rule for each model and antenna count. Each model runs 10,000 noise-only streams with the thresholds at zero. For each stream the largest value of each metric over its dispatches is kept, or 0 when nothing was dispatched. Each threshold is then placed at the same rank of its own sorted values, so each step rejects the same share of noise on its own, and the lowest rank at which at most 1% of the streams report a candidate is taken. The bit-accurate thresholds are whole register values.
 
-.. list-table::
+.. list-table:: Calibration (``make perf-quant`` and ``make perf-detect`` run it first)
    :header-rows: 1
-   :widths: 22 10 12 14 14 14 14
+   :widths: 22 12 22 22 22
 
    * - Model
      - Antennas
-     - Rank
-     - THR_PSS_QUALITY
-     - THR_SSS
-     - THR_DMRS
+     - Streams with a dispatch
+     - Thresholds
      - False alarm
    * - bit-accurate
      - 2
-     - 7,810
-     - 1,316
-     - 1,798
-     - 889
-     - 1.00%
+     - 0 of 10,000
+     - 0, 0, 0
+     - 0.00%
    * - floating-point
      - 2
-     - 7,811
-     - 1,316.1
-     - 1,798.4
-     - 889.0
-     - 1.00%
+     - 0 of 10,000
+     - 0, 0, 0
+     - 0.00%
    * - bit-accurate
      - 1
-     - 7,770
-     - 1,751
-     - 1,776
-     - 888
-     - 0.99%
+     - 0 of 10,000
+     - 0, 0, 0
+     - 0.00%
 
-The same thresholds serve all three measurements. They are written once per model version into the perf build folder and reused by ``make perf-quant``, ``make perf-detect`` and ``make perf-rtl-exact``.
+The thresholds are written once per model version into the perf build folder and reused by ``make perf-quant``, ``make perf-detect`` and ``make perf-rtl-exact``.
 
 Quantization loss
 -----------------
 
-A window is detected when its candidate passes all three thresholds and reports the N_ID that was sent. Both models run the same 2,000 windows with two antennas at each of seven per-RE SNR points. For each model a probit curve (the normal distribution function of a straight line in SNR dB) is fitted to the 14,000 outcomes by maximum likelihood, and the 90% point is read from the fit. The loss is the bit-accurate 90% point minus the floating-point one. ``make perf-quant`` fails when the loss exceeds 0.5 dB or when a 90% point lies outside the measured points.
+A trial is detected when one of its reports carries the N_ID that was sent. Both models run the same 2,000 streams with two antennas at each of five per-RE SNR points. For each model a probit curve (the normal distribution function of a straight line in SNR dB) is fitted to the 10,000 outcomes by maximum likelihood, and the 90% point is read from the fit. The loss is the bit-accurate 90% point minus the floating-point one. ``make perf-quant`` fails when the loss exceeds 0.5 dB or when a 90% point lies outside the measured points.
 
-.. list-table:: Detection over 2,000 windows per point (``make perf-quant``)
+.. list-table:: Detection over 2,000 streams per point (``make perf-quant``)
    :header-rows: 1
    :widths: 30 35 35
 
    * - Per-RE SNR (dB)
      - Bit-accurate
      - Floating-point
-   * - −6.0
-     - 67.85%
-     - 67.70%
-   * - −5.5
-     - 80.20%
-     - 80.10%
-   * - −5.0
+   * - −3.00
+     - 53.40%
+     - 53.35%
+   * - −2.25
+     - 67.75%
+     - 67.65%
+   * - −1.50
+     - 80.40%
+     - 80.45%
+   * - −0.75
      - 87.75%
-     - 87.65%
-   * - −4.5
-     - 93.25%
-     - 93.05%
-   * - −4.0
-     - 96.10%
-     - 96.10%
-   * - −3.5
-     - 98.50%
-     - 98.55%
-   * - −3.0
-     - 99.50%
-     - 99.50%
+     - 87.75%
+   * - 0.00
+     - 92.45%
+     - 92.45%
 
-The fits put the 90% point at −4.81 dB for both models, and the loss is −0.01 dB. The two models differ by at most 4 of the 2,000 windows at any point, so the quantization of the candidate path costs far less than the target allows. Note that the halfband chain of the ingress is not part of this figure, because the windows enter at D = 0.
+The fits put the 90% point at −0.47 dB for both models, and the loss is 0.00 dB (0.001 dB). The two models differ by at most 2 of the 2,000 streams at any point. The curve is that of the search's dispatch threshold on one burst: at −3 dB every stream that ``make perf-detect`` prints for two antennas is one in which the search dispatched nothing.
 
 Detection accuracy and residual CFO
 -----------------------------------
 
-``make perf-detect`` runs the bit-accurate model with the thresholds of the antenna count on 2,000 windows at −3 dB and on another 2,000 at 0 dB, for two antennas and for one. The accuracy is the share of reported candidates that carry the N_ID that was sent. Every window at −3 dB that was not reported with the right N_ID is printed with its trial number, seed, the N_ID sent, and the N_ID found or the step that failed. The residual CFO of a reported candidate is its total CFO (fine sync plus the DMRS detector's residual) minus the offset that was applied, and its RMS over all reported candidates at 0 dB is given as a fraction of the subcarrier spacing.
+``make perf-detect`` runs the bit-accurate model with the thresholds of the antenna count on 2,000 streams at −3 dB and on another 2,000 at 0 dB, for two antennas and for one. The accuracy is the share of reports that carry the N_ID that was sent. Every stream at −3 dB without a report of its cell, or with a report of another N_ID, is printed with its trial number, seed and the N_ID sent, and for each dispatch the step that failed or the N_ID found, or "no dispatch". The residual CFO of a report of the cell is its total CFO (fine sync plus the DMRS detector's residual) minus the offset that was applied, and its RMS over all such reports at 0 dB is given as a fraction of the subcarrier spacing.
 
-.. list-table:: Bit-accurate model, 2,000 windows per row (``make perf-detect``)
+.. list-table:: Bit-accurate model, 2,000 streams per row (``make perf-detect``)
    :header-rows: 1
-   :widths: 14 20 18 16 16 16
+   :widths: 14 20 22 14 15 15
 
    * - Antennas
      - Correct N_ID at −3 dB
-     - Misses at −3 dB
-     - Detected at −3 dB
+     - Printed at −3 dB
+     - Cell reported at −3 dB
      - CFO RMS at 0 dB
      - Largest CFO error at 0 dB
    * - 2
-     - 1,995 of 1,995 (100.00%)
-     - 4 identity, 1 DMRS
-     - 99.75%
-     - 0.488%
-     - 2.07%
+     - 1,078 of 1,078 (100.00%)
+     - 922 without a dispatch
+     - 53.90%
+     - 0.468% (1,826 reports)
+     - 1.72%
    * - 1
-     - 1,638 of 1,662 (98.56%)
-     - 250 identity, 88 DMRS, 24 wrong N_ID
-     - 81.90%
-     - 0.697%
-     - 2.55%
+     - 887 of 893 (99.33%)
+     - 1,107 without a dispatch, 6 wrong N_ID
+     - 44.35%
+     - 0.642% (1,631 reports)
+     - 2.23%
 
-The 24 wrong reports with one antenna are wrong N_ID1 decisions of the SSS detector that passed the SSS and DMRS thresholds of the wrong cell. The thresholds are not raised to meet the target, because they are the operating point of the quantization measurement.
+The 6 wrong reports with one antenna each come from the only dispatch of their stream, with the right N_ID2 and a fine timing within the channel's 12 samples of the first path, and carry a wrong N_ID1 decision of the SSS detector that the zero thresholds let through. In two of them fine sync took the 12-sample path.
+
+FFT window placement
+--------------------
+
+``make perf-earliest`` checks the earliest-path rule of fine sync on 1,000 streams at 0 dB per antenna count, in both model modes. The streams are the test streams above. The coarse timing is set by a random whole lag that keeps all three paths within the 16 lags on either side that fine sync searches, and the coarse CFO is the nearest search hypothesis. The FFT window of symbol 0 starts at the fine timing minus the advance of 4 samples. A window is late when it starts after the first path's useful part, and early when it starts more than 6 samples ahead of it, where the 12-sample path reaches into the window from the cyclic prefix. The target fails on any late window, and early windows are only counted.
+
+.. list-table:: 1,000 streams per row, bit-accurate and floating-point alike (``make perf-earliest``)
+   :header-rows: 1
+   :widths: 14 14 14 58
+
+   * - Antennas
+     - Late
+     - Early
+     - Window start minus first path (samples: streams)
+   * - 2
+     - 0
+     - 0
+     - −5: 158, −4: 815, −3: 21, −2: 6
+   * - 1
+     - 5
+     - 4
+     - −17: 1, −13: 1, −7: 2, −6: 3, −5: 186, −4: 716, −3: 50, −2: 34, −1: 1, 0: 1, +7: 3, +8: 2
+
+The floating-point mode differs by one stream at −5 and −4 with one antenna. The five late windows with one antenna start 7 or 8 samples after the first path, at the 12-sample path, and the log lists their seeds.
 
 RTL chain
 ---------
 
-The chain testbench ``tb_ff_chain`` (``dv/chain``) instantiates the capture ring, fine sync, the demodulator, the FFT engine, the RE buffer, the SSS and DMRS detectors and the measurement engine from the top-level file list, all on one free clock without gating. The FFT engine's search port is idle. For each trial the testbench opens the window in the ring ahead of its samples, writes the ingress model's SSB-rate samples into the ring at the full rate of one every two cycles, and issues the candidate to fine sync when the ring reports the window complete. The measurement result and the soft bits are taken with 70% random ready, and the soft bits only after the measurement result, as the result DMA takes them. Trials run one after another, and trial n uses slot n mod 8 and sample indices from 2,048 n. A frequency-step failure leaves the window held, so the testbench closes it.
+The chain testbench ``tb_ff_chain`` (``dv/chain``) instantiates the capture ring, fine sync, the demodulator, the FFT engine, the RE buffer, the SSS and DMRS detectors and the measurement engine from the top-level file list, all on one free clock without gating. The FFT engine's search port is idle. Each record of its vector file is one dispatch of a stream. The record holds the bit-accurate ingress output of the stream from the first block of the dispatch's window to the end of its last block, moved to SSB-rate indices from 4,096 times the record number, and the candidate that the model's candidate manager dispatched. For each record the testbench opens the window in the ring ahead of its samples, writes the samples into the ring at the full rate of one every two cycles, and issues the candidate to fine sync when the ring reports the window complete. The measurement result and the soft bits are taken with 70% random ready, and the soft bits only after the measurement result, as the result DMA takes them. Record n uses slot n mod 8. A frequency-step failure leaves the window held, so the testbench closes it.
 
 Every output of every unit is compared with the bit-accurate model chain:
 
@@ -185,42 +236,45 @@ Every output of every unit is compared with the bit-accurate model chain:
    * - DMRS detector
      - ``issb``, ``residual_cfo``, ``dmrs_metric``, ``signal_power``, ``noise_power``, ``power_exp``, the 864 soft bits and ``last``, or the DMRS-failure end
    * - measurement engine
-     - RSRP, RSSI, SINR and the count, with the table kept across trials as the model keeps it
+     - RSRP, RSSI, SINR and the count, with the table kept across records as the model keeps it
    * - ring
      - the window opened without a stale answer, and no window dropped
 
-Each result must also carry the previous unit's result unchanged. A mismatch is printed as the trial, the unit, the field, the expected value and the value seen. A frequency failure is compared through its end only, because fine sync sends no result for it.
+Each result must also carry the previous unit's result unchanged. A mismatch is printed as the record, the unit, the field, the expected value and the value seen.
 
-``make perf-rtl-exact`` runs trials 0 to 99 of the quantization set, trial n at SNR point n mod 7, with the bit-accurate two-antenna thresholds. 91 of them are reported, 7 end as identity failures and 2 as DMRS failures. All 100 match the model in every field (111,331 fields compared). ``make test-chain`` runs trials 0 to 4 with thresholds set to give two reports and one of each failure end, and it is part of ``make test``. The C++ of the testbench is compiled without optimization because its compile time dominates that test. ``make test-chain-icarus`` runs the same five trials in Icarus outside ``make test`` and matches as well.
+``make perf-rtl-exact`` runs the dispatches of trials 0 to 99 of the quantization set, trial n at SNR point n mod 5, with the bit-accurate two-antenna thresholds. 74 of the 100 streams dispatch one candidate each and 26 dispatch none. All 74 candidates are reported and match the model in every field (88,578 fields compared). ``make test-chain`` takes the first five dispatches of the quantization set, from its first nine streams, with thresholds set to give two reports and one of each failure end, and it is part of ``make test``. The C++ of the testbench is compiled without optimization because its compile time dominates that test. ``make test-chain-icarus`` runs the same five records in Icarus outside ``make test`` and matches as well.
 
 Run times
 ---------
 
-The measurements use every core through Python multiprocessing, and ``PERF_JOBS`` sets the number of workers. ``make perf`` runs the three measurements. The times below come from one such run on a shared machine with 8 cores under a load average of 12 to 22, which took 28 minutes and 53 CPU minutes in all. The calibration runs once and is reused until the model or the trial definition changes.
+The measurements use Python multiprocessing, one worker per core given unless ``PERF_JOBS`` sets the number. The times below come from runs with ``PERF_JOBS=3`` on a shared machine with 8 cores under a load average of 7 to 18.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 45 55
 
    * - Step
      - Wall time
    * - calibration, run by the first target that needs it
-     - 6 minutes
+     - 14 minutes (load 7 to 10) to 36 minutes (load 15 to 18)
    * - ``make perf-quant`` after the calibration
-     - 12 minutes
+     - 21 minutes
    * - ``make perf-detect`` after the calibration
-     - 7 minutes
-   * - ``make perf-rtl-exact`` after the calibration and the testbench build
-     - 3 minutes
+     - 16 minutes
+   * - ``make perf-earliest``
+     - 2 minutes
+   * - ``make perf-rtl-exact`` after the calibration
+     - 3 minutes, of which the simulation takes 138 seconds
    * - ``make test-chain``
-     - 34 to 46 seconds including the testbench build
+     - 7 seconds of simulation after the testbench build
    * - ``make test-chain-icarus``
-     - 7 minutes including the Icarus build
+     - 6 minutes including the Icarus build
 
 Limits
 ------
 
-- The PSS search and the candidate manager are not built, so their errors are not in these figures. The coarse CFO is always the nearest hypothesis, and the coarse timing always keeps the channel inside the fine-sync range.
-- The windows enter the ingress at D = 0, so the halfband stages and a nonzero NCO step are not exercised here.
-- The chain testbench runs one candidate at a time without kills, so units never hold two candidates at once in these runs.
-- The RTL comparison covers the default build with two antennas. The one-antenna figures come from the model alone.
+- One burst per trial, so the merging of list entries across bursts, retries and the retry with an excluded N_ID1 are not exercised.
+- The candidate manager has no floating-point mode, so its own arithmetic is the same in both modes and is not part of the quantization loss.
+- The RTL comparison covers the candidate path. The ingress, the PSS search and the candidate manager run in the model only, because the chain testbench does not contain them.
+- The one-antenna figures come from the model alone.
+- All trials use 30 kHz with DEC_STAGES 2.

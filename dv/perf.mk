@@ -11,17 +11,17 @@ CHAIN_DEPS := $(CHAIN_DIR)/tb_ff_chain.sv $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/
 CHAIN_EXACT_TRIALS := 100
 CHAIN_SHORT_TRIALS := 5
 
-# one BLAS thread in every worker process
-PERF_PYTHON := env OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 $(PYTHON)
+# one BLAS thread in every worker process, PERF_JOBS workers (default: every core given)
+PERF_PYTHON = env OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 $(if $(PERF_JOBS),PERF_JOBS=$(PERF_JOBS)) $(PYTHON)
 
 # runs a command into a log, prints the log and keeps the exit status
 PERF_RUN = $(1) > $(2) 2>&1; status=$$?; cat $(2); exit $$status
 
 TOP_TESTS += test-chain
 
-.PHONY: perf perf-quant perf-detect perf-rtl-exact test-chain test-chain-icarus
+.PHONY: perf perf-quant perf-detect perf-earliest perf-rtl-exact test-chain test-chain-icarus
 
-perf: perf-quant perf-detect perf-rtl-exact
+perf: perf-earliest perf-quant perf-detect perf-rtl-exact
 
 # noise-only windows set the thresholds of every measurement
 $(PERF_THRESHOLDS): $(PERF_DIR)/calibrate.py $(PERF_MODEL)
@@ -34,6 +34,11 @@ perf-quant: $(PERF_THRESHOLDS)
 
 perf-detect: $(PERF_THRESHOLDS)
 	@$(call PERF_RUN,$(PERF_PYTHON) $(PERF_DIR)/detect.py --thresholds $< --out $(PERF_BUILD)/detect.json,$(PERF_BUILD)/perf-detect.log)
+
+# FFT window placement of fine sync on the three-path channel, both model modes
+perf-earliest:
+	@mkdir -p $(PERF_BUILD)
+	@$(call PERF_RUN,$(PERF_PYTHON) $(PERF_DIR)/earliest.py --out $(PERF_BUILD)/earliest.json,$(PERF_BUILD)/perf-earliest.log)
 
 # A failed build leaves no binary, so the run that needs it fails. The C++ is
 # compiled at -O0 because its compile time, not the run, dominates test-chain.

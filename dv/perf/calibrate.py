@@ -1,4 +1,4 @@
-"""Thresholds for 1% false alarm per window, from noise-only windows."""
+"""Thresholds for 1% false alarm per window, from noise-only streams through the whole chain."""
 
 import argparse
 import json
@@ -16,32 +16,43 @@ CONFIGS = (("fixed", 2), ("float", 2), ("fixed", 1))
 def noise_window(task):
     antennas, number, with_float = task
     trial = trials.make_trial(trials.SET_NOISE, antennas, number, None, signal=False)
-    fixed = trials.summary(trials.run_fixed(trial))[:3]
-    ideal = trials.summary(trials.run_float(trial))[:3] if with_float else None
+    fixed = trials.run_fixed(trial)
+    ideal = trials.run_float(trial) if with_float else None
     return fixed, ideal
 
 
-def false_alarm(metrics, thresholds):
-    return float(np.mean(np.all(metrics >= np.asarray(thresholds)[None, :], axis=1)))
+def metrics_of(found):
+    return [(entry["quality"], entry["sss"], entry["dmrs"]) for entry in found]
 
 
-def equal_quantile(metrics, limit):
+def false_alarm(windows, thresholds):
+    """Share of windows in which any candidate passes all three thresholds."""
+    limit = np.asarray(thresholds)
+    hits = [bool(np.any(np.all(np.asarray(m) >= limit, axis=1))) for m in windows if m]
+    return float(np.sum(hits)) / len(windows)
+
+
+def equal_quantile(windows, limit):
     """Lowest common rank whose thresholds keep the false alarm at or below the limit.
 
-    Every step takes the same rank of its own sorted noise metrics, so each
-    step rejects the same share of noise windows on its own.
+    Each step's threshold is taken at the same rank of the per-window largest
+    value of its own metric (0 for a window without a candidate), so each step
+    rejects the same share of noise windows on its own.
     """
-    ordered = np.sort(metrics, axis=0)
-    low, high = 0, len(ordered) - 1
-    if false_alarm(metrics, ordered[high]) > limit:
-        raise RuntimeError("no common rank reaches the false-alarm limit")
+    largest = np.array([np.max(m, axis=0) if m else np.zeros(3) for m in windows])
+    ordered = np.sort(largest, axis=0)
+    top = np.max(ordered, axis=0) + 1
+    if false_alarm(windows, ordered[0]) <= limit:
+        return 0, ordered[0]
+    low, high = 0, len(ordered)
     while low < high:
         middle = (low + high) // 2
-        if false_alarm(metrics, ordered[middle]) <= limit:
+        row = ordered[middle] if middle < len(ordered) else top
+        if false_alarm(windows, row) <= limit:
             high = middle
         else:
             low = middle + 1
-    return low, ordered[low]
+    return low, ordered[low] if low < len(ordered) else top
 
 
 def main(argv=None):
@@ -53,33 +64,37 @@ def main(argv=None):
 
     tasks = [(antennas, number, antennas == 2) for antennas in (2, 1) for number in range(args.windows)]
     results = trials.pool_map(noise_window, tasks)
-    metrics = {
-        ("fixed", 2): np.array([r[0] for t, r in zip(tasks, results) if t[0] == 2]),
-        ("float", 2): np.array([r[1] for t, r in zip(tasks, results) if t[0] == 2]),
-        ("fixed", 1): np.array([r[0] for t, r in zip(tasks, results) if t[0] == 1]),
+    windows = {
+        ("fixed", 2): [metrics_of(r[0]) for t, r in zip(tasks, results) if t[0] == 2],
+        ("float", 2): [metrics_of(r[1]) for t, r in zip(tasks, results) if t[0] == 2],
+        ("fixed", 1): [metrics_of(r[0]) for t, r in zip(tasks, results) if t[0] == 1],
     }
 
     report = {"false_alarm_limit": trials.FALSE_ALARM, "windows": args.windows, "configs": {}}
-    print(f"noise-only windows: {args.windows} per configuration, false-alarm limit "
+    print(f"noise-only streams: {args.windows} per configuration, false-alarm limit "
           f"{100 * trials.FALSE_ALARM:.1f}% per window")
-    print(f"{'model':8} {'antennas':>8} {'rank':>6} {'quantile':>9} {'PSS quality':>12} "
-          f"{'SSS metric':>11} {'DMRS metric':>12} {'false alarm':>12}")
+    print(f"{'model':8} {'antennas':>8} {'dispatching':>12} {'candidates':>11} {'rank':>6} "
+          f"{'PSS quality':>12} {'SSS metric':>11} {'DMRS metric':>12} {'false alarm':>12}")
     for model, antennas in CONFIGS:
-        values = metrics[(model, antennas)]
+        values = windows[(model, antennas)]
         rank, thresholds = equal_quantile(values, trials.FALSE_ALARM)
         if model == "fixed":
-            thresholds = [int(v) for v in thresholds]
+            thresholds = [int(np.ceil(v)) for v in thresholds]
         else:
             thresholds = [float(v) for v in thresholds]
         achieved = false_alarm(values, thresholds)
+        dispatching = sum(1 for m in values if m) / len(values)
+        candidates = sum(len(m) for m in values)
         report["configs"][f"{model}_{antennas}"] = {
             "rank": int(rank),
-            "quantile": rank / len(values),
             "thresholds": thresholds,
             "false_alarm": achieved,
+            "dispatching": dispatching,
+            "candidates": candidates,
+            "false_alarm_at_zero": false_alarm(values, (0, 0, 0)),
         }
-        print(f"{model:8} {antennas:>8} {rank:>6} {rank / len(values):>9.4f} {thresholds[0]:>12.1f} "
-              f"{thresholds[1]:>11.1f} {thresholds[2]:>12.1f} {100 * achieved:>11.2f}%")
+        print(f"{model:8} {antennas:>8} {100 * dispatching:>11.2f}% {candidates:>11} {rank:>6} "
+              f"{thresholds[0]:>12.1f} {thresholds[1]:>11.1f} {thresholds[2]:>12.1f} {100 * achieved:>11.2f}%")
 
     with open(args.out, "w", encoding="utf-8") as handle:
         json.dump(report, handle, indent=2)

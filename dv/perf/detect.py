@@ -1,4 +1,4 @@
-"""N_ID accuracy at -3 dB and residual CFO at 0 dB with the bit-accurate model."""
+"""N_ID accuracy at -3 dB and residual CFO at 0 dB with the bit-accurate model, from the input stream."""
 
 import argparse
 import json
@@ -8,7 +8,6 @@ import time
 import numpy as np
 
 import trials
-from ffmodel import chain
 
 ACCURACY_SNR_DB = -3.0
 CFO_SNR_DB = 0.0
@@ -18,17 +17,14 @@ MAX_CFO_RMS = 0.02
 
 
 def run_window(task):
-    family, antennas, number, snr_db, thresholds = task
+    family, antennas, number, snr_db = task
     trial = trials.make_trial(family, antennas, number, snr_db)
-    out = trials.run_fixed(trial, thresholds)
-    found = out["sss"]["nid"] if out["end"] == chain.END_REPORTED else None
-    cfo = out["sync"]["cfo"] + out["dmrs"]["residual_cfo"] if found is not None else None
-    return trial.seed, trial.nid, out["end"], found, cfo, trial.cfo_sc
+    return trial.seed, trial.nid, trial.cfo_sc, trials.run_fixed(trial)
 
 
 def measure(antennas, thresholds, count):
-    accuracy_tasks = [(trials.SET_DETECT, antennas, n, ACCURACY_SNR_DB, thresholds) for n in range(count)]
-    cfo_tasks = [(trials.SET_CFO, antennas, n, CFO_SNR_DB, thresholds) for n in range(count)]
+    accuracy_tasks = [(trials.SET_DETECT, antennas, n, ACCURACY_SNR_DB) for n in range(count)]
+    cfo_tasks = [(trials.SET_CFO, antennas, n, CFO_SNR_DB) for n in range(count)]
     results = trials.pool_map(run_window, accuracy_tasks + cfo_tasks)
     accuracy_runs = results[:count]
     cfo_runs = results[count:]
@@ -36,17 +32,22 @@ def measure(antennas, thresholds, count):
     misses = []
     reported = 0
     correct = 0
-    for number, (seed, nid, end, found, _, _) in enumerate(accuracy_runs):
-        if found is None:
-            misses.append((number, seed, nid, end))
-            continue
-        reported += 1
-        if found == nid:
-            correct += 1
-        else:
-            misses.append((number, seed, nid, f"N_ID {found}"))
+    detected = 0
+    for number, (seed, nid, _, found) in enumerate(accuracy_runs):
+        kept = trials.reported(found, thresholds)
+        reported += len(kept)
+        hits = sum(entry["nid"] == nid for entry in kept)
+        correct += hits
+        detected += hits > 0
+        if hits == 0 or hits < len(kept):
+            misses.append((number, seed, nid, trials.failing_step(found, thresholds)))
 
-    errors = np.array([cfo / 4096.0 - truth for _, _, _, found, cfo, truth in cfo_runs if found is not None])
+    errors = []
+    for _, nid, truth, found in cfo_runs:
+        for entry in trials.reported(found, thresholds):
+            if entry["nid"] == nid:
+                errors.append(entry["cfo"] / 4096.0 - truth)
+    errors = np.array(errors)
     return {
         "antennas": antennas,
         "thresholds": thresholds,
@@ -54,7 +55,7 @@ def measure(antennas, thresholds, count):
         "reported": reported,
         "correct": correct,
         "accuracy": correct / reported if reported else 0.0,
-        "detection": correct / count,
+        "detection": detected / count,
         "misses": misses,
         "cfo_reported": int(errors.size),
         "cfo_rms": float(np.sqrt(np.mean(errors**2))) if errors.size else float("inf"),
@@ -78,18 +79,19 @@ def main(argv=None):
         result = measure(antennas, calibration[f"fixed_{antennas}"]["thresholds"], args.trials)
         report[antennas] = result
         print(f"{antennas} antenna{'s' if antennas > 1 else ''}, thresholds {result['thresholds']}")
-        print(f"  misses and wrong N_ID at {ACCURACY_SNR_DB:.0f} dB ({len(result['misses'])}):")
-        print(f"  {'trial':>6} {'seed':>20} {'N_ID sent':>10}  found or failing step")
+        print(f"  bursts at {ACCURACY_SNR_DB:.0f} dB without a report of the cell or with a wrong N_ID "
+              f"({len(result['misses'])}):")
+        print(f"  {'trial':>6} {'seed':>20} {'N_ID sent':>10}  per dispatch, the failing step or the N_ID found")
         for number, seed, nid, outcome in result["misses"]:
             print(f"  {number:>6} {seed:>20} {nid:>10}  {outcome}")
         accuracy_ok = result["accuracy"] >= MIN_ACCURACY
         cfo_ok = result["cfo_rms"] <= MAX_CFO_RMS
         print(f"  N_ID accuracy at {ACCURACY_SNR_DB:.0f} dB: {result['correct']} of {result['reported']} "
               f"reported ({100 * result['accuracy']:.2f}%, target at least {100 * MIN_ACCURACY:.0f}%) "
-              f"{'met' if accuracy_ok else 'MISSED'}; detected {100 * result['detection']:.2f}% "
-              f"of {result['trials']}")
+              f"{'met' if accuracy_ok else 'MISSED'}, cell reported in {100 * result['detection']:.2f}% "
+              f"of {result['trials']} bursts")
         print(f"  residual CFO at {CFO_SNR_DB:.0f} dB: {100 * result['cfo_rms']:.3f}% of the subcarrier "
-              f"spacing RMS over {result['cfo_reported']} reported (largest {100 * result['cfo_max']:.2f}%, "
+              f"spacing RMS over {result['cfo_reported']} reports of the cell (largest {100 * result['cfo_max']:.2f}%, "
               f"target at most {100 * MAX_CFO_RMS:.0f}%) {'met' if cfo_ok else 'MISSED'}")
         if not accuracy_ok:
             failures.append(f"N_ID accuracy {100 * result['accuracy']:.2f}% with {antennas} antennas")

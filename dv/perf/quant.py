@@ -1,4 +1,4 @@
-"""Quantization loss of the candidate path at 90% detection and 1% false alarm."""
+"""Quantization loss of the whole chain at 90% detection and 1% false alarm per window."""
 
 import argparse
 import json
@@ -18,15 +18,11 @@ ANTENNAS = 2
 def signal_window(task):
     snr_db, number = task
     trial = trials.make_trial(trials.SET_QUANT, ANTENNAS, number, snr_db)
-    fixed = trials.summary(trials.run_fixed(trial))
-    ideal = trials.summary(trials.run_float(trial))
-    return trial.nid, fixed[:4], ideal[:4]
+    return trial.nid, trials.run_fixed(trial), trials.run_float(trial)
 
 
-def detected(nid, summary, thresholds):
-    quality, sss_metric, dmrs_metric, found = summary
-    passed = quality >= thresholds[0] and sss_metric >= thresholds[1] and dmrs_metric >= thresholds[2]
-    return passed and found == nid
+def detected(nid, found, thresholds):
+    return any(entry["nid"] == nid for entry in trials.reported(found, thresholds))
 
 
 def fit_probit(snr_db, hits, counts):
@@ -70,11 +66,11 @@ def main(argv=None):
         hits["bit-accurate"][point] += detected(nid, fixed, models["bit-accurate"])
         hits["floating-point"][point] += detected(nid, ideal, models["floating-point"])
 
-    print(f"detection over {args.trials} trials per point, {ANTENNAS} antennas, three-path channel, "
-          f"offsets across +-{trials.MAX_CFO_SC} subcarriers")
+    print(f"detection over {args.trials} bursts per point, {ANTENNAS} antennas, three-path channel, "
+          f"offsets across +-{trials.MAX_CFO_SC} subcarriers, input at 2^{trials.DEC_STAGES} times the SSB rate")
     print(f"{'SNR dB':>7} {'bit-accurate':>13} {'floating-point':>15}")
     for point, snr in enumerate(grid):
-        print(f"{snr:>7.1f} {100 * hits['bit-accurate'][point] / args.trials:>12.2f}% "
+        print(f"{snr:>7.2f} {100 * hits['bit-accurate'][point] / args.trials:>12.2f}% "
               f"{100 * hits['floating-point'][point] / args.trials:>14.2f}%")
 
     report = {"trials_per_point": args.trials, "snr_db": list(grid), "antennas": ANTENNAS, "models": {}}

@@ -169,13 +169,13 @@ def make_frames(seed):
                     )
                     index += 1
     # every rank shift count and every normalization case, in the random phase
-    for bits, exp in SWEEP:
+    for position, (bits, exp) in enumerate(SWEEP):
         level = 1 << bits
         frames.append(
             {
-                "name": f"random/{index % 2}/sweep_{bits}_{exp}",
+                "name": f"random/{position % 2}/sweep_{bits}_{exp}",
                 "phase": 2,
-                "client": index % 2,
+                "client": position % 2,
                 "tag": int(rng.integers(0, 64)),
                 "inverse": int(rng.integers(0, 2)),
                 "exp": exp,
@@ -183,7 +183,6 @@ def make_frames(seed):
                 "im": rng.integers(-level, level, fft_model.N),
             }
         )
-        index += 1
     frames.sort(key=lambda frame: frame["phase"])
     # largest exponent that does not saturate, in the first phase
     re, im = content("random_full", rng)
