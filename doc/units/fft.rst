@@ -281,7 +281,7 @@ The RTL asserts that no butterfly or multiplier saturates on a valid beat, that 
 Verification
 ------------
 
-The unit testbench (``dv/unit/fft``) drives both client ports from frames that ``fft_vectors.py`` builds and checks every output beat bit for bit against the model in ``fft_model.py``, which implements the arithmetic section. The script also checks the model against ``numpy.fft`` with the bound B and checks the round trips. The frames are random full-scale, 10-bit and small samples, random samples at levels from 2^5 to 2^15, full-scale impulses, full-scale DC of both signs, Nyquist patterns, tones, zero frames, forward frames followed by the inverse of their own result, and a frame whose output exponent is 63. Together they use the shift counts 0 and 5 to 9 and left shifts from 0 to 9 except 7. They run in six phases:
+The unit testbench (``dv/unit/fft``) drives both client ports from frames that ``fft_vectors.py`` builds and checks every output beat bit for bit against the FFT engine of the reference model (``ffmodel.fft``). The script also checks the model against ``numpy.fft`` with the bound B and checks the round trips. The frames are random full-scale, 10-bit and small samples, random samples at levels from 2^5 to 2^15, full-scale impulses, full-scale DC of both signs, Nyquist patterns, tones, zero frames, forward frames followed by the inverse of their own result, and a frame whose output exponent is 63. Together they use the shift counts 0 and 5 to 9 and left shifts from 0 to 9 except 7. They run in six phases:
 
 .. list-table::
    :header-rows: 1

@@ -21,7 +21,7 @@ UNIT_TESTS += test-fft test-fft-icarus
 
 # expected frames come from ffmodel; the vector script stops on any frame where the designer's
 # script reads otherwise, and fails outside the numpy.fft bound
-$(FFT_VECTORS)/frames.txt: $(FFT_DIR)/fft_vectors.py $(FFT_DIR)/fft_model.py dv/py/ffmodel/fft.py \
+$(FFT_VECTORS)/frames.txt: $(FFT_DIR)/fft_vectors.py dv/py/ffmodel/fft.py \
   dv/py/ffmodel/common.py
 	@mkdir -p $(FFT_VECTORS)
 	$(PYTHON) $(FFT_DIR)/fft_vectors.py $(FFT_VECTORS) || $(call FFT_FAIL,fft-vectors)

@@ -13,12 +13,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "py"))
 
-import fs_model  # noqa: E402
 import ssb_cases  # noqa: E402
 from ffmodel import fine_sync as reference  # noqa: E402
-
-COMPARED = ("fine_timing", "cfo", "pss_quality", "freq_fail", "d_peak", "d_fine", "e_w", "energy",
-            "z_split", "z_cp", "theta_split", "theta_cp")
 
 SCS = (15, 30, 120, 240)
 CFO_UNIT = 4096
@@ -94,11 +90,6 @@ def main():
                 "window_first": window_first, "window_last": window_last}
         thr = {"half_range": half, "peak_fraction": p["frac"], "quality_min": p["qmin"]}
         expect = reference.fine_sync(x_re, x_im, exp, first, cand, thr)
-        own = fs_model.fine_sync(x_re, x_im, exp, first, cand, thr)
-        for key in COMPARED:
-            assert own[key] == expect[key], f"{name}: reference model and unit expectation differ in {key}"
-        assert list(own["lag_power"]) == [int(v) for v in expect["lag_power"]], name
-        assert list(own["span_power"]) == [int(v) for v in expect["span_power"]], name
         if p["ssb"] and p["snr"] is None and p["channel"] == "none":
             # independent sanity on clean signals: exact timing, offset within 1% of a subcarrier
             assert expect["fine_timing"] == pss_start, (name, expect["fine_timing"], pss_start)

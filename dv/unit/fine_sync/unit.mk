@@ -10,7 +10,7 @@ FS_RTL := $(RTL_DIR)/ff_cordic_pkg.sv \
   $(RTL_DIR)/ff_fine_sync_divider.sv \
   $(RTL_DIR)/ff_fine_sync.sv
 FS_SRCS := $(PKG_SRCS) $(FS_RTL) $(FS_DIR)/tb_ff_fine_sync.sv
-FS_PY := $(FS_DIR)/fs_vectors.py $(FS_DIR)/fs_model.py $(FS_DIR)/ssb_cases.py $(wildcard dv/py/ffmodel/*.py)
+FS_PY := $(FS_DIR)/fs_vectors.py $(FS_DIR)/ssb_cases.py $(wildcard dv/py/ffmodel/*.py)
 FS_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
 UNIT_TESTS += test-fine-sync test-fine-sync-rx1 test-fine-sync-icarus
