@@ -31,12 +31,13 @@ LINT_WAIVERS := syn/lint_waivers.vlt
 
 all: lint elab test
 
--include $(sort $(wildcard dv/unit/*/unit.mk))
--include dv/tb/top.mk
--include dv/model.mk
--include dv/perf.mk
--include dv/coverage.mk
--include dv/formal.mk
+include $(sort $(wildcard dv/unit/*/unit.mk))
+include dv/tb/top.mk
+include dv/model.mk
+include dv/perf.mk
+include dv/coverage.mk
+include dv/formal.mk
+include dv/mutants.mk
 
 results-reset:
 	@mkdir -p $(BUILD)

@@ -1,0 +1,41 @@
+MUTANT_TABLE := dv/mutants.tsv
+MUTANT_BUILD := $(BUILD)/mutants
+MUTANT_SCRIPT := scripts/mutants.py
+MUTANT_BASELINE ?= $(abspath $(MUTANT_BUILD))/baseline.txt
+MUTANT_TIMEOUT ?= 900
+MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1}' $(MUTANT_TABLE) 2>/dev/null)
+MUTANT_TESTS := $(sort $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$7}' $(MUTANT_TABLE) 2>/dev/null))
+MUTANT_TEST = $(shell awk -F'\t' '$$1 == "$(1)" {print $$7}' $(MUTANT_TABLE))
+
+.PHONY: mutants mutants-baseline mutants-record $(addprefix mutant-,$(MUTANT_IDS))
+
+# A kill counts only for a test that passes on the unchanged RTL, so the named tests run
+# first, with their results kept apart from make test. CI points MUTANT_BASELINE at the
+# results of its own make test instead, which ran the same tests on the same tree.
+mutants: $(if $(filter $(RESULTS),$(MUTANT_BASELINE)),,mutants-baseline)
+	@$(MAKE) -k --no-print-directory $(addprefix mutant-,$(MUTANT_IDS)) || true
+	@$(PYTHON) $(MUTANT_SCRIPT) summary --table $(MUTANT_TABLE) --build $(MUTANT_BUILD) \
+	  --baseline $(MUTANT_BASELINE)
+
+mutants-baseline:
+	@mkdir -p $(MUTANT_BUILD)
+	@rm -f $(MUTANT_BASELINE)
+	@$(MAKE) -k --no-print-directory RESULTS=$(MUTANT_BASELINE) $(MUTANT_TESTS) \
+	  > $(MUTANT_BUILD)/baseline.log 2>&1 || true
+
+# writes the verdicts of the last run into the result column of the table
+mutants-record:
+	@$(PYTHON) $(MUTANT_SCRIPT) record --table $(MUTANT_TABLE) --build $(MUTANT_BUILD) \
+	  --baseline $(MUTANT_BASELINE)
+
+# The test runs on the copy through the judge, which stands in for the test
+# runner and records how the test ended. A build error leaves no verdict, and
+# the summary prints one line per row.
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+	@rm -rf $(MUTANT_BUILD)/$* && mkdir -p $(MUTANT_BUILD)/$*
+	@$(PYTHON) $(MUTANT_SCRIPT) apply $* $(MUTANT_BUILD)/$*/rtl --table $(MUTANT_TABLE) \
+	  --rtl $(RTL_DIR) > $(MUTANT_BUILD)/$*/apply.log 2>&1 || cat $(MUTANT_BUILD)/$*/apply.log
+	@test ! -d $(MUTANT_BUILD)/$*/rtl || $(MAKE) --no-print-directory \
+	  RTL_DIR=$(MUTANT_BUILD)/$*/rtl BUILD=$(MUTANT_BUILD)/$*/build \
+	  RUN_TEST="$(PYTHON) $(abspath $(MUTANT_SCRIPT)) judge --out $(abspath $(MUTANT_BUILD))/$*/verdict --timeout $(MUTANT_TIMEOUT)" \
+	  $(call MUTANT_TEST,$*) > $(MUTANT_BUILD)/$*/make.log 2>&1 || true
