@@ -172,7 +172,7 @@ Capture ring
 
 The ring is proved with a package derived from ``ff_pkg`` at build time: 16-sample blocks, 4 blocks, 2 windows and a 10-bit sample index. The derivation fails when a replaced line is not found. ``ff_ring_read`` is read from a copy in which ``$stable(x)`` is written ``x == $past(x)``. The testbench uses the same derived package. One window slot and one ring word address are chosen freely. The harness reads the window state and the word writes inside the ring, and records the absolute word last written at that address.
 
-Samples arrive at most every second cycle, indices only go forward, by less than 16 at a time, and windows span less than the ring and open within 128 samples of the stream. Reads go to held windows and stay inside them. Two assumptions state the sequencer's rule that windows open ahead of the stream: no window starts behind the first sample after reset before the first word is written, and no window starts between the last written block and the last received sample. The ring has no check for either case. A window opened there completes although none of its samples were written, and its reads return old words.
+Samples arrive at most every second cycle, and indices only go forward, by less than 200 at a time, so a jump can pass the ring length of 64 samples and restart the ring. Windows span less than the ring and open within 128 samples of the stream, ahead of it or behind it, from the first cycle after reset. Reads go to held windows and stay inside them. Nothing else restricts where a window opens, so the proof includes windows that start behind the first sample after reset and windows that start between the write index and the last received sample after a gap. A ring that judges opens by the write index and has no restart lets both kinds complete although their samples were never written. Run at depth 26 against such a ring with jumps below 16, the harness fails ``window_intact`` at step 4 on the first kind, and at step 14 on the second when the first kind is assumed away. Step 14 lies one beyond the depth of ``formal-ring``, and the same harness at depth 16 passes on the shipped ring in 717 s, a run that is not part of the target.
 
 .. list-table::
    :header-rows: 1
@@ -192,7 +192,9 @@ The module's own assertions are part of the proof, among them that no read is is
 Results
 -------
 
-.. list-table:: Results of the last run of ``make -j2 formal`` (5.3 minutes)
+Every proof and testbench passed in the last run of ``make formal``, which ran them one at a time in 19.6 minutes of wall time on a machine shared with other jobs. The proof times below are from that run.
+
+.. list-table:: Results of ``make formal``
    :header-rows: 1
    :widths: 22 12 66
 
@@ -201,39 +203,35 @@ Results
      - Kind and time
    * - ``fifo-depth2/3/4``, ``skid``
      - PASS
-     - unbounded, 1 to 4 s each
+     - unbounded, 3 to 14 s each
    * - ``slots-order``
      - PASS
-     - unbounded, 36 s
+     - unbounded, 96 s
    * - ``slots-counts``
      - PASS
-     - unbounded, k-induction depth 3, 198 s
+     - unbounded, k-induction depth 3, 194 s
    * - ``slots-kill``
-     - FAIL
-     - ``issue_not_killed``, counterexample at cycle 5, 5 s
+     - PASS
+     - unbounded, 6 s
    * - ``results``
      - PASS
-     - bounded, depth 18, 99 s
+     - bounded, depth 18, 191 s
    * - ``axi``
      - PASS
-     - bounded, depth 12, 59 s
+     - bounded, depth 12, 127 s
    * - ``ring``
      - PASS
-     - bounded, depth 14, 81 s
-   * - ``formal-sim-slots``
-     - FAIL
-     - ``issue_not_killed``, the same fault
-   * - the other five testbenches
+     - bounded, depth 14, 379 s
+   * - the six testbenches
      - PASS
      -
-
-A candidate can be handed to fine sync in the cycle in which its slot is killed. When the window of a candidate completes, the candidate is loaded into the output register, and a ring drop or an abort in that cycle kills the slot in the next. In that next cycle ``cand_valid_o`` is still high, and fine sync, idle and ready, accepts the candidate, because its own kill check ignores the idle state. The sequencer counts the candidate as dropped or aborted, while fine sync goes on to process it and may later end or pass on a slot that has been reused. In the shortest case a candidate is created in cycle 3 with its window complete, it is loaded in cycle 4 with ``terminate_i`` high, and in cycle 5 ``cand_valid_o``, ``cand_ready_i`` and its kill bit are high together.
 
 What is not covered
 -------------------
 
-- The bounded proofs hold only for the stated number of cycles from reset. For the result DMA this reaches one cell record from its measurement result to RES_PI (at cycle 15 in a cover run), completions and kills around it, but not two cell records in flight. For the ring, a word of a good window is first written after 8 contiguous samples, about 20 cycles, so the depth of 14 covers opens, stale answers and bad marking but not a written or completed window. ``window_intact`` and ``complete_written`` rest on the testbench there, which completes and drops a few hundred windows at the same size. An unbounded pdr run of the ring takes more than 10 minutes and is not part of the target.
+- The bounded proofs hold only for the stated number of cycles from reset. For the result DMA this reaches one cell record from its measurement result to RES_PI (at cycle 15 in a cover run), completions and kills around it, but not two cell records in flight. For the ring, a word of a good window is first written after 8 contiguous samples, about 20 cycles, so the depth of 14 covers opens, stale answers, restarts and bad marking but not a written or completed good window, nor a window opened between the write index and the received index after a gap. ``window_intact`` and ``complete_written`` rest on the testbench there, which completes and drops a few hundred windows at the same size, and on the ring's unit test. An unbounded pdr run of the ring takes more than 10 minutes and is not part of the target.
 - The result DMA proof abstracts the soft-bit writer and the manager. ``ff_dma_soft``, ``ff_dma_build`` and ``ff_dma_fetch`` are not proved, and the result DMA's own assertions are checked only in its testbench.
 - The manager proof does not check the data of bursts longer than 4 beats or limits of 4 outstanding.
 - The ring proof checks the identity of written words, not their sample lanes, and does not cover two antennas.
 - No proof covers a real 32-bit sample index wrapping, the sequencer's job state and tracking schedule, or the units of the datapath.
+- The search path has no proof. None covers the candidate manager's rule that an entry in flight or awaiting a retry is never replaced, the return of outcomes by entry tag, or the sequencer's dispatch and duplicate checks.

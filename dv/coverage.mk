@@ -14,7 +14,7 @@ COVERAGE_TOP_TESTS = $(filter-out top_ffwave_selfcheck %_iverilog,$(TOP_TESTS))
 # unit tests that reach lines or branch arms no top-level test reaches
 COVERAGE_UNIT_TESTS := test-seq test-dmrs test-demod test-common-fifo test-common-ram \
   test-fine-sync test-sss-min test-fft test-meas test-ring test-dma-error test-dma-kill test-csr \
-  test-common-reset
+  test-common-reset test-pss test-cand
 
 COVERAGE_TESTS = $(COVERAGE_TOP_TESTS) $(COVERAGE_UNIT_TESTS)
 
@@ -39,7 +39,7 @@ coverage:
 	  $(COVERAGE_TESTS) || true
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_REPORT)/merged.dat --write-info $(COVERAGE_REPORT)/coverage.info \
 	  --annotate $(COVERAGE_REPORT)/annotated \
-	  $$(awk '$$1 == "PASS" {print "$(COVERAGE_DATA)/" $$2 ".dat"}' $(COVERAGE_RESULTS) 2>/dev/null | \
+	  $$(awk '$$1 == "PASS" || $$1 == "XPASS" {print "$(COVERAGE_DATA)/" $$2 ".dat"}' $(COVERAGE_RESULTS) 2>/dev/null | \
 	  while read f; do [ -s "$$f" ] && echo "$$f"; done) > $(COVERAGE_REPORT)/merge.log 2>&1 \
 	  || echo "coverage data not merged, see $(COVERAGE_REPORT)/merge.log"
 	@$(PYTHON) scripts/coverage_report.py --data $(COVERAGE_REPORT)/merged.dat \

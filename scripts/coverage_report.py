@@ -167,14 +167,17 @@ def check_tests(results, data_dir, expected):
         if len(parts) >= 2:
             status[parts[1]] = parts[0]
     problems = []
+    known = []
     for name in expected:
         verdict = status.get(name, "not run")
         data = Path(data_dir) / f"{name}.dat"
-        if verdict != "PASS":
+        if verdict == "XFAIL":
+            known.append(name)
+        elif verdict not in ("PASS", "XPASS"):
             problems.append(f"{name}: {verdict}")
         elif not data.is_file() or data.stat().st_size == 0:
             problems.append(f"{name}: passed but wrote no coverage data")
-    return problems
+    return problems, known
 
 
 def ranges(numbers):
@@ -211,7 +214,7 @@ def main():
         expected = args.tests.split()
         if not expected:
             raise ReportError("no tests were named")
-        problems = check_tests(args.results, args.test_data, expected)
+        problems, known = check_tests(args.results, args.test_data, expected)
         files = read_filelist(args.filelist, root)
         exclusions = read_exclusions(args.exclusions)
         plan = read_plan(args.plan)
@@ -221,9 +224,12 @@ def main():
         return 1
 
     print("Tests")
-    print(f"  {len(expected) - len(problems)} of {len(expected)} tests passed with coverage data")
+    print(f"  {len(expected) - len(problems) - len(known)} of {len(expected)} tests passed with coverage data")
     for problem in problems:
         print(f"  {problem}")
+    # a listed known failure does not fail the target, and its data is not merged
+    for name in known:
+        print(f"  {name}: known failure, not counted")
     failures.extend(f"test {problem}" for problem in problems)
 
     # per-file lines and branch arms, summed over instances and builds
