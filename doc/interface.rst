@@ -579,12 +579,12 @@ The sequencer takes the manager's dispatches one at a time while a slot is free.
 
 - in a neighbour job, x(c) lies outside WINDOW_OFFSET ≤ x(c) < WINDOW_OFFSET + WINDOW_LENGTH, so peaks outside the timing window are never admitted;
 - c − g', with g' the SSB-rate index of the latest period start that has passed, is below −P_s or at least 2 × P_s as a signed 32-bit difference (a request far older than the ring holds);
-- the ingress has not run without a break from W(D) input samples ahead of the block that holds the window's first sample, or that run stopped before the window's last sample (a peak found in the lead of an interval);
+- the ingress has not run without a break from W(D) input samples ahead of the block that holds the window's first sample, or that run stopped before the capture ring had written the window's last sample (a peak found in the lead of an interval, or one whose window ends in the last samples of a run);
 - the job is terminating or its early end has been reached.
 
 An admitted dispatch opens the window c − 18 − H to c + 1,077 + H in SSB-rate samples, where H is the FINE_SYNC half range, in the lowest free slot. A peak is found after its samples have passed, so its window starts behind the ring's write index. The capture ring keeps the 16 latest blocks of 256 samples. If the window's first block has already been overwritten, or is being overwritten in the cycle of the open, the ring answers stale and no candidate is created. Otherwise the candidate is created and counted, and it is issued as soon as the ring has written the window's last sample. A retry has its window ahead of the write index and waits for it.
 
-Every dispatch taken is answered by exactly one outcome to its entry: not created (refused or stale), or the end of its candidate. The entry then follows the fallback policy below.
+Every dispatch taken is answered by exactly one outcome to its entry: not created (refused or stale), or the end of its candidate with its code from the table in Candidates and completion counts. A dispatch that is not created returns code 6 (aborted) once the job is terminating or its early end has been reached, and code 5 (dropped) otherwise. The entry then follows the fallback policy below.
 
 Fallback
 ^^^^^^^^
@@ -640,34 +640,42 @@ A candidate is one attempt to process one SSB occurrence. It holds one of 8 slot
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 18 8 16 58
 
    * - End
+     - Code
      - Counted in
      - Cause
    * - reported
+     - 0
      - REPORTED
      - its cell record became visible
    * - frequency failure
+     - 1
      - FAILED
      - fine-sync PSS quality below THR_PSS_QUALITY
    * - identity failure
+     - 2
      - FAILED
      - best SSS metric below THR_SSS, or in tracking the known N_ID1 not matched
    * - DMRS failure
+     - 3
      - FAILED
      - best DMRS metric below THR_DMRS
    * - duplicate
+     - 4
      - DUPLICATE
      - search jobs only: N_ID equals that of a cell reported by the job, or of an earlier candidate past the SSS detector, within one symbol of timing phase (see Duplicates)
    * - dropped
+     - 5
      - DROPPED
      - its window was overwritten before its last read, or covers a bad block
    * - aborted
+     - 6
      - ABORTED
      - the job was aborted, or a bus error ended the job, while the candidate was in flight
 
-For every completion, CREATED = REPORTED + FAILED + DUPLICATE + DROPPED + ABORTED. A dispatch that is refused or answered stale creates no candidate and is in no count.
+The code is the value of ``ff_end_e`` that the units and the outcome of a dispatch carry (3 bits), and code 7 is not used. For every completion, CREATED = REPORTED + FAILED + DUPLICATE + DROPPED + ABORTED. A dispatch that is refused or answered stale creates no candidate and is in no count.
 
 Cell record
 ~~~~~~~~~~~

@@ -11,6 +11,7 @@ module ff_seq_dispatch (
     input  logic                                         accepting_i,
     input  ff_pkg::ff_time_t                             timebase_i,
     input  logic                                         ingress_run_i,
+    input  ff_pkg::ff_sidx_t                             ring_write_index_i,
     input  logic                                         window_check_i,
     input  logic                  [                24:0] window_first_i,
     input  logic                  [                24:0] window_end_i,
@@ -79,6 +80,7 @@ module ff_seq_dispatch (
 
   // what the last finished run of this point wrote whole
   logic prev_valid_q;
+  logic prev_follow_q;
   ff_sidx_t prev_low_q;
   ff_sidx_t prev_high_q;
   ff_sidx_t prev_age;
@@ -185,21 +187,36 @@ module ff_seq_dispatch (
   // A run that stops keeps its range for windows already written. A short
   // run that never became warm leaves the older range in place, and a new
   // raster point or a range older than the ring discards it.
+  //
+  // The range ends at the ring's write index, not at the timebase of the
+  // stop. A word left incomplete by the stop is never written, and a window
+  // admitted over it would never complete. The index follows the flush of
+  // the ingress pipeline until the next run starts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prev_valid_q <= 1'b0;
-      prev_low_q   <= '0;
-      prev_high_q  <= '0;
+      prev_valid_q  <= 1'b0;
+      prev_follow_q <= 1'b0;
+      prev_low_q    <= '0;
+      prev_high_q   <= '0;
     end else begin
       if (start_i || point_i) begin
-        prev_valid_q <= 1'b0;
+        prev_valid_q  <= 1'b0;
+        prev_follow_q <= 1'b0;
       end else if (!ingress_run_i && run_prev_q && run_ready_q && !run_span[LowW-1] &&
                    (run_span != '0)) begin
-        prev_valid_q <= 1'b1;
-        prev_low_q   <= warm_q ? now_ssb_q - LowW'(WarmSpan) : warm_run_q;
-        prev_high_q  <= now_ssb_q;
-      end else if (prev_valid_q && !prev_age[LowW-1] && (prev_age >= LowW'(WarmSpan))) begin
-        prev_valid_q <= 1'b0;
+        prev_valid_q  <= 1'b1;
+        prev_follow_q <= 1'b1;
+        prev_low_q    <= warm_q ? now_ssb_q - LowW'(WarmSpan) : warm_run_q;
+        prev_high_q   <= ring_write_index_i;
+      end else begin
+        if (prev_valid_q && !prev_age[LowW-1] && (prev_age >= LowW'(WarmSpan))) begin
+          prev_valid_q <= 1'b0;
+        end
+        if (ingress_run_i) begin
+          prev_follow_q <= 1'b0;
+        end else if (prev_follow_q) begin
+          prev_high_q <= ring_write_index_i;
+        end
       end
     end
   end

@@ -13,6 +13,7 @@ module ff_seq_gate (
     input  logic                  pss_run_i,
     input  logic                  cand_run_i,
     input  logic                  cand_clear_i,
+    input  logic                  cand_settled_i,
     input  logic                  outcome_valid_i,
     input  logic                  win_open_valid_i,
     input  logic                  win_close_valid_i,
@@ -56,8 +57,11 @@ module ff_seq_gate (
     request[GateDmrs] = any_kill;
     request[GateMeas] = any_kill;
     request[GatePss] = pss_run_i;
-    // the manager is clocked for each change of its run level, not throughout
-    request[GateCand] = any_kill || cand_clear_i || outcome_valid_i || (cand_run_i != cand_run_q);
+    // The manager is clocked for each change of its run level, not
+    // throughout. It reports idle before its counts have settled, so it stays
+    // clocked until they have, or the drain of a point waits for ever.
+    request[GateCand] = any_kill || cand_clear_i || outcome_valid_i || (cand_run_i != cand_run_q) ||
+        !cand_settled_i;
   end
 
   assign gate_en_o = ~idle_i | wake_i | request | cg_override_i;
@@ -76,7 +80,7 @@ module ff_seq_gate (
   a_search_clocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!pss_run_i || gate_en_o[GatePss]) && (!outcome_valid_i || gate_en_o[GateCand]) &&
-      (!cand_clear_i || gate_en_o[GateCand]))
+      (!cand_clear_i || gate_en_o[GateCand]) && (cand_settled_i || gate_en_o[GateCand]))
   else $error("search unit gated while it is given work");
 
   a_window_clocked :

@@ -126,7 +126,7 @@ Status outputs map one to one onto the fields of ``ff_csr_stat_t`` with the same
    * - ``ring_write_index_i``
      - in
      - ``ff_sidx_t``
-     - every sample below it is in the ring, used by assertions only
+     - every sample below it is in the ring, for the coverage check of dispatches and for assertions
    * - ``cand_valid_o``, ``cand_ready_i``, ``cand_o``
      - out, in, out
      - handshake, ``ff_cand_t``
@@ -329,7 +329,7 @@ Dispatch
 3. decide: the dispatch is refused when it is out of bound, outside the neighbour window, not covered by a warm ingress run, or when the search is no longer accepting;
 4. create: the candidate goes to ``ff_seq_slots`` in the lowest usable slot with the fields below.
 
-Refused dispatches return an outcome with ``created`` clear and code ``EndDropped``, or ``EndAborted`` once the job terminates or has ended early. The window is covered when the block holding its first sample starts at or after the first warm block of the current ingress run, or the run has lasted the warm span, or the previous run of the point covered both its first block and its last sample. The first warm block of a run starting at timebase t is ((t + W + 2^D − 1 + 32) >> D), and the previous run is forgotten at a new point, at a new job and one warm span after it stopped. The ingress is kept running while a dispatch is under evaluation.
+Refused dispatches return an outcome with ``created`` clear and code ``EndDropped``, or ``EndAborted`` once the job terminates or has ended early. The window is covered when the block holding its first sample starts at or after the first warm block of the current ingress run, or the run has lasted the warm span, or the previous run of the point covered both its first block and its last sample. The first warm block of a run starting at timebase t is ((t + W + 2^D − 1 + 32) >> D). The previous run ends at ``ring_write_index_i``, which is taken when the run stops and followed until the next run starts, so the ingress flush is included. The timebase of the stop is not used, because the samples still in the ingress pipeline are written only after the stop and a word left incomplete is never written, so a window ending in that word would never complete. The previous run is forgotten at a new point, at a new job and one warm span after it stopped. The ingress is kept running while a dispatch is under evaluation.
 
 .. list-table:: Candidate of a search job
    :header-rows: 1
@@ -390,16 +390,16 @@ Each enable follows the rule of the microarchitecture specification. The sequenc
    * - PSS search
      - ``pss_run_o``
    * - candidate manager
-     - any kill, a start or clear, an outcome, or a change of ``cand_run_o``
+     - any kill, a start or clear, an outcome, a change of ``cand_run_o``, or ``cand_settled_i`` low
    * - FFT
      - none
 
-``ingress_run_o`` is high from the cycle after a window open is requested until the cycle after no window is opening or waiting for completion, and in search jobs also while the search interval or its ingress tail runs or a dispatch is evaluated. The candidate manager is not kept clocked through a search interval, because its ``wake_i`` holds the PSS search's output valid. A window that opens after the ingress stopped gets its own full warm-up, so the ingress is never kept running across a gap. The ingress enable stays high after ``ingress_run_o`` falls until the ingress reports idle. ``wake_i`` of the ingress must not include the stream beats, which arrive in every period.
+``ingress_run_o`` is high from the cycle after a window open is requested until the cycle after no window is opening or waiting for completion, and in search jobs also while the search interval or its ingress tail runs or a dispatch is evaluated. The candidate manager is not kept clocked through a search interval, because its ``wake_i`` holds the PSS search's output valid. Its idle flag can rise before its counts have settled, so the request holds its clock until ``settled_o`` is high. Otherwise settling stops with the clock, and the drain of a point, which waits for it, never ends. A window that opens after the ingress stopped gets its own full warm-up, so the ingress is never kept running across a gap. The ingress enable stays high after ``ingress_run_o`` falls until the ingress reports idle. ``wake_i`` of the ingress must not include the stream beats, which arrive in every period.
 
 Verification
 ------------
 
-``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress, the candidate units, the PSS search and the candidate manager, and a reference model of the tracking and search schedules written from this section. Each stand-in advances only in cycles in which its enable is high. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, and that every valid or kill into a unit finds its enable high. In search jobs it also checks the start of every point on the START grid, the on and off times of every search interval, the NCO step and symbol phase of every point, one outcome per dispatch with its identity fields, the refusals and the duplicate rule against its own table of reported cells, and the manager's rules on start, clear, run and dispatch.
+``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress, the candidate units, the PSS search and the candidate manager, and a reference model of the tracking and search schedules written from this section. Each stand-in advances only in cycles in which its enable is high. As in the real units, the stand-in manager can report idle before its counts have settled, and the stand-in ring trails the timebase by a few samples and writes whole words of 8 samples only, so a stopped run leaves its last partial word unwritten. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, and that every valid or kill into a unit finds its enable high. In search jobs it also checks the start of every point on the START grid, the on and off times of every search interval, the NCO step and symbol phase of every point, one outcome per dispatch with its identity fields, the refusals and the duplicate rule against its own table of reported cells, and the manager's rules on start, clear, run and dispatch.
 
 .. list-table::
    :header-rows: 1

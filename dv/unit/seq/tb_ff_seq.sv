@@ -788,8 +788,11 @@ module tb_ff_seq;
       prev_until = longint'(timebase);
     end
     run_q = ingress_run;
+    // The real ring trails the timebase by the ingress pipeline and writes
+    // whole words of 8 samples only, so the samples of a stopped run's last
+    // partial word never reach it.
     if (ingress_run && (model_valid || search_valid)) begin
-      write_index = (longint'(timebase) + group_delay(cur_dec)) >>> cur_dec;
+      write_index = ((longint'(timebase) >>> cur_dec) - 4) & ~longint'(7);
     end
     if (win_close_valid) begin
       ring_open[win_close_slot] = 1'b0;
@@ -1330,7 +1333,8 @@ module tb_ff_seq;
     unit_idle[GateDmrs] = !stage_valid_q[UnitDmrs];
     unit_idle[GateMeas] = 1'b1;
     unit_idle[GatePss] = !pss_run && (pss_drain == 0);
-    unit_idle[GateCand] = (!dispatch_valid || cand_done) && cand_settled && (cand_run || cand_idle_q);
+    // like the real manager, idle may rise before the counts have settled
+    unit_idle[GateCand] = (!dispatch_valid || cand_done) && (cand_run || cand_idle_q);
     wake = '0;
     wake[GateCand] = cand_due_q;
     wake[GateRing] = ingress_run || (ingress_drain != 0);
