@@ -628,6 +628,9 @@ module ff_demod #(
   logic [FftTagW-1:0] pad_tag_q;
   logic pad_q;
   logic fft_in_fire;
+  logic offer_wait_q;
+  fft_beat_t offer_beat_q;
+  fft_beat_t live_beat;
   logic [Lanes-1:0][2*FftSampleW-1:0] fft_data;
 
   for (genvar i = 0; i < Lanes; i++) begin : g_fft_data
@@ -636,22 +639,33 @@ module ff_demod #(
     };
   end
 
+  // A beat offered and not yet taken is presented from its copy until the engine takes
+  // it, because a kill flushes the FIFO behind it while the PSS search holds the engine.
   assign pad_active     = pad_q;
-  assign fft_in_valid_o = pad_q || (fifo_out_valid && state_q == DmRun && !held_killed);
+  assign fft_in_valid_o = offer_wait_q || pad_q ||
+                          (fifo_out_valid && state_q == DmRun && !held_killed);
   assign fft_in_fire    = fft_in_valid_o && fft_in_ready_i;
   assign fifo_pop       = fifo_out_valid && fft_in_ready_i && !pad_q && state_q == DmRun;
 
   always_comb begin
-    fft_in_beat_o         = '0;
-    fft_in_beat_o.inverse = 1'b0;
-    fft_in_beat_o.exp     = ff_fexp_t'(exp_max_q);
+    live_beat         = '0;
+    live_beat.inverse = 1'b0;
+    live_beat.exp     = ff_fexp_t'(exp_max_q);
     if (pad_q) begin
-      fft_in_beat_o.tag  = pad_tag_q;
-      fft_in_beat_o.last = fft_in_beat_q == 5'd31;
+      live_beat.tag  = pad_tag_q;
+      live_beat.last = fft_in_beat_q == 5'd31;
     end else begin
-      fft_in_beat_o.tag  = {epoch_q, fifo_out.symbol, fifo_out.ant};
-      fft_in_beat_o.last = fifo_out.last;
-      fft_in_beat_o.data = fft_data;
+      live_beat.tag  = {epoch_q, fifo_out.symbol, fifo_out.ant};
+      live_beat.last = fifo_out.last;
+      live_beat.data = fft_data;
+    end
+  end
+
+  assign fft_in_beat_o = offer_wait_q ? offer_beat_q : live_beat;
+
+  always_ff @(posedge clk_i) begin
+    if (fft_in_valid_o && !fft_in_ready_i) begin
+      offer_beat_q <= fft_in_beat_o;
     end
   end
 
@@ -660,7 +674,9 @@ module ff_demod #(
       fft_in_beat_q <= '0;
       pad_q         <= 1'b0;
       pad_tag_q     <= '0;
+      offer_wait_q  <= 1'b0;
     end else begin
+      offer_wait_q <= fft_in_valid_o && !fft_in_ready_i;
       if (fft_in_fire) begin
         fft_in_beat_q <= fft_in_beat_q + 5'd1;
         pad_tag_q     <= fft_in_beat_o.tag;
@@ -668,7 +684,8 @@ module ff_demod #(
           pad_q <= 1'b0;
         end
       end
-      if (held_killed && fft_in_beat_q != '0) begin
+      if (held_killed && (fft_in_beat_q != '0 || offer_wait_q) &&
+          !(fft_in_fire && fft_in_beat_o.last)) begin
         pad_q <= 1'b1;
       end
     end
@@ -850,12 +867,14 @@ module ff_demod #(
   assign unused = ^{thr_i, job_i, fifo_count, flush_busy, rd_beat_i.last, fft_out_beat_i.inverse};
 
   // assertions
+  // Fine sync withdraws a result whose slot is killed, which can happen while this clock
+  // is stopped, so only a result that stays offered is checked.
   a_sync_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       sync_valid_i && !sync_ready_o
-  ) || (sync_valid_i && $stable(
+  ) || !sync_valid_i || $stable(
       sync_i
-  )))
+  ))
   else $error("fine sync result changed before it was accepted");
 
   a_res_hold :
@@ -876,7 +895,7 @@ module ff_demod #(
 
   a_fft_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      fft_in_valid_o && !fft_in_ready_i && !held_killed
+      fft_in_valid_o && !fft_in_ready_i
   ) || (fft_in_valid_o && $stable(
       fft_in_beat_o
   )))
