@@ -183,7 +183,6 @@ module ff_dmrs_smooth #(
   end
 
   // the estimate, written two pilots per group and the last two raw
-  logic [1:0][ValW-1:0] h_q[NumAnt][Pilots];
   logic write;
   logic write_end;
   logic [5:0] write_index;
@@ -192,18 +191,26 @@ module ff_dmrs_smooth #(
   assign write_end   = f6_valid_q && f6_pos_q == 5'(LastPos);
   assign write_index = {f6_pos_q, 1'b0} - 6'd2;
 
-  always_ff @(posedge clk_i) begin
-    for (int a = 0; a < NumAnt; a++) begin
-      for (int j = 0; j < Pilots; j++) begin
-        for (int o = 0; o < 2; o++) begin
-          if (write && write_index + 6'(o) == 6'(j)) begin
-            h_q[a][j] <= {f6_value_q[a][o][1], f6_value_q[a][o][0]};
-          end
-          if (write_end && j == Pilots - 2 + o) begin
-            h_q[a][j] <= {f6_end_q[a][o][1], f6_end_q[a][o][0]};
-          end
+  // Each pilot is its own register. One array written in a loop elaborates
+  // into a chain of full-width multiplexers, on which the synthesis check
+  // does not finish.
+  for (genvar a = 0; a < NumAnt; a++) begin : g_store_ant
+    for (genvar j = 0; j < Pilots; j++) begin : g_store_pilot
+      logic [1:0][ValW-1:0] h_q;
+
+      always_ff @(posedge clk_i) begin
+        if (write_end && j == Pilots - 1) begin
+          h_q <= {f6_end_q[a][1][1], f6_end_q[a][1][0]};
+        end else if (write && write_index + 6'd1 == 6'(j)) begin
+          h_q <= {f6_value_q[a][1][1], f6_value_q[a][1][0]};
+        end else if (write_end && j == Pilots - 2) begin
+          h_q <= {f6_end_q[a][0][1], f6_end_q[a][0][0]};
+        end else if (write && write_index == 6'(j)) begin
+          h_q <= {f6_value_q[a][0][1], f6_value_q[a][0][0]};
         end
       end
+
+      assign h_o[a][j] = h_q;
     end
   end
 
@@ -232,11 +239,6 @@ module ff_dmrs_smooth #(
     end
   end
 
-  for (genvar a = 0; a < NumAnt; a++) begin : g_ant
-    for (genvar j = 0; j < Pilots; j++) begin : g_pilot
-      assign h_o[a][j] = h_q[a][j];
-    end
-  end
   assign done_o = write_end;
 
   // assertions
