@@ -19,7 +19,7 @@ One Verilator binary is built per build (default and reduced), and the test is s
    * - ``ff_tb_apb_manager``
      - APB4 read and write tasks, with PSLVERR checked against the expected value and the wait states limited to one
    * - ``ff_tb_axi_mem``
-     - AXI4 subordinate of 128-bit data over a sparse byte memory, with random latency, random ready or valid on every channel, error responses on an address range per channel, and logs of every completed burst
+     - AXI4 subordinate of 128-bit data over a sparse byte memory, with random latency, random ready or valid on every channel, an AR ready that can be withheld until each read request has waited a set number of cycles, error responses on an address range per channel, and logs of every completed burst
    * - ``ff_tb_top``
      - DUT, clock (2,713 ps period), reset, cycle watchdog, firmware tasks, scoreboard and tests
    * - ``ff_tb_pkg``
@@ -29,6 +29,8 @@ The AXI memory checks the manager side of the protocol: INCR bursts of 16-byte b
 
 Every test prints exactly one final line, ``TEST PASSED`` or ``TEST FAILED`` with the first error, and ends with ``$finish``. The watchdog fails a test that runs past its cycle limit.
 
+The Verilator builds also take every ``dv/tb/ff_tb_bind_*.sv``, which binds assertions into the block. A case that moves the timebase needs the hierarchical name of the block's sample counter below ``ff_tb_top``, given to make as ``TB_TIMEBASE_PATH``. The testbench forces the counter to the offset for one cycle before ENABLE and reads it back through TIMEBASE_LO and TIMEBASE_HI. Without the name such a test fails.
+
 Waveforms
 ---------
 
@@ -37,14 +39,17 @@ The generator builds each SSB with py3gpp (``nrPSS``, ``nrSSS``, ``nrPBCHDMRS`` 
 The following impairments are applied in order:
 
 1. the per-symbol carrier phase of TS 38.211, section 5.4: symbol l is multiplied by exp(−j2π·f0·t_l), where f0 is the absolute frequency of SSB subcarrier 120 and t_l is the useful-part start counted from stream sample 0 (computed exactly in integers),
-2. the frequency offset of the SSB centre from the stream centre (``ssb_offset_hz``),
-3. per antenna, the channel: none, or three equal-power paths at 0, 1 and 12 SSB-rate samples, each with its own uniform random phase, fixed for the case,
-4. the carrier frequency offset in subcarriers, a continuous rotation from stream sample 0,
-5. complex white Gaussian noise, independent per antenna.
+2. the drift of the sample clock (``clock_drift``): an SSB sent at input sample t arrives clock_drift × t / P input samples late, where P is the burst period in input samples, so that its timing moves by ``clock_drift`` input samples every period,
+3. the frequency offset of the SSB centre from the stream centre (``ssb_offset_hz``),
+4. per antenna, the channel: none, or three equal-power paths at 0, 1 and 12 SSB-rate samples, each with its own uniform random phase, fixed for the case,
+5. the carrier frequency offset in subcarriers, a continuous rotation from stream sample 0,
+6. complex white Gaussian noise, independent per antenna.
+
+The drift moves each SSB by the nearest whole input sample and applies the remainder, at most half a sample, as a phase ramp over its subcarriers. The per-symbol phase keeps the transmitter's timing. The SSB is not stretched by the drift, which moves its last sample by 0.02 input samples at most in ``top_drift_240k``.
 
 The SNR is the SSB power per RE over the noise power in one subcarrier, per antenna, for a cell at 0 dB ``power_db``. The samples are scaled so that the expected RMS magnitude over the SSB symbols (signal and noise) is ``level`` times 32,768, rounded, and saturated to 16 bits, and the number of saturated I and Q values is recorded.
 
-The self-check ``top_ffwave_selfcheck`` compares the generated PSS with ``nrPSS`` and with the m-sequence of TS 38.211 written out independently, the SSS, DMRS and PBCH bits with their sources, the frame timing with a Tc-based computation, the per-symbol phase with an exact rational computation, the frequency offset with a cyclic-prefix estimate, the noise power on noise-only runs, and the beat file layout.
+The self-check ``top_ffwave_selfcheck`` compares the generated PSS with ``nrPSS`` and with the m-sequence of TS 38.211 written out independently, the SSS, DMRS and PBCH bits with their sources, the frame timing with a Tc-based computation, the per-symbol phase with an exact rational computation, the frequency offset with a cyclic-prefix estimate, the clock drift with the delay of every SSB against a run without drift (from the phase slope over its subcarriers), the noise power on noise-only runs, and the beat file layout.
 
 Case files
 ----------
@@ -69,6 +74,10 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
      - ``job_base``, ``job_size``, ``job_first``, ``res_base``, ``res_size``, ``res_first``, ``soft_base``
    * - ``registers``
      - register writes by name, made after the ring set-up
+   * - ``timebase_offset``
+     - value of the block's timebase when the stream starts (0), in input samples
+   * - ``events``
+     - stream samples at which a test acts, each named (``at``, ``hold``) and given as ``cell``, ``ssb_index`` (0), ``occurrence`` (0) and ``after``, input samples after that SSB's PSS useful-part start
    * - ``jobs``
      - descriptors in ring order (third table)
 
@@ -86,6 +95,8 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
      - 1 or 2 antennas, stream length in input samples
    * - ``frame_start``, ``period_ms``, ``burst_half_frame``
      - input sample of a frame start, SSB burst period, half frame of the burst within the period
+   * - ``clock_drift``
+     - input samples by which the SSB timing moves every burst period (0), later when positive
    * - ``f0_hz``, ``symbol_phase``
      - absolute SSB centre frequency, and whether the per-symbol phase is applied (true)
    * - ``ssb_offset_hz``
@@ -107,6 +118,14 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
      - common descriptor fields; SCS, DEC_STAGES, LMAX, PERIOD, NCO_STEP and SYMBOL_PHASE come from ``wave``
    * - ``cells``
      - tracking cells: ``cell`` (index into ``wave.cells``), ``ssb_index``, ``timing_error`` (input samples), ``cfo_error_sc``; HALF_FRAME is the first burst half-frame whose SSB starts at or after input sample ``lead`` (0)
+   * - ``raster_count``, ``raster_step_hz``, ``raster_point``
+     - RASTER_COUNT of an initial job (1), the spacing of its raster points, and the point centred on the SSB (0), from which NCO_STEP, SYMBOL_PHASE, RASTER_NCO_STEP and RASTER_PHASE_STEP follow
+   * - ``window_offset``, ``window_length``
+     - timing window of a neighbour job in SSB-rate samples
+   * - ``expect``
+     - cells a search job must report exactly once, each as ``cell``, ``ssb_index`` (0) and optionally ``from_period``, the first period counted from ``start`` in which its record may fall; an empty list means no cell record
+   * - ``allow_bad_count``
+     - true lets a tracking job list no cell or more than eight, for a malformed NUM_CELLS
    * - ``words``, ``set_bits``
      - descriptor words replaced or ORed in after encoding, by word number, to build malformed descriptors
 
@@ -124,9 +143,9 @@ Generated files
    * - ``beats.hex``
      - one line per beat in hex, 32 digits with two antennas and 16 with one, in the ``tdata`` layout of the interface specification
    * - ``truth.json``
-     - the parameters, the scale and saturation count, the path phases, and per SSB its cell, N_ID, SSB index, half frame, DMRS index, PSS useful-part start and last sample in input samples, per-symbol phases in turns, and the 864 PBCH bits in PBCH RE order
+     - the parameters, the scale and saturation count, the path phases, and per SSB its cell, N_ID, SSB index, half frame, DMRS index, PSS useful-part start and last sample in input samples, the PSS start without drift and the drift delay, the ring index of its last sample, per-symbol phases in turns, and the 864 PBCH bits in PBCH RE order
    * - ``ssbs.txt``
-     - the complete SSBs for the testbench: cell, N_ID, SSB index, PSS start and last sample, in decimal
+     - the complete SSBs for the testbench: cell, N_ID, SSB index, PSS start, last sample and the ring index of the last sample, in decimal
    * - ``program.json``
      - the model's program (below)
    * - ``program.txt``
@@ -134,12 +153,16 @@ Generated files
    * - ``expected/``
      - written by the model (below)
 
-``program.json`` holds ``build`` (the three options as booleans), ``antennas``, ``beats`` (the beat file, relative to the program), ``registers`` (pairs of register offset and value, written in order after reset), and ``jobs`` (per job its ``ring_index`` and its 32 descriptor ``words``). After the registers, firmware writes the descriptors, sets JOB_PI past the last job and sets CTRL.ENABLE. The stream starts after ENABLE, so the timebase of the first beat is 0. Every job's first tracked occurrence lies far enough ahead that its first period is period 0.
+The ring index of an SSB's last sample is the capture-ring index that the last SSB-rate sample of the SSB receives after the ingress delay. SSB-rate sample n represents input sample n × 2^D − G(D), with the group delay G(D) of the ingress specification, so the index is the PSS start plus G(D), divided by 2^D and rounded to the nearest sample, plus 1,077.
+
+``program.txt`` also carries the timebase offset, the events, and per expected cell its job, N_ID, PSS start modulo the burst period and earliest timing. When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged.
+
+``program.json`` holds ``build`` (the three options as booleans), ``antennas``, ``beats`` (the beat file, relative to the program), ``registers`` (pairs of register offset and value, written in order after reset), ``jobs`` (per job its ``ring_index`` and its 32 descriptor ``words``), and ``events`` (the stream sample of each named event of the case, as in ``program.txt``). After the registers, firmware writes the descriptors, sets JOB_PI past the last job and sets CTRL.ENABLE. The stream starts after ENABLE, so the timebase of the first beat is 0. Every job's first tracked occurrence lies far enough ahead that its first period is period 0.
 
 Expected output
 ---------------
 
-The model is run as ``python -m ffmodel DIR/program.json --out DIR/expected`` and writes two files.
+The model is run as ``python -m ffmodel DIR/program.json --out DIR/expected``. A test in which firmware aborts a search job or clears ENABLE adds ``--abort at`` or ``--enable-clear at``, which name the case event ``at`` of ``program.json`` as the stream sample at which firmware acts. The testbench writes CTRL within a register read of that sample, inside the 64 cycles that the model allows. The model writes the following files.
 
 .. list-table::
    :header-rows: 1
@@ -151,6 +174,10 @@ The model is run as ``python -m ffmodel DIR/program.json --out DIR/expected`` an
      - every record in result ring order, cell records and completions alike, as 16 lines per record, one per 32-bit word from word 0; each line is the value and a mask, both as 8 hex digits separated by a space
    * - ``soft.hex``
      - for every cell record in the same order, 864 lines of 2 hex digits, the soft-bit bytes as written to memory
+   * - ``registers.hex``
+     - the register values expected after the last job, as offset, value and mask, which ``top_program`` and ``top_power`` read back
+   * - ``notes.txt``
+     - the reason of every rejected job, and the abort or ENABLE clear that the model applied
 
 A mask bit is set where the specification determines the bit from the stream and the program. It is clear in a completion's END_TIME and wherever else the outcome depends on cycle timing, and the testbench checks those fields by rule instead.
 
@@ -167,6 +194,8 @@ Firmware reads RES_PI on every interrupt and at least every 2,000 cycles, reads 
 - END_TIME does not decrease from one completion to the next and does not exceed the samples sent,
 - ordering rules 1, 2 and 4 of the interface specification from the AXI memory's write log and the APB reads of RES_PI and JOB_CI,
 - no write outside the result ring entries and the first 864 bytes of their soft-bit slots.
+
+Records of search jobs are also checked by rule. Every cell record must match a complete SSB of the stream with its N_ID within 64 SSB-rate samples of its TIMING, so a sidelobe or leakage record fails the test. No two records of one job may carry the same N_ID with timing phases within one symbol (274 SSB-rate samples) modulo the burst period. Where the case lists the cells of a job, each is matched by N_ID and phase to exactly one record, no other record is allowed, and a record falls no earlier than its ``from_period``. SKIPPED must be 0.
 
 Tests
 -----
@@ -197,7 +226,7 @@ Every top-level test runs with assertions on and from random initial state (``--
      - eight entries of one cell on the eight back-to-back SSBs of a 240 kHz burst, all queued at once, with no overrun; every record against the model
    * - ``top_latency_15k``, ``_30k``, ``_120k``, ``_240k``
      - default
-     - three jobs of four candidates whose windows complete within 6 SSB-rate samples of each other, with the SSB end early, mid and late in a block; every record against the model and its latency against 20,000 cycles
+     - three jobs of four candidates whose windows complete within 6 SSB-rate samples of each other, with the SSB ending at positions 32, 128 and 224 of a capture-ring block after the ingress delay; every record against the model and its latency against 20,000 cycles
    * - ``top_reset_mid_job``
      - default
      - hard reset after the first cell record with a job active and the next prefetched and the stream running; ``tready`` and ``pready`` low in reset and for two cycles after, no AXI valid; a write in the first cycle after that; reset values, timebase restarted; both jobs rerun to the model's records
@@ -212,7 +241,7 @@ Every top-level test runs with assertions on and from random initial state (``--
      - ENABLE cleared in the first job: it completes, no descriptor is fetched and no job starts while ENABLE is clear, JOB_CI stops behind it, and after ENABLE is set again the remaining jobs complete as the model says
    * - ``top_job_ring_wrap``
      - default
-     - seven jobs through a 4-entry job ring refilled as JOB_CI advances, five of them malformed in different fields
+     - nine jobs through a 4-entry job ring refilled as JOB_CI advances, seven of them malformed in different fields, among them a tracking job with NUM_CELLS 0 and an initial job with RASTER_COUNT 0
    * - ``top_job_ring_empty``
      - default
      - one job posted, the ring runs empty (JOB_EMPTY, IRQ_RAW, ACTIVE clear), then refilled; JOB_EMPTY is raised again at the end
@@ -221,7 +250,7 @@ Every top-level test runs with assertions on and from random initial state (``--
      - six records through a 4-entry result ring that firmware leaves unread until RESULT_FULL: RES_PI stops one behind RES_CI, RESULT_WAIT and IRQ_RAW are set, and after the drain every record matches with no overrun
    * - ``top_axi_stress``
      - default
-     - ready and valid withheld on AW, W, AR, B and R at random (40 to 50%), latency of 1 to 40 cycles; every record against the model
+     - three jobs, one of them malformed, with ready and valid withheld on AW, W, AR, B and R at random (40 to 50%), AR ready withheld until each read request has waited 48 cycles, and a latency of 1 to 40 cycles; every record against the model
    * - ``top_err_descriptor``
      - default
      - SLVERR on beats 1 to 7 of one descriptor (JOB_ID kept) and DECERR on every beat of the next (JOB_ID 0): bus-error completions with no candidate, BUS_ERROR and CNT_BUS_ERROR, the jobs around them as the model says
@@ -240,10 +269,97 @@ Every top-level test runs with assertions on and from random initial state (``--
 
 A test that expects records from the model fails when the model has not run or wrote no files.
 
+Search tests
+~~~~~~~~~~~~
+
+The search tests run initial and neighbour jobs with the period of 5 ms, the shortest, and one period of dwell unless stated. An initial job needs its whole period (1.84 million cycles), and a second raster point starts two periods after the first, because a point is set up only after the previous one has drained. The Verilator testbench runs at 40,000 to 70,000 cycles per second, so every search test whose dwell covers whole periods runs in ``make top-long``, and ``make test`` keeps the neighbour, abort, enable and wrap tests, whose streams end shortly after their windows. ``top_gating_240k`` spans one whole period, but at 240 kHz that takes under 30 seconds, so it stays in ``make test``. Most cases set SEARCH_DOMINANCE to 5 dB. With the reset value of 10 dB, the correlation of the PSS with the SSS and PBCH symbols of a cell at 15 dB SNR leaves about 20 peaks per SSB within 10 dB of the PSS peak, each is dispatched and fails, and the model finds the outcome dependent on cycle timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Test
+     - Build
+     - Target
+     - Checks
+   * - ``top_search_15k``, ``_30k``, ``_120k``, ``_240k``
+     - default
+     - top-long
+     - initial job over two raster points 240 subcarriers apart with D = 1, two cells of different N_ID2 on one of them (point 1 at 15 and 120 kHz, point 0 at 30 and 240 kHz), offsets of +0.25 and −1.25, −0.25 and +1.25, +1.25 and −0.25, −1.25 and +0.25 subcarriers; at 120 and 240 kHz the first window lies across a ring wrap; every record and the completion against the model, and the latency of each record against 20,000 cycles
+   * - ``top_search_min_30k``
+     - reduced
+     - top-long
+     - initial job with one antenna over two raster points, two cells on point 1 on the three-path channel at 12 dB
+   * - ``top_search_iverilog``
+     - default
+     - test
+     - a neighbour job at 240 kHz with one cell (N_ID 902, +0.2 subcarrier, 15 dB SNR, no channel) in a window of 800 SSB-rate samples, in Icarus: the cell record, its soft bits and the completion against the model, so the PSS search, the candidate manager and the search side of the sequencer also run in a second simulator; the job completes after about 32,000 cycles, and the cycle limit is 60,000
+   * - ``top_search_neighbour``
+     - default
+     - test
+     - neighbour job at 240 kHz with a cell in the window, one 300 SSB-rate samples before it (in the lead of the search interval) and one 200 after it (in the tail): only the first is reported
+   * - ``top_search_two_cells``
+     - default
+     - top-long
+     - review case 3: two N_ID2 0 cells 12 SSB-rate samples apart, the second 3 dB weaker, over two periods of a neighbour job at 30 kHz; one entry, the first cell reported in period 0 and the second by the retry with the first N_ID1 excluded in period 1; THR_SSS 0x0800, THR_DMRS 0x0700 and SEARCH_DOMINANCE 8 dB, because the weaker cell's SSS metric lies 7.4 dB below the stronger one's and its DMRS metric is 1,890 when both share the PSS channel estimate
+   * - ``top_search_dominance``
+     - default
+     - test
+     - review case 7: a cell 30 dB above a weak cell of another N_ID2 4,000 SSB-rate samples later, on the three-path channel; exactly the two cells reported, no sidelobe or leakage record
+   * - ``top_search_hold``
+     - default
+     - top-long
+     - review cases 5, R2 and R4: 16 beams of one cell and a cell 6 dB stronger after them at 120 kHz, a result ring of two entries left full by firmware until 9,000 input samples after the stronger cell; the slots stay busy, the later dispatches find their windows overwritten, and the stronger peak meets a full list whose entries are busy except the one already confirmed; over three periods every beam and the stronger cell are reported exactly once, beams 10 to 15 and the stronger cell no earlier than period 1; checked by rule, because which dispatches go stale depends on cycle timing; a queued candidate whose window is overwritten during the hold ends as dropped, so OVERRUN is allowed and CNT_OVERRUN must equal the DROPPED count of the completion
+   * - ``top_search_abort``
+     - default
+     - test
+     - ABORT 1,300 SSB-rate samples after the PSS of the first cell of a neighbour job, with its candidate in flight and some units gated (read from CG_STATUS); the completion of the aborted job, status aborted with CREATED and ABORTED of one, and the next job's records against the model run with ``--abort at``, and every clock-gate enable is low at the end
+   * - ``top_search_enable_clear``
+     - default
+     - test
+     - ENABLE cleared at the same point: the search job completes as the model run with ``--enable-clear at`` says, no descriptor is fetched while ENABLE is clear, and the next job runs to the model's records after it is set again
+   * - ``top_search_noise``
+     - default
+     - top-long
+     - initial job on noise only at 15 kHz: completion with no cell record
+   * - ``top_wrap_track``, ``top_wrap_search``
+     - default
+     - test
+     - the timebase forced to 2^32 − 16,384 before the stream, so that the 32-bit SSB-rate index wraps inside the window of a tracking job at 240 kHz and inside the timing window of a neighbour job at 30 kHz; every record against the model with TIMING moved by the offset
+   * - ``top_gating_240k``
+     - default
+     - test
+     - tracking of one cell at 240 kHz with one SSB per 5 ms, enables measured over one whole period as in ``top_power`` and held to 3%; the duty is four times that of the 20 ms period of the requirement
+
+The job after an abort or after ENABLE is set again has a START far enough ahead that its first period starts there whatever the time of the abort, so the model's records still apply to it.
+
+Long tests
+----------
+
+Three tests run over whole burst periods at the input rate, for millions of cycles. They are left out of ``make test`` and ``make coverage`` and run with ``make top-long``, which prints the power figures and fails when a test fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - Checks
+   * - ``top_drift_240k``
+     - default
+     - one tracking job of two cells over four 5 ms periods at 240 kHz with D = 0, on a sample clock that drifts by −6 input samples per period, with the three-path channel at 8 dB SNR; every record against the model, whose drift rule moves the expected timing of each period
+   * - ``top_power``, ``top_power_240k``
+     - default
+     - one tracking job of one cell over three 20 ms periods at 15 or 240 kHz with D = 0; ACTIVE_CYCLES is cleared 40,000 cycles after firmware has read the first cell record, and ACTIVE_CYCLES and TOTAL_CYCLES are read two periods (14,745,600 cycles) later, when exactly two more cell records must have been read; the enables must be active in at most 3% of the cycles, and every record is checked against the model
+
+In ``top_drift_240k`` the SSBs move by −6 input samples per period. In the model each cell's measured timing lies 6 samples before its expectation in period 1, and the drift rule, at −2 and then −3 samples per period, brings the error down to 4 and 3 samples in periods 2 and 3. The windows of those periods move with the drift, and so do the PSS quality, the metrics and the soft bits of their records. With a drift rule that truncated the quarter error toward zero, or kept no drift, the model's records of periods 2 and 3 differ, so the test checks the rule and its rounding. ``top_power`` and ``top_power_240k`` measure two whole periods between two idle points, with the ingress warm-ups, the candidates of the second and third SSB and the job's completion inside them.
+
 Latency
 -------
 
-The latency of a cell record is counted from the cycle in which the stream source delivered the beat holding the candidate's last SSB sample (the last sample of SSB symbol 3 on the direct path, from ``ssbs.txt``) to the end of the APB read that first shows RES_PI past the record. RES_PI is read back to back during the latency tests, so the figure is at most a few cycles above the true one. Each record is matched to its SSB by N_ID and timing. ``make latency`` runs the four latency tests, prints the largest latency of each, and fails when a record takes longer than 20,000 cycles or a test fails.
+The latency of a cell record is counted from the cycle in which the stream source delivered the beat holding the candidate's last SSB sample (the last sample of SSB symbol 3 on the direct path, from ``ssbs.txt``) to the end of the APB read that first shows RES_PI past the record. RES_PI is read back to back during the latency tests, so the figure is at most a few cycles above the true one. Each record is matched to its SSB by N_ID and timing. Every ``LATENCY`` line gives the ring index of the SSB's last sample and its position in a block of 256. A latency test fails when its SSBs do not end in each of the first, middle and last quarters of a block (positions 0 to 63, 96 to 159 and 192 to 255). ``make latency`` runs the four latency tests, prints the largest latency of each, and fails when a record takes longer than 20,000 cycles or a test fails. ``make top-long`` prints the largest latency of each of the four initial-search tests, which fail on the same target.
+
+In the search tests RES_PI is polled back to back from 4,000 input samples before the first cell of the period in which it is found. Their candidates are not queued four at a time. Four search candidates can be queued together only if four cells have their PSS within a few SSB-rate samples of each other at 15 and 30 kHz, or within about 250 at 240 kHz, so their SSBs overlap. With four such cells at equal power the model ends every candidate as an identity or DMRS failure, so the search latency is measured with two cells 6,000 input samples apart and the four-queued condition rests on the tracking latency tests, whose candidates take the same path from the ring onward.
 
 Cover points
 ------------
@@ -257,7 +373,7 @@ Cover points
    * - every numerology tracked and reported, with two antennas
      - ``top_track_*``, ``top_latency_*``
    * - offsets of +0.25, −0.25, +1.25 and −1.25 subcarriers
-     - ``top_track_15k``, ``top_track_120k``, ``top_track_240k``, ``top_track_30k``
+     - ``top_track_15k``, ``top_track_120k``, ``top_track_240k``, ``top_track_30k``, and on search jobs ``top_search_15k`` to ``top_search_240k``
    * - SSB end in the first, middle and last quarter of a block
      - ``top_latency_*``
    * - four candidates queued
@@ -282,17 +398,166 @@ Cover points
 Not covered yet
 ---------------
 
-Search jobs, and with them review cases 3, 5 and 7, wait for the PSS search and the candidate manager. Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target (one SSB per 20 ms at 15 kHz, 7.4 million cycles per period) have no top-level test in ``make test``.
+Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. Review case R4 is reached at the top level only as far as ``top_search_hold`` goes: the stronger peak meets a list whose entries are busy except the confirmed ones, but which entry is weakest and in flight is not controlled. The candidate-manager unit test ``r4`` covers the exact case.
 
 Runs
 ----
 
-All top-level tests were built and run with ``make top-tests`` against the integrated RTL, in Verilator for both builds with assertions on and from random initial state, and with ``top_regs_iverilog`` in Icarus. All 27 passed. The latency tests measured at most 11,601, 10,149, 9,039 and 8,851 cycles at 15, 30, 120 and 240 kHz against the target of 20,000. The first clock edge of the simulation is not checked for AXI valids in reset, because from a random initial state the reset synchronizer can read low before any reset edge reaches the flops behind it.
+The runs below were made with ``make top-tests`` and ``make top-long`` with two jobs, on the RTL in which the PSS search and the candidate manager are instantiated in ``ff_cell_search``. Every Verilator test ran with assertions on and from random initial state. The machine was shared with other work, so the wall times are upper bounds. The first clock edge of the simulation is not checked for AXI valids in reset, because from a random initial state the reset synchronizer can read low before any reset edge reaches the flops behind it.
 
-Planned tests
--------------
+``make top-tests`` took 3.0 minutes of wall time once the three testbenches were built, and 5.2 minutes when the reduced and Icarus testbenches had to be built again first. A Verilator testbench takes 2 to 3 minutes to build. The longest test is ``top_search_iverilog``, at about 260 cycles per second in Icarus. ``make top-long`` took 11.7 minutes with the testbenches built. Both targets were then run again together, after a later change to the sequencer's dispatch, in 13.7 minutes, and gave the same results and figures.
 
-The candidate manager will get a directed test in which a stronger new cell arrives while the weakest entry of a list has a candidate in flight and all slots are busy. The in-flight entry must not be replaced, its outcome must return to it, and the new cell must be dispatched and reported once a slot frees. A second directed test dispatches an entry after its samples have been overwritten and checks that no candidate is created and the entry waits for its next peak.
+The wall time of a test includes the waveform generator and the model. For the long tests it is the simulation alone.
+
+.. list-table:: ``make top-tests``
+   :header-rows: 1
+   :widths: 30 12 40 18
+
+   * - Test
+     - Result
+     - Measured
+     - Wall time
+   * - ``top_ffwave_selfcheck``
+     - passed
+     -
+     - 6 s
+   * - ``top_regs``, ``top_regs_min``, ``top_regs_iverilog``
+     - passed
+     -
+     - 3 s at most
+   * - ``top_track_15k``, ``_30k``, ``_120k``, ``_240k``, ``top_track_240k_eight``
+     - passed
+     - every record against the model
+     - 3 to 7 s
+   * - ``top_latency_15k``
+     - passed
+     - worst latency 11,595 cycles over 12 records
+     - 16 s
+   * - ``top_latency_30k``
+     - passed
+     - worst latency 10,141 cycles
+     - 10 s
+   * - ``top_latency_120k``
+     - passed
+     - worst latency 9,045 cycles
+     - 5 s
+   * - ``top_latency_240k``
+     - passed
+     - worst latency 8,905 cycles
+     - 5 s
+   * - the reset, abort, enable, ring, AXI, bus error, beat drop and unsupported tests (13)
+     - passed
+     -
+     - 4 s at most
+   * - ``top_search_neighbour``
+     - passed
+     - one record against the model, the cells in the lead and the tail not reported
+     - 4 s
+   * - ``top_search_dominance``
+     - passed
+     - both cells, no other record
+     - 4 s
+   * - ``top_search_abort``
+     - failed
+     - see Open failures
+     - 4 s
+   * - ``top_search_enable_clear``
+     - passed
+     - both jobs against the model run with ``--enable-clear at``
+     - 8 s
+   * - ``top_wrap_track``, ``top_wrap_search``
+     - passed
+     - every record against the model with TIMING moved by the offset
+     - 3 s, 15 s
+   * - ``top_gating_240k``
+     - passed
+     - enables active in 0.71% (13,173 of 1,843,207 cycles)
+     - 29 s
+   * - ``top_search_iverilog``
+     - passed
+     - record and completion against the model, job complete after 32,050 cycles
+     - 125 s
+
+.. list-table:: ``make top-long``
+   :header-rows: 1
+   :widths: 30 12 40 18
+
+   * - Test
+     - Result
+     - Measured
+     - Wall time
+   * - ``top_search_15k``
+     - passed
+     - both records and the completion against the model, worst latency 6,832 cycles
+     - 117 s
+   * - ``top_search_30k``
+     - passed
+     - the same, worst latency 5,594 cycles
+     - 112 s
+   * - ``top_search_120k``
+     - passed
+     - the same, worst latency 4,902 cycles
+     - 127 s
+   * - ``top_search_240k``
+     - passed
+     - the same, worst latency 5,124 cycles
+     - 143 s
+   * - ``top_search_min_30k``
+     - passed
+     - 69 candidates, 2 reported and 67 failed, as the model says
+     - 94 s
+   * - ``top_search_two_cells``
+     - passed
+     - 49 candidates, 2 reported and 47 failed, both records against the model
+     - 36 s
+   * - ``top_search_noise``
+     - passed
+     - completion with no candidate
+     - 48 s
+   * - ``top_search_hold``
+     - failed
+     - see Open failures
+     - 8 s
+   * - ``top_drift_240k``
+     - passed
+     - 8 records against the model
+     - 99 s
+   * - ``top_power``
+     - passed
+     - enables active in 2.21% (327,314 of 14,745,607 cycles) over two 20 ms periods at 15 kHz
+     - 220 s
+   * - ``top_power_240k``
+     - passed
+     - enables active in 0.17% (26,346 of 14,745,607 cycles) over two 20 ms periods at 240 kHz
+     - 224 s
+
+The search latencies are not those of four queued candidates (see Latency). In an earlier run of the same tests on a sequencer that was changed since, every search job of the default build that had created a candidate never completed, and the first record of ``top_search_two_cells`` differed from the model by one sample of TIMING. Neither shows on the RTL of the runs above.
+
+Open failures
+~~~~~~~~~~~~~
+
+Both tests are listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 26 26
+
+   * - Test
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``top_search_abort``
+     - ABORT written at stream sample 9,348 (cycle 56,412), with the first job's candidate in the demodulator and the PSS search running (CG_STATUS 0x317)
+     - the first job completes as aborted with CREATED and ABORTED of one, and the next job reports its cell, as the model run with ``--abort at`` says
+     - ``a_fft_hold`` in ``ff_demod`` fails two cycles later: an FFT beat is withdrawn or changed before it was taken. The demodulator section completes a killed frame with zero samples, and the FFT engine needs each beat held until it is accepted
+   * - ``top_search_hold``
+     - the result ring held full, so candidates queue behind the result DMA and some windows are overwritten before they are read
+     - those candidates end as dropped, and fine sync drops a pending result of a killed slot (Fine sync, Kill)
+     - ``a_sync_hold`` in ``ff_demod`` fails in cycle 225,049, during the hold and after the first OVERRUN cause: the fine-sync result changed before the demodulator accepted it
+
+The abort failure follows the CTRL write by two cycles at every abort point tried while the demodulator was busy (stream samples 9,328, 9,348, 9,368 and 9,408). With the abort at sample 9,548, while the SSS detector holds the candidate, the aborted completion and the next job match the model.
+
+Both tests were also run in a separate build with the assertions of ``ff_demod`` switched off by ``$assertoff``. ``top_search_abort`` then passes, and no other assertion fires. ``top_search_hold`` releases the result ring at sample 45,262 and then fails on its own check: N_ID 303, the stronger cell, is reported in period 0 (TIMING 36,094), while the case allows it from period 1 only. A candidate that is dropped during the hold frees its slot, and the specification lets the next peak above SEARCH_DISPATCH take that slot, so this expectation of the case no longer holds once candidates are dropped.
 
 Coverage
 --------

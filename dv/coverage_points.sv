@@ -162,13 +162,13 @@ module ff_cover_points;
       decode && is_initial && (desc[6][15:0] == '0));
   c_malformed_ssb_index : cover property (@(posedge clk) disable iff (!rst_n)
       decode && is_tracking && cell_index_high);
+  c_malformed_window_length : cover property (@(posedge clk) disable iff (!rst_n)
+      decode && is_neighbour && (desc[7][23:0] == '0));
 
   c_unsupported_tracking : cover property (@(posedge clk) disable iff (!rst_n)
       rejected && is_tracking && !HasTrack);
   c_unsupported_fr2 : cover property (@(posedge clk) disable iff (!rst_n)
       rejected && ((desc[1][2:0] == 3'(Scs120)) || (desc[1][2:0] == 3'(Scs240))) && !HasFr2);
-  c_unsupported_initial : cover property (@(posedge clk) disable iff (!rst_n) rejected && is_initial);
-  c_unsupported_neighbour : cover property (@(posedge clk) disable iff (!rst_n) rejected && is_neighbour);
 
   // AXI manager port
   logic read_in_burst_q;

@@ -31,8 +31,7 @@ PLAN_COVERS = {
         "c_malformed_job_type", "c_malformed_reserved", "c_malformed_scs", "c_malformed_dec_stages",
         "c_malformed_lmax", "c_malformed_period", "c_malformed_num_periods", "c_malformed_no_cells",
         "c_malformed_too_many_cells", "c_malformed_raster_count", "c_malformed_ssb_index",
-        "c_unsupported_tracking", "c_unsupported_fr2", "c_unsupported_initial",
-        "c_unsupported_neighbour"],
+        "c_malformed_window_length", "c_unsupported_tracking", "c_unsupported_fr2"],
     "backpressure on AW, W, AR, B and R; SLVERR and DECERR on reads and writes": [
         "c_aw_stall", "c_w_stall", "c_ar_stall", "c_b_withheld", "c_r_withheld", "c_r_slverr",
         "c_r_decerr", "c_b_slverr", "c_b_decerr"],

@@ -35,6 +35,9 @@ module ff_tb_axi_mem #(
   int unsigned r_valid_percent = 100;
   int unsigned latency_min = 1;
   int unsigned latency_max = 1;
+  int unsigned ar_wait_cycles = 0;
+  int unsigned ar_waited = 0;
+  longint unsigned ar_stall_cycles = 0;
   int seed = 3;
 
   // error windows
@@ -178,6 +181,11 @@ module ff_tb_axi_mem #(
     r_valid_percent  = r;
   endtask
 
+  // AR ready withheld until each read request has waited this many cycles
+  task automatic set_ar_wait(input int unsigned cycles);
+    ar_wait_cycles = cycles;
+  endtask
+
   task automatic set_latency(input int unsigned low, input int unsigned high,
                              input int memory_seed);
     latency_min = low;
@@ -295,6 +303,7 @@ module ff_tb_axi_mem #(
       aw_stalled = 0;
       w_stalled = 0;
       ar_stalled = 0;
+      ar_waited = 0;
     end else begin
       burst_t burst;
       wbeat_t beat;
@@ -453,9 +462,15 @@ module ff_tb_axi_mem #(
       end
 
       // ready for the next cycle
+      if (req_i.ar_valid && !rsp_o.ar_ready) begin
+        ar_waited++;
+        ar_stall_cycles++;
+      end else begin
+        ar_waited = 0;
+      end
       rsp_o.aw_ready <= chance(aw_ready_percent);
       rsp_o.w_ready  <= chance(w_ready_percent);
-      rsp_o.ar_ready <= chance(ar_ready_percent);
+      rsp_o.ar_ready <= chance(ar_ready_percent) && (ar_waited >= ar_wait_cycles);
     end
   end
 

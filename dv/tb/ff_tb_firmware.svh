@@ -1,8 +1,9 @@
 localparam int unsigned MaxRegs = 160;
 localparam int unsigned MaxJobs = 64;
 localparam int unsigned MaxEntries = 4096;
-localparam int unsigned MaxSsbs = 256;
+localparam int unsigned MaxSsbs = 1024;
 localparam int unsigned LatencyTarget = 20000;
+localparam int unsigned PowerTarget = 3;
 
 typedef enum int {
   ModeExact,
@@ -31,12 +32,26 @@ int unsigned stream_interval = 3;
 int unsigned stream_depth = 1;
 int unsigned stream_idle = 0;
 int unsigned oversample = 1;
+longint unsigned timebase_offset = 0;
+longint unsigned event_at = 0;
+longint unsigned event_hold = 0;
+
+// cells a search job must report, one entry per expected record
+localparam int unsigned MaxExpectCells = 64;
+int unsigned num_expect_cells = 0;
+int unsigned expect_cell_job[MaxExpectCells];
+int unsigned expect_cell_nid[MaxExpectCells];
+longint unsigned expect_cell_phase[MaxExpectCells];
+longint unsigned expect_cell_after[MaxExpectCells];
+bit expect_cell_seen[MaxExpectCells];
+bit expect_cells_listed[MaxJobs];
 
 // truth of the stream
 int unsigned num_ssbs = 0;
 int unsigned ssb_nid[MaxSsbs];
 longint unsigned ssb_pss[MaxSsbs];
 longint unsigned ssb_last[MaxSsbs];
+longint unsigned ssb_ring_last[MaxSsbs];
 
 // expected records, split per job
 logic [511:0] expected_value[$];
@@ -89,11 +104,17 @@ int unsigned soft_bytes[MaxEntries];
 longint unsigned soft_done[MaxEntries];
 longint unsigned entry_visible[MaxEntries];
 
+// cells reported by the current job, for the duplicate rule of search jobs
+localparam int unsigned MaxJobCells = 256;
+int unsigned job_cell_nid[MaxJobCells];
+longint unsigned job_cell_timing[MaxJobCells];
+
 // latency
 bit latency_poll = 0;
 int unsigned latency_seen = 0;
 int unsigned latency_count = 0;
 longint unsigned latency_max = 0;
+bit [2:0] latency_quarters = 0;
 
 // program loading
 task automatic load_program(input string path);
@@ -114,6 +135,8 @@ task automatic load_program(input string path);
   end
   num_regs = 0;
   num_jobs = 0;
+  num_expect_cells = 0;
+  for (int j = 0; j < MaxJobs; j++) expect_cells_listed[j] = 0;
   forever begin
     code = $fscanf(fd, "%s", keyword);
     if (code != 1) begin
@@ -140,6 +163,29 @@ task automatic load_program(input string path);
     end else if (keyword == "oversample") begin
       code = $fscanf(fd, "%d", a);
       oversample = a;
+    end else if (keyword == "timebase") begin
+      code = $fscanf(fd, "%h", a);
+      timebase_offset = a;
+    end else if (keyword == "event") begin
+      code = $fscanf(fd, "%s %d", keyword, a);
+      if (keyword == "at") event_at = a;
+      else if (keyword == "hold") event_hold = a;
+      else tb_error($sformatf("program %s: unknown event '%s'", path, keyword));
+    end else if (keyword == "expect_job") begin
+      code = $fscanf(fd, "%d", a);
+      if (a < MaxJobs) expect_cells_listed[a] = 1;
+    end else if (keyword == "expect_cell") begin
+      code = $fscanf(fd, "%d %d %d %d", a, b, c, d);
+      if (num_expect_cells < MaxExpectCells && a < MaxJobs) begin
+        expect_cell_job[num_expect_cells] = a;
+        expect_cell_nid[num_expect_cells] = b;
+        expect_cell_phase[num_expect_cells] = c;
+        expect_cell_after[num_expect_cells] = d;
+        expect_cell_seen[num_expect_cells] = 0;
+        num_expect_cells++;
+      end else begin
+        tb_error("program lists too many expected cells");
+      end
     end else if (keyword == "reg") begin
       code = $fscanf(fd, "%h %h", a, b);
       if (num_regs < MaxRegs) begin
@@ -180,6 +226,7 @@ task automatic load_ssbs(input string path);
   longint unsigned index;
   longint unsigned pss;
   longint unsigned last;
+  longint unsigned ring_last;
   fd = $fopen(path, "r");
   num_ssbs = 0;
   if (fd == 0) begin
@@ -187,11 +234,12 @@ task automatic load_ssbs(input string path);
     return;
   end
   forever begin
-    code = $fscanf(fd, "%d %d %d %d %d", cell_number, nid, index, pss, last);
-    if (code != 5 || num_ssbs == MaxSsbs) break;
+    code = $fscanf(fd, "%d %d %d %d %d %d", cell_number, nid, index, pss, last, ring_last);
+    if (code != 6 || num_ssbs == MaxSsbs) break;
     ssb_nid[num_ssbs] = nid;
     ssb_pss[num_ssbs] = pss;
     ssb_last[num_ssbs] = last;
+    ssb_ring_last[num_ssbs] = ring_last;
     num_ssbs++;
   end
   $fclose(fd);
@@ -291,6 +339,7 @@ endfunction
 
 // firmware set-up and job posting
 task automatic fw_setup(input bit enable);
+  sb_last_end_time = timebase_offset;
   for (int i = 0; i < num_regs; i++) u_apb.write(reg_addr[i], reg_value[i]);
   fw_job_pi = job_first;
   fw_job_ci = job_first;
@@ -434,6 +483,7 @@ task automatic sb_check_record(input int unsigned index);
         expected = expected_value[expected_index];
         mask = expected_mask[expected_index];
         mask[9] = 32'h0;
+        {expected[3][15:0], expected[2]} = {expected[3][15:0], expected[2]} + timebase_offset[47:0];
         if ((record & mask) != (expected & mask))
           tb_error($sformatf("cell record %0d of job %0d differs from the model\n  got     %s\n  expected%s\n  mask    %s",
                              sb_job_cells, job, record_text(record), record_text(expected), record_text(mask)));
@@ -450,6 +500,7 @@ task automatic sb_check_record(input int unsigned index);
         end
       end
     end
+    if (desc_type(job_words[job]) != JobTracking) sb_search_cell(index, job, record);
     sb_job_cells++;
     sb_cells++;
     sb_latency(index, record);
@@ -495,12 +546,20 @@ task automatic sb_check_completion(input int unsigned index, input record_t reco
   end
   if (desc_type(job_words[job]) == JobTracking && rec_duplicate(record) != 0)
     tb_error($sformatf("tracking job %0d completion counts %0d duplicates", job, rec_duplicate(record)));
+  if (desc_type(job_words[job]) != JobTracking && rec_skipped(record) != 0)
+    tb_error($sformatf("search job %0d completion counts %0d skipped occurrences", job, rec_skipped(record)));
+  if (expect_cells_listed[job] && rec_status(record) == StatusDone) begin
+    for (int c = 0; c < num_expect_cells; c++)
+      if (expect_cell_job[c] == job && !expect_cell_seen[c])
+        tb_error($sformatf("job %0d completed without reporting N_ID %0d at phase %0d", job, expect_cell_nid[c],
+                           expect_cell_phase[c]));
+  end
   if (rec_end_time(record) < sb_last_end_time)
     tb_error($sformatf("job %0d END_TIME %0d before the previous job's %0d", job, rec_end_time(record),
                        sb_last_end_time));
-  if (rec_end_time(record) > u_stream.samples_sent())
+  if (rec_end_time(record) > timebase_offset + u_stream.samples_sent())
     tb_error($sformatf("job %0d END_TIME %0d after the %0d samples sent", job, rec_end_time(record),
-                       u_stream.samples_sent()));
+                       timebase_offset + u_stream.samples_sent()));
   sb_last_end_time = rec_end_time(record);
   completion_record[job] = record;
   if (job_mode[job] == ModeExact && expected_loaded && job < expected_jobs) begin
@@ -521,28 +580,81 @@ task automatic sb_check_completion(input int unsigned index, input record_t reco
   sb_job_cells = 0;
 endtask
 
-// latency from the candidate's last SSB sample to the record becoming visible
-task automatic sb_latency(input int unsigned index, input record_t record);
-  longint unsigned timing;
+// the complete SSB of the stream nearest to a record, within 64 SSB-rate samples
+function automatic int find_ssb(input int unsigned nid, input longint unsigned timing);
   longint unsigned best;
   longint unsigned distance;
-  longint unsigned last;
-  longint unsigned start;
-  longint unsigned latency;
   int found;
-  if (!latency_poll) return;
-  timing = rec_timing(record);
   found = -1;
   best = 0;
   for (int s = 0; s < num_ssbs; s++) begin
-    if (ssb_nid[s] != rec_nid(record)) continue;
+    if (ssb_nid[s] != nid) continue;
     distance = (ssb_pss[s] > timing) ? ssb_pss[s] - timing : timing - ssb_pss[s];
     if (found < 0 || distance < best) begin
       found = s;
       best = distance;
     end
   end
-  if (found < 0 || best > 64 * oversample) begin
+  if (found >= 0 && best > 64 * oversample) found = -1;
+  return found;
+endfunction
+
+// search records: a real SSB of the stream, the duplicate rule, and the cells the case expects
+task automatic sb_search_cell(input int unsigned index, input int unsigned job, input record_t record);
+  longint unsigned timing;
+  longint unsigned period;
+  longint unsigned distance;
+  int listed;
+  timing = (rec_timing(record) - timebase_offset[47:0]) & 48'hffff_ffff_ffff;
+  period = desc_period_samples(job_words[job]);
+  if (find_ssb(rec_nid(record), timing) < 0)
+    tb_error($sformatf("search record at entry %0d (N_ID %0d, timing %0d) matches no SSB of the stream", index,
+                       rec_nid(record), timing));
+  for (int c = 0; c < sb_job_cells && c < MaxJobCells; c++) begin
+    if (job_cell_nid[c] != rec_nid(record)) continue;
+    distance = (timing > job_cell_timing[c] ? timing - job_cell_timing[c] : job_cell_timing[c] - timing) % period;
+    if (period - distance < distance) distance = period - distance;
+    if (distance <= 274 * oversample)
+      tb_error($sformatf("job %0d reports N_ID %0d twice, at timings %0d and %0d", job, rec_nid(record),
+                         job_cell_timing[c], timing));
+  end
+  if (sb_job_cells < MaxJobCells) begin
+    job_cell_nid[sb_job_cells] = rec_nid(record);
+    job_cell_timing[sb_job_cells] = timing;
+  end
+  if (expect_cells_listed[job]) begin
+    listed = -1;
+    for (int c = 0; c < num_expect_cells && listed < 0; c++) begin
+      if (expect_cell_job[c] != job || expect_cell_nid[c] != rec_nid(record) || expect_cell_seen[c]) continue;
+      distance = (timing % period > expect_cell_phase[c]) ? timing % period - expect_cell_phase[c] :
+          expect_cell_phase[c] - timing % period;
+      if (period - distance < distance) distance = period - distance;
+      if (distance <= 64 * oversample) listed = c;
+    end
+    if (listed < 0) begin
+      tb_error($sformatf("job %0d reports N_ID %0d at timing %0d, which the case does not expect", job,
+                         rec_nid(record), timing));
+    end else begin
+      expect_cell_seen[listed] = 1;
+      if (timing < expect_cell_after[listed])
+        tb_error($sformatf("job %0d reports N_ID %0d at timing %0d, expected at %0d or later", job, rec_nid(record),
+                           timing, expect_cell_after[listed]));
+    end
+  end
+endtask
+
+// latency from the candidate's last SSB sample to the record becoming visible
+task automatic sb_latency(input int unsigned index, input record_t record);
+  longint unsigned timing;
+  longint unsigned last;
+  longint unsigned start;
+  longint unsigned latency;
+  int unsigned position;
+  int found;
+  if (!latency_poll) return;
+  timing = rec_timing(record) - timebase_offset;
+  found = find_ssb(rec_nid(record), timing);
+  if (found < 0) begin
     tb_error($sformatf("record at entry %0d (N_ID %0d, timing %0d) matches no SSB of the stream", index,
                        rec_nid(record), timing));
     return;
@@ -556,8 +668,12 @@ task automatic sb_latency(input int unsigned index, input record_t record);
   latency = entry_visible[index] - start;
   latency_count++;
   if (latency > latency_max) latency_max = latency;
-  $display("LATENCY entry %0d N_ID %0d last sample %0d block position %0d: %0d cycles", index, rec_nid(record), last,
-           (last / oversample) % 256, latency);
+  position = ssb_ring_last[found] % 256;
+  if (position < 64) latency_quarters[0] = 1;
+  else if (position >= 96 && position < 160) latency_quarters[1] = 1;
+  else if (position >= 192) latency_quarters[2] = 1;
+  $display("LATENCY entry %0d N_ID %0d last sample %0d ring index %0d block position %0d: %0d cycles", index,
+           rec_nid(record), last, ssb_ring_last[found], position, latency);
   if (latency > LatencyTarget)
     tb_error($sformatf("record at entry %0d visible %0d cycles after its last SSB sample, target %0d", index, latency,
                        LatencyTarget));
@@ -663,6 +779,22 @@ always begin
     end
   end
 end
+
+// state of a test that has stopped making progress
+task automatic report_progress();
+  logic [31:0] status;
+  logic [31:0] gates;
+  logic [31:0] job_ci;
+  logic [31:0] res_pi;
+  u_apb.read(RegStatus, status);
+  u_apb.read(RegCgStatus, gates);
+  u_apb.read(RegJobCi, job_ci);
+  u_apb.read(RegResPi, res_pi);
+  tb_info($sformatf("%0d records read, %0d of them cell records, %0d completions, %0d samples sent", sb_records,
+                    sb_cells, sb_completions, u_stream.samples_sent()));
+  tb_info($sformatf("STATUS 0x%08h, CG_STATUS 0x%03h, JOB_CI %0d, RES_PI %0d", status, gates[9:0], job_ci[11:0],
+                    res_pi[11:0]));
+endtask
 
 task automatic wait_completions(input int unsigned count);
   while (sb_completions < count && errors == 0) @(posedge clk);

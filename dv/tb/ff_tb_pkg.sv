@@ -204,6 +204,12 @@ package ff_tb_pkg;
     return d[6][3:0];
   endfunction
 
+  // burst period in input samples, with the SCS code equal to mu
+  function automatic longint unsigned desc_period_samples(descriptor_t d);
+    /*verilator no_inline_task*/
+    return longint'(5 * 3840) << (int'(d[1][12:10]) + int'(d[1][2:0]) + int'(d[1][6:4]));
+  endfunction
+
   function automatic string record_text(record_t r);
     /*verilator no_inline_task*/
     string text;

@@ -28,10 +28,26 @@ task automatic prepare_case(input bit need_expected);
 endtask
 
 function automatic bit uses_model(input string name);
-  return !(name == "top_regs" || name == "top_beat_drop" || name == "top_err_completion");
+  return !(name == "top_regs" || name == "top_beat_drop" || name == "top_err_completion" || name == "top_result_hold");
 endfunction
 
+// the block's timebase moved to the case's offset before any job runs
+task automatic force_timebase();
+  if (timebase_offset == 0) return;
+`ifdef FF_TB_TIMEBASE
+  @(negedge clk);
+  force `FF_TB_TIMEBASE = timebase_offset[47:0];
+  @(negedge clk);
+  release `FF_TB_TIMEBASE;
+  u_apb.check(RegTimebaseLo, timebase_offset[31:0], 32'hffff_ffff, "timebase after the force");
+  u_apb.check(RegTimebaseHi, 32'(timebase_offset[47:32]), 32'hffff_ffff, "upper timebase after the force");
+`else
+  tb_error("the case moves the timebase, but FF_TB_TIMEBASE does not name the block's sample counter");
+`endif
+endtask
+
 task automatic start_session();
+  force_timebase();
   fw_setup(1);
   u_stream.start();
   fw_start();
@@ -58,24 +74,78 @@ task automatic test_program();
   check_model_registers();
 endtask
 
+// RES_PI is polled back to back from the start, or in search cases from the event before the cells
 task automatic test_latency();
+  logic [31:0] value;
+  bit tracking_only;
   irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  tracking_only = 1;
+  for (int j = 0; j < num_jobs; j++) if (desc_type(job_words[j]) != JobTracking) tracking_only = 0;
   hard_reset(8);
   latency_seen = res_first;
   start_session();
+  if (event_at != 0) begin
+    u_stream.wait_samples(event_at);
+    if (sb_cells != 0) tb_error("cell records before the latency measurement started");
+    u_apb.read(RegResPi, value);
+    latency_seen = value[11:0];
+  end
   latency_poll = 1;
   wait_completions(num_jobs);
   latency_poll = 0;
   fw_final_checks(1);
   if (latency_count == 0 || latency_count != sb_cells)
     tb_error($sformatf("latency measured for %0d of %0d cell records", latency_count, sb_cells));
+  if (tracking_only && latency_quarters != 3'b111)
+    tb_error($sformatf("SSB ends in the first, middle and last quarter of a ring block: seen %b", latency_quarters));
   $display("LATENCY max %0d cycles over %0d records, target %0d", latency_max, latency_count, LatencyTarget);
 endtask
 
 task automatic test_axi_stress();
   u_mem.set_ready(50, 40, 50, 50, 40);
   u_mem.set_latency(1, 40, seed + 23);
+  u_mem.set_ar_wait(48);
   test_program();
+  if (u_mem.read_log_size() < 3 || u_mem.ar_stall_cycles < 48 * u_mem.read_log_size())
+    tb_error($sformatf("%0d descriptor reads met AR backpressure for %0d cycles in all", u_mem.read_log_size(),
+                       u_mem.ar_stall_cycles));
+endtask
+
+// datapath activity over one whole burst period that holds one tracked SSB
+task automatic test_power();
+  logic [31:0] active;
+  logic [31:0] total;
+  longint unsigned period_cycles;
+  longint unsigned since;
+  int unsigned cells_before;
+  int unsigned hundredths;
+  int unsigned periods;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  periods = desc_num_periods(job_words[0]) - 1;
+  period_cycles = desc_period_samples(job_words[0]) * stream_interval / 2;
+  if (periods < 1) tb_error("the power case runs fewer than two periods");
+  hard_reset(8);
+  start_session();
+  while (sb_cells == 0 && errors == 0) @(posedge clk);
+  repeat (40000) @(posedge clk);
+  cells_before = sb_cells;
+  u_apb.write(RegActiveCycles, 32'h0);
+  since = cycle;
+  while (cycle - since < periods * period_cycles && errors == 0) @(posedge clk);
+  u_apb.read(RegActiveCycles, active);
+  u_apb.read(RegTotalCycles, total);
+  if (sb_cells != cells_before + periods)
+    tb_error($sformatf("%0d cell records in the %0d measured periods, expected %0d", sb_cells - cells_before, periods,
+                       periods));
+  if (total < periods * period_cycles || total > periods * period_cycles + 16)
+    tb_error($sformatf("TOTAL_CYCLES %0d over %0d periods of %0d cycles", total, periods, period_cycles));
+  hundredths = 10000 * longint'(active) / (total == 0 ? 1 : total);
+  $display("POWER active %0d of %0d cycles over %0d periods, %0d.%02d%%, target %0d%%", active, total, periods,
+           hundredths / 100, hundredths % 100, PowerTarget);
+  if (100 * longint'(active) > PowerTarget * longint'(total))
+    tb_error($sformatf("datapath enables active in %0d of %0d cycles, above %0d%%", active, total, PowerTarget));
+  finish_session(1);
+  check_model_registers();
 endtask
 
 // hard reset in mid-traffic, then the jobs without a completion run again
@@ -130,17 +200,31 @@ task automatic test_abort();
   int unsigned records_before;
   logic [31:0] value;
   aborted_job = 0;
-  job_mode[0] = ModePrefix;
   job_status[0] = StatusAborted;
+
+  // the model times a search abort from the case event, but has no cycle timing for a tracking abort
+  job_mode[0] = (event_at != 0) ? ModeExact : ModePrefix;
   irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
   hard_reset(8);
   start_session();
-  u_stream.wait_samples(ssb_last[0] + 1);
-  repeat (1500) @(posedge clk);
+  if (event_at != 0) begin
+    u_stream.wait_samples(event_at);
+  end else begin
+    u_stream.wait_samples(ssb_last[0] + 1);
+    repeat (1500) @(posedge clk);
+  end
   if (sb_completions != 0) tb_error("abort point missed: the job had already completed");
+  u_apb.read(RegCgStatus, value);
   u_apb.write(RegCtrl, 32'h3);
+  tb_info($sformatf("abort in cycle %0d at sample %0d, clock-gate enables 0x%03h", cycle, u_stream.samples_sent(),
+                    value[9:0]));
+  if (event_at != 0 && (value[9:0] == 10'h0 || value[9:0] == 10'h3ff))
+    tb_error($sformatf("abort point missed: clock-gate enables 0x%03h, expected some units running and some gated",
+                       value[9:0]));
   wait_completions(num_jobs);
   if (rec_aborted(completion_record[aborted_job]) == 0) tb_error("aborted job counts no aborted candidate");
+  if (expected_loaded && all_exact() && sb_records != expected_value.size() && errors == 0)
+    tb_error($sformatf("%0d records read, the model wrote %0d", sb_records, expected_value.size()));
 
   // an abort with no job active is discarded
   records_before = sb_records;
@@ -151,6 +235,7 @@ task automatic test_abort();
   u_apb.read(RegCtrl, value);
   if (value[CtrlAbort]) tb_error("CTRL.ABORT reads back as one");
   fw_final_checks(1);
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
 endtask
 
 // ENABLE cleared in a job: it finishes, the prefetched job waits for ENABLE again
@@ -160,10 +245,16 @@ task automatic test_enable_clear();
   irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
   hard_reset(8);
   start_session();
-  u_stream.wait_samples(ssb_pss[0]);
+  u_stream.wait_samples(event_at != 0 ? event_at : ssb_pss[0]);
   u_apb.read(RegStatus, value);
   if (!value[StatusActive]) tb_error("no job active when ENABLE is cleared");
+  u_apb.read(RegCgStatus, value);
   u_apb.write(RegCtrl, 32'h0);
+  tb_info($sformatf("ENABLE cleared in cycle %0d at sample %0d, clock-gate enables 0x%03h", cycle,
+                    u_stream.samples_sent(), value[9:0]));
+  if (event_at != 0 && (value[9:0] == 10'h0 || value[9:0] == 10'h3ff))
+    tb_error($sformatf("ENABLE cleared with clock-gate enables 0x%03h, expected some units running and some gated",
+                       value[9:0]));
   wait_completions(1);
   repeat (100) @(posedge clk);
   reads_at_end = u_mem.read_log_size();
@@ -175,6 +266,36 @@ task automatic test_enable_clear();
   u_apb.check(RegJobCi, 32'((job_first + 1) % job_size), 32'hffff_ffff, "JOB_CI after the first job");
   u_apb.write(RegCtrl, 32'h1);
   finish_session(1);
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
+endtask
+
+// firmware leaves the result ring full until the stream reaches the hold event, so every slot stays
+// busy and later dispatches find their samples overwritten; records are checked by rule
+task automatic test_result_hold();
+  logic [31:0] value;
+  int unsigned dropped;
+
+  // a queued candidate whose window is overwritten during the hold ends as dropped, which is allowed
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqBusError) | (1 << IrqFatal);
+  for (int j = 0; j < num_jobs; j++) job_mode[j] = ModeRule;
+  if (event_hold == 0) tb_error("the case gives no hold event");
+  fw_hold = 1;
+  hard_reset(8);
+  start_session();
+  u_stream.wait_samples(event_hold);
+  fw_sync();
+  u_apb.read(RegStatus, value);
+  if (!irq_seen[IrqResultFull] || !value[StatusResultWait])
+    tb_error("the result ring was not full with a record waiting at the end of the hold");
+  tb_info($sformatf("result ring released at sample %0d", u_stream.samples_sent()));
+  fw_hold = 0;
+  finish_session(0);
+  dropped = 0;
+  for (int j = 0; j < num_jobs; j++) dropped += rec_dropped(completion_record[j]);
+  u_apb.check(RegCntOverrun, dropped, 32'hffff_ffff, "CNT_OVERRUN against the dropped candidates");
+  u_apb.check(RegCntBeatDrop, 32'h0, 32'hffff_ffff, "beat drops");
+  u_apb.check(RegCntBusError, 32'h0, 32'hffff_ffff, "bus errors");
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
 endtask
 
 // firmware posts one job, lets the ring run empty, then refills it
@@ -512,6 +633,10 @@ task automatic run_test(input string name);
     test_latency();
   end else if (name == "top_axi_stress") begin
     test_axi_stress();
+  end else if (name == "top_power") begin
+    test_power();
+  end else if (name == "top_result_hold") begin
+    test_result_hold();
   end else if (name == "top_reset_mid_job") begin
     test_reset(1);
   end else if (name == "top_reset_resume") begin

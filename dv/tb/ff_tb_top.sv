@@ -105,6 +105,8 @@ module ff_tb_top;
   // watchdog, and an early end after the first error
   always @(posedge clk) begin
     if (!finishing && cycle >= max_cycles) begin
+      finishing = 1;
+      report_progress();
       tb_error($sformatf("watchdog: no end after %0d cycles", cycle));
       finish_test();
     end

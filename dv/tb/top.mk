@@ -5,15 +5,21 @@ TB_CASES := dv/tests/cases
 TB_PY := env PYTHONPATH=$(abspath dv/py) $(PYTHON)
 TB_SRCS := $(TB_DIR)/ff_tb_pkg.sv $(TB_DIR)/ff_tb_axis_source.sv $(TB_DIR)/ff_tb_apb_manager.sv \
   $(TB_DIR)/ff_tb_axi_mem.sv $(TB_DIR)/ff_tb_top.sv
-TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.f $(RTL_DIR)/macros/*.sv)
-TB_VERILATOR_FLAGS := --timescale 1ps/1ps -Wno-lint -Wno-style -I$(TB_DIR)
+# bind files carry assertions that only the Verilator builds take
+TB_BIND_SRCS := $(wildcard $(TB_DIR)/ff_tb_bind_*.sv)
+TB_DEPS := $(TB_SRCS) $(TB_BIND_SRCS) $(wildcard $(TB_DIR)/*.svh) \
+  $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.f $(RTL_DIR)/macros/*.sv)
+# hierarchical name of the block's sample counter, below ff_tb_top, for the timebase wrap tests
+TB_TIMEBASE_PATH ?= ff_tb_top.u_dut.u_stream_in.timebase_q
+TB_VERILATOR_FLAGS := --timescale 1ps/1ps -Wno-lint -Wno-style -I$(TB_DIR) \
+  $(if $(TB_TIMEBASE_PATH),+define+FF_TB_TIMEBASE=$(TB_TIMEBASE_PATH))
 
 # A failed build leaves no binary, so every test of that build fails through RUN_TEST.
 $(TB_OUT)/default/build.stamp $(TB_OUT)/min/build.stamp: $(TB_OUT)/%/build.stamp: $(TB_DEPS)
 	@mkdir -p $(@D)
 	@rm -f $(@D)/Vff_tb_top
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TB_VERILATOR_FLAGS) \
-	  -f $(RTL_DIR)/ff_cell_search$(if $(filter min,$*),_min,).f $(TB_SRCS) \
+	  -f $(RTL_DIR)/ff_cell_search$(if $(filter min,$*),_min,).f $(TB_SRCS) $(TB_BIND_SRCS) \
 	  --top-module ff_tb_top -Mdir $(@D)/obj -o ../Vff_tb_top >$(@D)/build.log 2>&1 \
 	  || echo "top-level testbench ($*) did not build, see $(@D)/build.log"
 	@touch $@
@@ -26,16 +32,26 @@ $(TB_OUT)/iverilog/build.stamp: $(TB_DEPS)
 	  || echo "top-level testbench (Icarus) did not build, see $(@D)/build.log"
 	@touch $@
 
-# test name, build, case file, +test value, reference model wanted
-define TB_TEST
-TOP_TESTS += $(1)
+# test name, build, case file, +test value, reference model wanted, further plusargs, model options
+define TB_RULE
 .PHONY: $(1)
 $(1): $(TB_OUT)/$(2)/build.stamp
 	@rm -rf $(WAVE_OUT)/$(1)
 	@$$(RUN_TEST) $(1) $(TB_OUT)/$(1).log sh -c '\
 	  $(TB_PY) -m ffwave $(TB_CASES)/$(3).json --out $(WAVE_OUT)/$(1) && \
-	  $(if $(5),$(TB_PY) -m ffmodel $(WAVE_OUT)/$(1)/program.json --out $(WAVE_OUT)/$(1)/expected &&) \
-	  $(TB_OUT)/$(2)/Vff_tb_top +test=$(4) +case=$(WAVE_OUT)/$(1) $(VERILATOR_RUN_FLAGS)'
+	  $(if $(5),$(TB_PY) -m ffmodel $(WAVE_OUT)/$(1)/program.json --out $(WAVE_OUT)/$(1)/expected $(7) &&) \
+	  $(TB_OUT)/$(2)/Vff_tb_top +test=$(4) +case=$(WAVE_OUT)/$(1) $(VERILATOR_RUN_FLAGS) $(6)'
+endef
+
+define TB_TEST
+TOP_TESTS += $(1)
+$(call TB_RULE,$(1),$(2),$(3),$(4),$(5),$(6),$(7))
+endef
+
+# tests over whole burst periods, which run for millions of cycles
+define TB_LONG_TEST
+TOP_LONG_TESTS += $(1)
+$(call TB_RULE,$(1),$(2),$(3),$(4),$(5),$(6),$(7))
 endef
 
 TOP_TESTS += top_ffwave_selfcheck
@@ -69,6 +85,29 @@ $(eval $(call TB_TEST,top_regs_min,min,regs_min,top_regs,))
 $(eval $(call TB_TEST,top_unsupported_min,min,unsupported_min,top_program,model))
 $(eval $(call TB_TEST,top_reset_min,min,reset_min,top_reset_resume,model))
 
+# search jobs, timebase wrap and gating
+$(eval $(call TB_TEST,top_search_neighbour,default,search_neighbour_240k,top_program,model,+max_cycles=400000))
+$(eval $(call TB_TEST,top_search_dominance,default,search_dominance_240k,top_program,model))
+$(eval $(call TB_TEST,top_search_abort,default,search_abort_240k,top_abort_in_flight,model,+max_cycles=1000000,--abort at))
+$(eval $(call TB_TEST,top_search_enable_clear,default,search_enable_240k,top_enable_clear,model,+max_cycles=1000000,--enable-clear at))
+$(eval $(call TB_TEST,top_wrap_track,default,wrap_track_240k,top_program,model))
+$(eval $(call TB_TEST,top_wrap_search,default,wrap_search_30k,top_program,model))
+$(eval $(call TB_TEST,top_gating_240k,default,gating_240k,top_power,model,+max_cycles=4000000))
+
+# search jobs whose dwell covers whole 5 ms periods
+$(eval $(call TB_LONG_TEST,top_search_15k,default,search_15k,top_latency,model,+max_cycles=8000000))
+$(eval $(call TB_LONG_TEST,top_search_30k,default,search_30k,top_latency,model,+max_cycles=8000000))
+$(eval $(call TB_LONG_TEST,top_search_120k,default,search_120k,top_latency,model,+max_cycles=8000000))
+$(eval $(call TB_LONG_TEST,top_search_240k,default,search_240k,top_latency,model,+max_cycles=8000000))
+$(eval $(call TB_LONG_TEST,top_search_min_30k,min,search_min_30k,top_program,model,+max_cycles=8000000))
+$(eval $(call TB_LONG_TEST,top_search_two_cells,default,search_two_cells_30k,top_program,model,+max_cycles=4000000))
+$(eval $(call TB_LONG_TEST,top_search_hold,default,search_hold_120k,top_result_hold,,+max_cycles=6000000))
+$(eval $(call TB_LONG_TEST,top_search_noise,default,search_noise_15k,top_program,model,+max_cycles=4000000))
+
+$(eval $(call TB_LONG_TEST,top_drift_240k,default,drift_240k,top_program,model,+max_cycles=8000000))
+$(eval $(call TB_LONG_TEST,top_power,default,power_15k,top_power,model,+max_cycles=24000000))
+$(eval $(call TB_LONG_TEST,top_power_240k,default,power_240k,top_power,model,+max_cycles=24000000))
+
 TOP_TESTS += top_regs_iverilog
 .PHONY: top_regs_iverilog
 top_regs_iverilog: $(TB_OUT)/iverilog/build.stamp
@@ -77,11 +116,31 @@ top_regs_iverilog: $(TB_OUT)/iverilog/build.stamp
 	  $(TB_PY) -m ffwave $(TB_CASES)/regs.json --out $(WAVE_OUT)/$@ && \
 	  vvp -n $(TB_OUT)/iverilog/ff_tb_top.vvp +test=top_regs +case=$(WAVE_OUT)/$@'
 
+TOP_TESTS += top_search_iverilog
+.PHONY: top_search_iverilog
+top_search_iverilog: $(TB_OUT)/iverilog/build.stamp
+	@rm -rf $(WAVE_OUT)/$@
+	@$(RUN_TEST) $@ $(TB_OUT)/$@.log sh -c '\
+	  $(TB_PY) -m ffwave $(TB_CASES)/search_short_240k.json --out $(WAVE_OUT)/$@ && \
+	  $(TB_PY) -m ffmodel $(WAVE_OUT)/$@/program.json --out $(WAVE_OUT)/$@/expected && \
+	  vvp -n $(TB_OUT)/iverilog/ff_tb_top.vvp +test=top_program +case=$(WAVE_OUT)/$@ +max_cycles=60000'
+
 # latency against the target, with a summary of the four numerologies
 LATENCY_TESTS := top_latency_15k top_latency_30k top_latency_120k top_latency_240k
 .PHONY: latency
 latency: results-reset $(LATENCY_TESTS)
 	@for test in $(LATENCY_TESTS); do \
 	  printf '%s: ' $$test; grep -h '^LATENCY max' $(TB_OUT)/$$test.log || echo 'not measured'; \
+	done
+	@! grep -q '^FAIL' $(RESULTS)
+
+# the long tests, with the power figures and the latency of the search records
+.PHONY: top-long
+top-long: results-reset $(TOP_LONG_TESTS)
+	@for test in top_search_15k top_search_30k top_search_120k top_search_240k; do \
+	  printf '%s: ' $$test; grep -h '^LATENCY max' $(TB_OUT)/$$test.log || echo 'not measured'; \
+	done
+	@for test in top_power top_power_240k; do \
+	  printf '%s: ' $$test; grep -h '^POWER' $(TB_OUT)/$$test.log || echo 'not measured'; \
 	done
 	@! grep -q '^FAIL' $(RESULTS)

@@ -17,7 +17,7 @@ def write_events(path, truth):
             if ssb["complete"]:
                 handle.write(
                     f"{ssb['cell']} {ssb['nid']} {ssb['ssb_index']} "
-                    f"{ssb['pss_start']} {ssb['last_sample']}\n"
+                    f"{ssb['pss_start']} {ssb['last_sample']} {ssb['ring_last']}\n"
                 )
 
 
@@ -49,8 +49,8 @@ def main(argv=None):
 
     program = Program(case)
     with open(os.path.join(args.out, "program.json"), "w", encoding="utf-8") as handle:
-        json.dump(program.model_view(), handle, indent=1)
-    program.write_testbench(os.path.join(args.out, "program.txt"))
+        json.dump(program.model_view(truth), handle, indent=1)
+    program.write_testbench(os.path.join(args.out, "program.txt"), truth)
     if truth["saturated"]:
         print(f"ffwave: {truth['saturated']} saturated sample components", file=sys.stderr)
     return 0

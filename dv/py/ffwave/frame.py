@@ -5,6 +5,9 @@ CP_NORMAL = 18
 TC_PER_SECOND = 480_000 * 4096
 
 SCS_MU = {15: 0, 30: 1, 120: 3, 240: 4}
+# G(D) of the ingress in input samples, and the last SSB-rate sample of an SSB after its PSS start
+GROUP_DELAY = (0, 27, 61, 125, 253, 509, 1021)
+SSB_LAST = 3 * (CP_NORMAL + BLOCK) + BLOCK - 1
 DEFAULT_CASE = {15: "A", 30: "C", 120: "D", 240: "E"}
 
 # first symbols of the candidate SSBs in a half frame
@@ -76,6 +79,10 @@ class Numerology:
     def pss_offset(self, ssb_index):
         """PSS useful-part start of an SSB index, in input samples from the half-frame start."""
         return self.useful_start(self.ssb_first_symbols[ssb_index])
+
+    def ring_index(self, input_sample):
+        """Capture-ring index of the SSB-rate sample nearest to an input sample, after the ingress delay."""
+        return (input_sample + GROUP_DELAY[self.decimation] + (self.oversample >> 1)) >> self.decimation
 
     def ibar(self, ssb_index, half_frame_bit):
         """DMRS index i-bar of TS 38.211 7.4.1.4.1."""

@@ -89,11 +89,14 @@ class Program:
         self.rings.update(case.get("rings", {}))
         self.registers = []
         self.jobs = []
+        self.timebase_offset = int(case.get("timebase_offset", 0))
         self._registers()
         first = self.rings["job_first"]
         for number, job in enumerate(case.get("jobs", [])):
             index = (first + number) % self.rings["job_size"]
             self.jobs.append({"ring_index": index, "words": self._descriptor(job)})
+        self.testbench_words = [self._shifted(job, entry["words"])
+                                for job, entry in zip(case.get("jobs", []), self.jobs)]
 
     def _registers(self):
         rings = self.rings
@@ -180,6 +183,28 @@ class Program:
             words[9 + 3 * c] = half_frame & 0xFFFF_FFFF
             words[10 + 3 * c] = ((half_frame >> 32) & 0xFFFF) | (signed_field(round(cfo * 4096), 16) << 16)
 
+    def _raster(self, job, words):
+        """Raster points of an initial job, with point raster_point centred on the stream's SSB.
+
+        Points lie raster_step_hz apart in absolute frequency. NCO_STEP and
+        SYMBOL_PHASE of the first point are set so that point raster_point
+        gets exactly the values of the SSB centre.
+        """
+        num = self.num
+        words[6] = int(job.get("raster_count", 1)) & 0xFFFF
+        if "raster_step_hz" in job:
+            step_hz = int(job["raster_step_hz"])
+            point = int(job.get("raster_point", 0))
+            nco_increment = nco_step(step_hz, num.sample_rate)
+            phase_increment = symbol_phase_step(step_hz, num.scs_hz)
+            words[2] = (words[2] - point * nco_increment) & 0xFFFF_FFFF
+            phase = (words[3] & 0xFFFF) - point * phase_increment
+            words[3] = (words[3] & 0xFFFF_0000) | (phase & 0xFFFF)
+            words[7] = nco_increment
+            words[8] = phase_increment
+        words[7] = int(job.get("raster_nco_step", words[7])) & 0xFFFF_FFFF
+        words[8] = int(job.get("raster_phase_step", words[8])) & 0xFFFF
+
     def _descriptor(self, job):
         words = [0] * 32
         if job["type"] != "raw":
@@ -187,9 +212,7 @@ class Program:
             if job["type"] == "tracking":
                 self._tracking(job, words)
             elif job["type"] == "initial":
-                words[6] = int(job.get("raster_count", 1)) & 0xFFFF
-                words[7] = int(job.get("raster_nco_step", 0)) & 0xFFFF_FFFF
-                words[8] = int(job.get("raster_phase_step", 0)) & 0xFFFF
+                self._raster(job, words)
             elif job["type"] == "neighbour":
                 words[6] = int(job.get("window_offset", 0)) & 0xFF_FFFF
                 words[7] = int(job.get("window_length", 0)) & 0xFF_FFFF
@@ -199,14 +222,39 @@ class Program:
             words[int(index)] |= int(value) & 0xFFFF_FFFF
         return words
 
-    def model_view(self, beats_name="beats.hex"):
-        return {
+    def _shifted(self, job, words):
+        """Descriptor for a block whose timebase starts at timebase_offset instead of 0.
+
+        The model runs on the unshifted program, and the testbench adds the
+        offset to the timing of every expected record.
+        """
+        offset = self.timebase_offset
+        words = list(words)
+        if offset == 0:
+            return words
+        if job["type"] == "tracking":
+            for c in range(words[6] & 0xF):
+                start = words[9 + 3 * c] | (words[10 + 3 * c] & 0xFFFF) << 32
+                start = (start + offset) & 0xFFFF_FFFF_FFFF
+                words[9 + 3 * c] = start & 0xFFFF_FFFF
+                words[10 + 3 * c] = (words[10 + 3 * c] & 0xFFFF_0000) | (start >> 32)
+        elif job["type"] in ("initial", "neighbour"):
+            start = (words[4] | (words[5] & 0xFFFF) << 32) + offset
+            words[4] = start & 0xFFFF_FFFF
+            words[5] = (words[5] & 0xFFFF_0000) | ((start >> 32) & 0xFFFF)
+        return words
+
+    def model_view(self, truth=None, beats_name="beats.hex"):
+        view = {
             "build": self.build,
             "antennas": 2 if self.build["rx2"] else 1,
             "beats": beats_name,
             "registers": [[offset, value] for offset, value in self.registers],
             "jobs": self.jobs,
         }
+        if truth is not None:
+            view["events"] = dict(self.events(truth))
+        return view
 
     def beat_interval(self):
         """Cycles of the 368.64 MHz clock per beat at the input rate of the case."""
@@ -215,7 +263,41 @@ class Program:
             raise ValueError(f"input rate {self.num.sample_rate} is not a beat every 3 or more whole cycles")
         return cycles
 
-    def write_testbench(self, path):
+    def expected_cells(self, truth):
+        """Cells a search job must report exactly once: job number, N_ID, phase and earliest timing.
+
+        The phase is the PSS useful-part start of the cell's SSB index modulo
+        the burst period, in input samples. from_period names the first period
+        of the job, counted from START, in which the record may fall.
+        """
+        period = int(self.wave.get("period_ms", 20)) // 5 * self.num.half_frame
+        out = []
+        for number, job in enumerate(self.case.get("jobs", [])):
+            for entry in job.get("expect", []):
+                starts = [ssb["pss_start"] for ssb in truth["ssbs"]
+                          if ssb["cell"] == entry["cell"] and ssb["ssb_index"] == entry.get("ssb_index", 0)]
+                if not starts:
+                    raise ValueError(f"job {number} expects cell {entry['cell']}, which has no such SSB")
+                nid = int(self.wave["cells"][entry["cell"]]["nid"])
+                after = 0
+                if "from_period" in entry:
+                    after = int(job.get("start", 0)) + int(entry["from_period"]) * period
+                out.append((number, nid, starts[0] % period, after))
+        return out
+
+    def events(self, truth):
+        """Stream samples at which a test acts, each given after the PSS start of one SSB of a cell."""
+        out = []
+        for name, event in self.case.get("events", {}).items():
+            starts = [ssb["pss_start"] for ssb in truth["ssbs"]
+                      if ssb["cell"] == event["cell"] and ssb["ssb_index"] == event.get("ssb_index", 0)]
+            occurrence = int(event.get("occurrence", 0))
+            if occurrence >= len(starts):
+                raise ValueError(f"event {name} refers to an SSB that the stream does not hold")
+            out.append((name, starts[occurrence] + int(event.get("after", 0))))
+        return out
+
+    def write_testbench(self, path, truth=None):
         stream = self.case.get("stream", {})
         interval = int(stream.get("interval", self.beat_interval()))
         with open(path, "w", encoding="ascii") as handle:
@@ -225,9 +307,19 @@ class Program:
                          f"{self.rings['soft_base']:x}\n")
             handle.write(f"stream {interval} {int(stream.get('depth', 1))} {int(stream.get('idle_pct', 0))}\n")
             handle.write(f"oversample {self.num.oversample}\n")
+            if self.timebase_offset:
+                handle.write(f"timebase {self.timebase_offset:x}\n")
             for offset, value in self.registers:
                 handle.write(f"reg {offset:x} {value:x}\n")
-            for job in self.jobs:
-                words = " ".join(f"{w:08x}" for w in job["words"])
-                handle.write(f"job {job['ring_index']} {words}\n")
+            for job, words in zip(self.jobs, self.testbench_words):
+                text = " ".join(f"{w:08x}" for w in words)
+                handle.write(f"job {job['ring_index']} {text}\n")
+            if truth is not None:
+                for number, job in enumerate(self.case.get("jobs", [])):
+                    if "expect" in job:
+                        handle.write(f"expect_job {number}\n")
+                for number, nid, phase, after in self.expected_cells(truth):
+                    handle.write(f"expect_cell {number} {nid} {phase} {after}\n")
+                for name, sample in self.events(truth):
+                    handle.write(f"event {name} {sample}\n")
             handle.write("end\n")

@@ -225,6 +225,35 @@ def check_noise():
         expect(abs(level / wave["level"] - 1) < 0.02, "level of full scale")
 
 
+def check_clock_drift():
+    drift = -7.3
+    wave = base_wave(decimation=0, samples=130_000, frame_start=-1_000, symbol_phase=False,
+                     cells=[{"nid": 77, "ssb_indices": [0, 3]}])
+    plain, truth_plain = generate(wave, 6)
+    drifted, truth = generate(dict(wave, clock_drift=drift), 6)
+    reference = as_complex(plain)
+    stream = as_complex(drifted)
+    period = Fraction(truth["sample_rate"] * wave["period_ms"], 1000)
+    nfft = truth["nfft"]
+    subcarriers = np.arange(240) - 120
+    pairs = [(a, b) for a, b in zip(truth_plain["ssbs"], truth["ssbs"]) if a["complete"] and b["complete"]]
+    expect(len(pairs) >= 6, "too few SSBs for the drift check")
+    for a, b in pairs:
+        expected = drift * a["pss_start"] / float(period)
+        expect(b["pss_start"] - a["pss_start"] == int(np.floor(expected + 0.5)),
+               f"SSB at {a['pss_start']} placed at {b['pss_start']}, drift {expected:.3f}")
+        for s in range(4):
+            x = demodulate(stream, truth, b, s)
+            y = demodulate(reference, truth_plain, a, s)
+            mask = np.abs(y) > 0.5
+            slope = np.polyfit(subcarriers[mask], np.angle(x[mask] / y[mask]), 1)[0]
+            measured = b["pss_start"] - a["pss_start"] - slope * nfft / (2 * np.pi)
+            expect(abs(measured - expected) < 0.01,
+                   f"SSB at {a['pss_start']} symbol {s} delayed by {measured:.4f}, expected {expected:.4f}")
+    moved = pairs[-1][1]["pss_start"] - pairs[-1][0]["pss_start"]
+    expect(moved <= -14, f"the last SSB moved by {moved} samples over three periods")
+
+
 def check_channel_and_saturation():
     wave = base_wave(channel="three_path", antennas=2, level=4.0)
     quantized, truth = generate(wave, 4)
@@ -242,6 +271,7 @@ CHECKS = [
     ("symbol phase", lambda out: check_symbol_phase()),
     ("frequency offset", lambda out: check_cfo()),
     ("noise", lambda out: check_noise()),
+    ("clock drift", lambda out: check_clock_drift()),
     ("channel and saturation", lambda out: check_channel_and_saturation()),
 ]
 

@@ -1,8 +1,10 @@
 """Received sample stream of one or more cells, quantized to 16-bit I/Q."""
 
+import math
+
 import numpy as np
 
-from .frame import Numerology
+from .frame import SSB_LAST, Numerology
 from .ssb import PBCH_BITS, SUBCARRIERS, SYMBOLS, ssb_grid
 
 FULL_SCALE = 32768
@@ -42,6 +44,8 @@ class WaveSpec:
         if self.period_ms not in (5, 10, 20, 40, 80, 160):
             raise ValueError(f"SSB period {self.period_ms} ms not defined")
         self.burst_half_frame = int(wave.get("burst_half_frame", 0))
+        self.clock_drift = float(wave.get("clock_drift", 0.0))
+        self.period_samples = self.period_ms // 5 * self.num.half_frame
         self.f0_hz = int(wave.get("f0_hz", 0))
         self.symbol_phase = bool(wave.get("symbol_phase", True))
         self.ssb_offset_hz = float(wave.get("ssb_offset_hz", 0.0))
@@ -68,17 +72,31 @@ def symbol_phase_cycles(f0_hz, useful_start, sample_rate):
     return -((f0_hz * useful_start) % sample_rate) / sample_rate
 
 
-def modulate_ssb(num, grid, phases):
-    """Four OFDM symbols with normal cyclic prefix, unit power per RE after an nfft-point FFT."""
-    bins = (np.arange(SUBCARRIERS) - SUBCARRIERS // 2) % num.nfft
+def modulate_ssb(num, grid, phases, delay=0.0):
+    """Four OFDM symbols with normal cyclic prefix, unit power per RE after an nfft-point FFT.
+
+    A fractional delay in input samples is applied to each symbol as a phase
+    ramp over the subcarriers, before the cyclic prefix is copied.
+    """
+    subcarriers = np.arange(SUBCARRIERS) - SUBCARRIERS // 2
+    bins = subcarriers % num.nfft
+    ramp = np.exp(-2j * np.pi * subcarriers * delay / num.nfft)
     out = []
     for symbol in range(SYMBOLS):
         spectrum = np.zeros(num.nfft, dtype=complex)
-        spectrum[bins] = grid[symbol]
+        spectrum[bins] = grid[symbol] * ramp
         useful = np.fft.ifft(spectrum) * np.sqrt(num.nfft)
         useful = useful * np.exp(2j * np.pi * phases[symbol])
         out.append(np.concatenate((useful[-num.cp:], useful)))
     return np.concatenate(out)
+
+
+def clock_offset(spec, sample):
+    """Delay in input samples that the drifting sample clock gives a signal sent at an input sample.
+
+    The offset is zero at stream sample 0 and grows by clock_drift every burst period.
+    """
+    return spec.clock_drift * sample / spec.period_samples
 
 
 def ssb_occurrences(spec, cell):
@@ -123,15 +141,18 @@ def generate(wave, seed):
         amplitude = 10.0 ** (cell.power_db / 20.0)
         signal_power += amplitude**2 * SSB_RE_POWER / num.nfft
         tx = np.zeros(spec.samples, dtype=complex)
-        for pss_start, half_frame, index in ssb_occurrences(spec, cell):
+        for nominal, half_frame, index in ssb_occurrences(spec, cell):
             bits = bit_rng.integers(0, 2, PBCH_BITS)
             ibar = num.ibar(index, half_frame & 1)
-            starts = [pss_start + s * (num.nfft + num.cp) for s in range(SYMBOLS)]
+            starts = [nominal + s * (num.nfft + num.cp) for s in range(SYMBOLS)]
             if spec.symbol_phase:
                 phases = [symbol_phase_cycles(spec.f0_hz, s, num.sample_rate) for s in starts]
             else:
                 phases = [0.0] * SYMBOLS
-            samples = modulate_ssb(num, ssb_grid(cell.nid, ibar, bits), phases)
+            offset = clock_offset(spec, nominal)
+            shift = math.floor(offset + 0.5)
+            samples = modulate_ssb(num, ssb_grid(cell.nid, ibar, bits), phases, offset - shift)
+            pss_start = nominal + shift
             begin = pss_start - num.cp
             low = max(begin, 0)
             high = min(begin + ssb_len, spec.samples)
@@ -144,6 +165,9 @@ def generate(wave, seed):
                 "ibar": ibar,
                 "pss_start": pss_start,
                 "last_sample": begin + ssb_len - 1,
+                "nominal_pss_start": nominal,
+                "clock_offset": offset,
+                "ring_last": num.ring_index(pss_start) + SSB_LAST,
                 "complete": begin >= 0 and begin + ssb_len <= spec.samples,
                 "symbol_phase_cycles": phases,
                 "pbch_bits": [int(b) for b in bits],
@@ -204,6 +228,7 @@ def generate(wave, seed):
         "samples": spec.samples,
         "frame_start": spec.frame_start,
         "period_ms": spec.period_ms,
+        "clock_drift": spec.clock_drift,
         "f0_hz": spec.f0_hz,
         "symbol_phase": spec.symbol_phase,
         "ssb_offset_hz": spec.ssb_offset_hz,
