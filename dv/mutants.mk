@@ -39,3 +39,23 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	  RTL_DIR=$(MUTANT_BUILD)/$*/rtl BUILD=$(MUTANT_BUILD)/$*/build \
 	  RUN_TEST="$(PYTHON) $(abspath $(MUTANT_SCRIPT)) judge --out $(abspath $(MUTANT_BUILD))/$*/verdict --timeout $(MUTANT_TIMEOUT)" \
 	  $(call MUTANT_TEST,$*) > $(MUTANT_BUILD)/$*/make.log 2>&1 || true
+
+# Rows whose fault cannot change behaviour are closed by an equivalence proof instead.
+# eqy runs in a folder that holds the tree as tree/ and the mutated copy as mutant/.
+EQY ?= eqy
+MUTANT_PROOFS := $(patsubst dv/mutants/%.eqy,%,$(wildcard dv/mutants/m*.eqy))
+
+.PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOFS))
+
+mutant-proofs: $(addprefix mutant-proof-,$(MUTANT_PROOFS))
+
+$(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
+	@rm -rf $(MUTANT_BUILD)/proof-$* && mkdir -p $(MUTANT_BUILD)/proof-$*
+	@$(PYTHON) $(MUTANT_SCRIPT) apply $* $(MUTANT_BUILD)/proof-$*/mutant --table $(MUTANT_TABLE) \
+	  --rtl $(RTL_DIR) > $(MUTANT_BUILD)/proof-$*/apply.log 2>&1 || { cat $(MUTANT_BUILD)/proof-$*/apply.log; exit 1; }
+	@ln -s $(abspath $(RTL_DIR)) $(MUTANT_BUILD)/proof-$*/tree
+	@cd $(MUTANT_BUILD)/proof-$* && TMPDIR=/tmp $(EQY) -f -j 2 $(abspath dv/mutants/$*.eqy) \
+	  > eqy.log 2>&1 || { tail -n 20 eqy.log; exit 1; }
+	@test -f $(MUTANT_BUILD)/proof-$*/$*/PASS || { tail -n 20 $(MUTANT_BUILD)/proof-$*/eqy.log; \
+	  echo "mutant-proof-$*: no equivalence proof"; exit 1; }
+	@echo "mutant-proof-$*: equivalent"

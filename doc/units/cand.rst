@@ -407,7 +407,7 @@ Limitations
 Verification
 ------------
 
-``dv/unit/cand`` holds the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the candidate manager of the reference model (``ffmodel.cand``), checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. Beats are sent back to back or with random gaps.
+``dv/unit/cand`` holds the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the candidate manager of the reference model (``ffmodel.cand``), checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. It also checks that ``idle_o`` is low in the cycle after any cycle with lag, mask or list work or an arriving outcome. Beats are sent back to back or with random gaps.
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +443,8 @@ Verification
      - reset in the middle of a block, no handshake during reset, a start in the first cycle after it, and a fresh burst that matches
    * - random0 to random5
      - random thresholds, period, budget, slots, CELLS_WANTED, cells and outcomes over five bursts with random run gaps and a clear in the middle
+   * - power_up
+     - a reset in the middle of a block with no start after it, and a burst whose first peak is judged against an empty bin history
 
 ``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 900,000 cycles, 5 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries and reset in Icarus (about 25 s). Both pass. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 

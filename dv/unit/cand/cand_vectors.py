@@ -205,9 +205,9 @@ class Case:
     def budget(self, limit):
         self.lines.append("budget %d" % limit)
 
-    def reset(self):
+    def reset(self, restart=True):
         """reset in the middle of a block, then a fresh model"""
-        self.lines.append("reset")
+        self.lines.append("reset %d" % int(restart))
         c = self.cfg
         dispatched = self.model.dispatched
         self.model = cm.CandModel(c["cfar"], c["dispatch"], c["dominance"], c["merge"],
@@ -554,6 +554,27 @@ def case_reset(rng):
     return case
 
 
+def case_power_up(rng):
+    """a reset with no start after it leaves the unit as a start would"""
+    case = Case("power_up", rng)
+    case.run()
+    cells = [Cell(0, 3001, 40.0), Cell(1, 4001, 40.0)]
+    case.burst(0, cells)
+    case.answer_all(reported)
+    case.check()
+    case.reset(restart=False)
+    case.run()
+    first = len(case.model.dispatched)
+    case.burst(1, cells, before=2, length=12)
+    early = [d for d in case.model.dispatched[first:]
+             if d["coarse_timing"] == cells[0].position + case.cfg["period"]]
+    require(len(early) == 1, "the cell in the third block after the reset is dispatched")
+    case.answer_all(reported)
+    case.stop()
+    case.check()
+    return case
+
+
 def case_random(rng, name, bursts):
     period = int(rng.integers(16384, 40000))
     case = Case(name, rng, cfar=int(rng.integers(0x0800, 0x1000)),
@@ -608,6 +629,7 @@ def main():
                  case_clear_waiting(rng), case_retry_after_jump(rng), case_early(rng), case_budget(rng), case_reset(rng)]
         for seed in range(6):
             cases.append(case_random(rng, "random%d" % seed, 5))
+        cases.append(case_power_up(rng))
     for case in cases:
         case.finish()
     with open(out, "w") as f:

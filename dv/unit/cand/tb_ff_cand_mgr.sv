@@ -140,6 +140,17 @@ module tb_ff_cand_mgr;
     end
   end
 
+  // idle stays low for a cycle after any beat, block-end or list work
+  logic work_q;
+
+  always @(posedge clk) begin
+    work_q <= rst_n && (u_dut.lag_busy || u_dut.mask_busy || u_dut.list_busy || outcome_valid);
+    if (rst_n && work_q && idle) begin
+      $display("%s: idle while work is left", name);
+      errors = errors + 1;
+    end
+  end
+
   // block budget, from one block start to the next with beats back to back
   integer block_start_cycle;
   integer block_max;
@@ -323,8 +334,8 @@ module tb_ff_cand_mgr;
     end
   endtask
 
-  // reset in the middle of a block, and a start in the first cycle after it
-  task automatic mid_reset();
+  // reset in the middle of a block, then a start in the first cycle after it or none
+  task automatic mid_reset(input integer restart);
     @(negedge clk);
     drive_index = 32'hffff_ff80;
     for (int position = 0; position < ResetBeats; position++) begin
@@ -344,7 +355,7 @@ module tb_ff_cand_mgr;
     repeat (ResetCycles) @(negedge clk);
     pss_valid = 1'b0;
     rst_n = 1'b1;
-    start = 1'b1;
+    start = restart[0];
     @(negedge clk);
     start = 1'b0;
     if (dispatch_valid || done || retired_count != 0) begin
@@ -447,7 +458,11 @@ module tb_ff_cand_mgr;
         end else if (word == "clear") begin
           pulse(1);
         end else if (word == "reset") begin
-          mid_reset();
+          scanned = $fscanf(file, "%d\n", value);
+          ok = scanned == 1;
+          if (ok != 0) begin
+            mid_reset(value);
+          end
         end else if (word == "budget") begin
           scanned = $fscanf(file, "%d\n", value);
           if (block_measured == 0 || block_max > value) begin
