@@ -868,11 +868,13 @@ module ff_demod #(
 
   // assertions
   // Fine sync withdraws a result whose slot is killed, which can happen while this clock
-  // is stopped, so only a result that stays offered is checked.
+  // is stopped, so the check only covers a result of the same slot that stays offered.
   a_sync_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       sync_valid_i && !sync_ready_o
-  ) || !sync_valid_i || $stable(
+  ) || !sync_valid_i || (sync_i.cand.slot != $past(
+      sync_i.cand.slot
+  )) || $stable(
       sync_i
   ))
   else $error("fine sync result changed before it was accepted");
