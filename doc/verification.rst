@@ -458,8 +458,8 @@ The wall time of a test includes the waveform generator and the model. For the l
      - both cells, no other record
      - 4 s
    * - ``top_search_abort``
-     - failed
-     - see Open failures
+     - passed
+     - aborted completion with CREATED and ABORTED of one, and the next job, against the model run with ``--abort at``
      - 4 s
    * - ``top_search_enable_clear``
      - passed
@@ -536,28 +536,21 @@ The search latencies are not those of four queued candidates (see Latency). In a
 Open failures
 ~~~~~~~~~~~~~
 
-Both tests are listed in ``dv/known_failures.txt``.
+``top_search_hold`` is listed in ``dv/known_failures.txt``. The result ring is held full, so candidates queue behind the result DMA and some windows are overwritten before they are read. After the ring is released at stream sample 45,262 the test fails on its own check: N_ID 303, the stronger cell, is reported in period 0 (TIMING 36,094), while the case allows it from period 1 only. A candidate that is dropped during the hold frees its slot, and the specification lets the next peak above SEARCH_DISPATCH take that slot, so this expectation of the case no longer holds once candidates are dropped.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 30 26 26
+In the first runs above, ``top_search_abort`` and ``top_search_hold`` stopped on two checks of the demodulator. An abort kill withdrew an FFT input beat that the engine had not yet taken, because the PSS search held the engine, and the demodulator's check of a held fine-sync result fired after fine sync had withdrawn the result of a killed slot while the demodulator's clock was stopped. The demodulator now presents a waiting beat from a copy until the engine takes it and pads the rest of the frame, and its fine-sync check covers only a result of the same slot that stays offered. ``top_search_abort``, ``top_search_neighbour``, ``top_search_enable_clear``, ``top_search_iverilog``, ``top_abort_in_flight``, ``top_track_240k``, ``test-demod``, ``test-demod-rx1`` and ``test-demod-icarus`` were run again on that RTL and passed, and ``top_search_hold`` then failed only on the check above.
 
-   * - Test
-     - Stimulus
-     - Expected
-     - Seen
-   * - ``top_search_abort``
-     - ABORT written at stream sample 9,348 (cycle 56,412), with the first job's candidate in the demodulator and the PSS search running (CG_STATUS 0x317)
-     - the first job completes as aborted with CREATED and ABORTED of one, and the next job reports its cell, as the model run with ``--abort at`` says
-     - ``a_fft_hold`` in ``ff_demod`` fails two cycles later: an FFT beat is withdrawn or changed before it was taken. The demodulator section completes a killed frame with zero samples, and the FFT engine needs each beat held until it is accepted
-   * - ``top_search_hold``
-     - the result ring held full, so candidates queue behind the result DMA and some windows are overwritten before they are read
-     - those candidates end as dropped, and fine sync drops a pending result of a killed slot (Fine sync, Kill)
-     - ``a_sync_hold`` in ``ff_demod`` fails in cycle 225,049, during the hold and after the first OVERRUN cause: the fine-sync result changed before the demodulator accepted it
+Gated state
+-----------
 
-The abort failure follows the CTRL write by two cycles at every abort point tried while the demodulator was busy (stream samples 9,328, 9,348, 9,368 and 9,408). With the abort at sample 9,548, while the SSS detector holds the candidate, the aborted completion and the next job match the model.
+``dv/tb/ff_tb_bind_gated.sv`` is bound into ``ff_cell_search`` in the Verilator builds (Icarus has no ``bind``). For every clock gate of a datapath unit and for the RE buffer gate it asserts that the unit's registered outputs keep their value in the cycle after one in which its enable is low and ``test_mode_i`` is low, and it prints how many cycles each gate was closed. Outputs that a unit forms without a register from its inputs are left out. Every top-level Verilator test runs with it. On a copy of the RTL with the demodulator's enable forced low while its clock kept running, ``a_demod_gated`` fired.
 
-Both tests were also run in a separate build with the assertions of ``ff_demod`` switched off by ``$assertoff``. ``top_search_abort`` then passes, and no other assertion fires. ``top_search_hold`` releases the result ring at sample 45,262 and then fails on its own check: N_ID 303, the stronger cell, is reported in period 0 (TIMING 36,094), while the case allows it from period 1 only. A candidate that is dropped during the hold frees its slot, and the specification lets the next peak above SEARCH_DISPATCH take that slot, so this expectation of the case no longer holds once candidates are dropped.
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults, deliberate test bugs that are never applied to the tree. ``scripts/mutants.py`` drew the lines with ``shuf`` across the units, each unit with a fixed share and half of them in control logic, and picked each fault from a fixed list of operators. ``make mutants`` first runs every named test on the unchanged RTL, then applies each row to a copy of ``rtl/`` and runs its test there. A fault is killed when the test fails by a check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is no kill. ``make mutant-proofs`` runs the eqy proofs of ``dv/mutants/``.
+
+In the last run of ``make mutants`` (27.9 minutes with one job) 24 rows were killed, 5 survived and m05 stood waived. Of the survivors, m30 was then killed by the ``power_up`` case of ``test-cand``, and m22 and m28 were proved equivalent with eqy. m18 is waived as equivalent but not provable with eqy, for the reason given in its row. m15 (a tracking timing difference of exactly zero in ``ff_seq_track``) survives ``test-seq`` and has no test yet.
 
 Coverage
 --------
@@ -629,7 +622,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
 Results
 ~~~~~~~
 
-The figures come from one run of ``make coverage`` with two jobs, which took 11.4 minutes of wall time and 21.4 minutes of processor time. All 25 top-level tests and 14 unit tests passed. The run measured the RTL before the PSS search was instantiated in ``ff_cell_search``, so the ``ff_pss_*`` modules had no coverage point yet.
+The last run of ``make coverage`` used two jobs on a shared machine and took 25.3 minutes. It measured the RTL with the PSS search and the candidate manager at the top level, with ``test-pss`` and ``test-cand`` among its unit tests, before the demodulator changes of the last runs above. Every test it ran passed apart from the listed known failure.
 
 .. list-table::
    :header-rows: 1
@@ -641,32 +634,18 @@ The figures come from one run of ``make coverage`` with two jobs, which took 11.
      - Make target
    * - line coverage
      - 90%
-     - 99.1% (5,227 of 5,276 lines)
+     - 98.9%
      - ``make coverage``
    * - branch coverage
      - 90%
-     - 98.0% (1,866 of 1,905 arms)
+     - 96.9%
      - ``make coverage``
    * - cover points
-     - 12 of 12
-     - 10 of 12
+     - every point of the test plan
+     - all but two
      - ``make coverage``
 
-The target failed on the two cover points that were not hit.
-
-.. list-table:: Cover points not hit
-   :header-rows: 1
-   :widths: 30 34 36
-
-   * - Cover point
-     - Not hit
-     - Test that would reach it
-   * - each malformed and each unsupported reason
-     - NUM_CELLS of zero in a tracking job, RASTER_COUNT of zero in an initial job, initial and neighbour jobs as unsupported
-     - ``top_job_ring_wrap`` or ``top_unsupported_min`` with those three descriptors added
-   * - backpressure on AW, W, AR, B and R
-     - AR never waited for ready
-     - ``top_axi_stress`` posts one job, so one descriptor read, and it met ready; several jobs or a withheld AR ready would reach it
+The target failed on two cover points, those of initial and neighbour jobs completing as unsupported, a status that these jobs no longer get. They were replaced by the cover point of a neighbour job with WINDOW_LENGTH zero, which no test reaches yet, and ``make coverage`` has not been run again since. The table of the lowest files below is from an earlier run, before the search path was at the top level.
 
 .. list-table:: Lowest files
    :header-rows: 1
