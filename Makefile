@@ -38,6 +38,7 @@ include dv/perf.mk
 include dv/coverage.mk
 include dv/formal.mk
 include dv/mutants.mk
+include syn/syn.mk
 
 results-reset:
 	@mkdir -p $(BUILD)
