@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it, working from the requirements and the architecture alone. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan later added the cases R1 to R6. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. A test named as planned has not been written yet and is listed with the known issues.
+The architecture was reviewed before design work by reviewers who had no part in it, working from the requirements and the architecture alone. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan later added the cases R1 to R6. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. A test that does not pass yet is listed with the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +26,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Two cells with the same N_ID2, 3 dB apart at nearly the same timing, give one peak and one list entry. With only the best N_ID1 reported, the entry is confirmed and the weaker cell is never reported.
      - serious
      - The SSS detector reports its best two N_ID1. When the second passes the threshold within the dominance ratio, the entry is retried once with the first N_ID1 excluded.
-     - ``test-sss`` (two cells 3 dB apart with and without the exclusion); the top-level case with two cells in one overlap-save block needs the PSS search
+     - ``test-sss`` (two cells 3 dB apart with and without the exclusion), ``test-cand`` (case two_cells), ``test-pss`` (case two cells), and ``top_search_two_cells`` (two cells 12 samples apart in one overlap-save block, in ``make top-long``)
    * - 4
      - A soft reset with job A active and job B prefetched writes no completion for A and can lose B.
      - serious
@@ -36,7 +36,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - An entry crosses the dispatch threshold while all 8 slots are busy. With dispatch on the crossing only, it is never dispatched in a later burst.
      - serious
      - Dispatch is level-sensitive on every occurrence while the entry is above the threshold, and pending retries take a slot only a lead time before their occurrence.
-     - top-level test with more cells above the threshold than slots (planned, needs the PSS search)
+     - ``test-cand`` (case slots), and ``top_search_hold`` (a full result ring holds every slot, so later dispatches go stale and are dispatched again in the next period, in ``make top-long``)
    * - 6
      - With retries the completion counts do not add up, and retries pending at the job end are in no count.
      - serious
@@ -46,22 +46,22 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A CFAR threshold over the noise floor alone lets a strong cell's sidelobes and leakage into the other N_ID2 lists fill all three lists, so a weak neighbour is never admitted and a sidelobe is reported with wrong timing.
      - serious
      - A dominance mask over the stronger peak's SSB span with a programmable ratio, a merge tolerance covering the channel's delay span, and the duplicate match within one symbol.
-     - top-level tests with a cell 30 dB above a weak neighbour and a strong single cell on the three-path channel (planned, needs the PSS search)
+     - ``test-cand`` (cases dominance and sidelobes), and ``top_search_dominance`` (a cell 30 dB above a weak cell of another N_ID2, every record checked against a real SSB of the stream)
    * - 8
      - In FR2 search only the 3 LSBs of the SSB index are known, so two beams of one cell whose indices differ in the MSBs share one measurement entry and its RSRP is wrong by up to 12 dB.
      - moderate
      - In FR2 search jobs the measurement key is N_ID with the timing phase in the burst period. Tracking and L_max of 4 or 8 use the full index.
-     - ``test-meas`` (two beams at 120 kHz whose indices differ in the MSBs)
+     - ``test-meas`` (two beams at 120 kHz whose indices differ in the MSBs, and SSBs across the wrap of the sample index)
    * - 9
      - Tracking at 15 kHz with a 6-block window and two warm-up blocks uses 2.87% of cycles, leaving almost no margin to 3%.
      - moderate
      - The ingress runs from one block before the window's first block to the window's last sample, about 2.2%.
-     - ``test-seq-power`` (one 20 ms period at 15 kHz with stand-in units); the top-level power test is planned
+     - ``top_power`` (two 20 ms periods at 15 kHz, 2.21%) and ``top_power_240k`` (0.17%) in ``make top-long``, ``top_gating_240k`` (one 5 ms period) in ``make test``, and ``test-seq-power`` with stand-in units
    * - 10
      - The ring slack at 240 kHz is about 15,400 cycles, not 17,700. Holding windows until candidates end leaves no margin for 8 queued candidates.
      - moderate
      - Windows are released after the demodulator's last read.
-     - ``top_track_240_eight`` with 8 candidates from back-to-back SSBs and no overrun (planned)
+     - ``top_track_240k_eight`` with 8 candidates from back-to-back SSBs and no overrun
    * - 11
      - A dropped input beat before a window is opened leaves a gap in a block that a later window covers.
      - minor
@@ -76,24 +76,24 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A candidate dispatched long after its peak opens a window on samples already overwritten, and, because overrun is checked only when a block is about to be overwritten, it is served newer samples.
      - serious
      - The ring checks a window's first block when it is opened and answers stale if that block has been or is being overwritten. No candidate is created, and a tracking occurrence is counted as skipped.
-     - ``test-ring`` (phase stale, including an open in the cycle of the overwrite)
+     - ``test-ring`` (phases stale, including an open in the cycle of the overwrite, behind the stream, first sample after reset and index wrap), and ``top_search_hold``
    * - R3
      - After the ingress has been stopped for a multiple of 16 blocks, the block number derived from the write index names an older block than the one stored at that ring position, so a held window is overwritten without a drop.
      - serious
      - Each ring position stores the absolute block number it holds, and the overwrite check compares the open windows with that number.
-     - ``test-ring`` (phase stop for 300 blocks)
+     - ``test-ring`` (phases stop for 5 blocks, stop for 300 blocks and index wrap), where a stop of 16 blocks or more restarts the ring
    * - R4
      - A new peak may replace a list entry whose candidate is in flight. The outcome of that candidate is then applied to the new cell, which is never searched.
      - serious
      - Entries in flight or awaiting a retry are excluded from replacement, and outcomes return by a fixed entry tag that does not change when the list is sorted.
-     - candidate manager test (planned, needs the candidate manager)
+     - ``test-cand`` (case r4), and ``top_search_hold``
    * - R5
      - In tracking the sample clock drifts with the oscillator, up to 6 samples per 20 ms period at 240 kHz, so windows opened at the descriptor's timing lose the SSB after a few periods.
      - serious
      - Each tracked cell keeps its own timing and drift, updated from every reported fine timing.
-     - ``test-seq`` (one cell over 11 periods reaching both drift limits); a top-level test with a drifting sample clock is planned
+     - ``test-seq`` (one cell over 11 periods reaching both drift limits), and ``top_drift_240k`` (two cells over four periods on a sample clock drifting by −6 input samples per period, in ``make top-long``)
    * - R6
      - The duplicate rule ends every tracking candidate after the first, so averaged measurements are never reported.
      - moderate
      - The duplicate rule applies to search jobs only, and every reported tracking candidate writes a record with the running average of its cell and SSB index.
-     - ``top_track_15k`` to ``top_track_240k`` (one record per reported candidate), ``test-seq`` (one cell over 11 periods); a top-level test over several periods is planned
+     - ``top_track_15k`` to ``top_track_240k`` (one record per reported candidate), ``test-seq`` (one cell over 11 periods), and ``top_drift_240k`` (a record with the running average in every period, in ``make top-long``)

@@ -1,34 +1,47 @@
 Known issues
 ============
 
-Each line names a missing feature, a failing test, a missed or unmeasured target or a weakness, with its reason. A test listed in ``dv/known_failures.txt`` runs in every ``make test`` and is reported as a known failure without failing the run.
+Each line names a missing feature, a failing test, a missed or unmeasured target or a weakness, with its reason. A test listed in ``dv/known_failures.txt`` runs in every ``make test`` or ``make top-long`` and is reported as a known failure without failing the run.
 
-Features not built yet
-----------------------
+Failing tests
+-------------
 
-- PSS search and candidate manager: not built yet. Initial and neighbour jobs are decoded and counted but complete with status unsupported, and the FFT engine's search port is tied off.
-- Review cases 3, 5 and 7 and second-review case R4 concern the search path. Their rules are in the specification and their tests in the test plan, but they cannot run until the search path exists.
+- ``top_search_hold`` (``make top-long``) fails on its own check after the result ring is released: N_ID 303 is reported in period 0 while the case allows it from period 1 only. A candidate dropped during the hold frees its slot, and the specification lets the next peak take it, so the case's expectation no longer holds once candidates are dropped. The case must be reworked.
 
-Tests and targets
+Checks outside CI
 -----------------
 
-- Tracking over many burst periods (review cases R5 and R6 at the top level) and the 3% tracking power target have no top-level test in ``make test``. The stream must carry the job's real input rate, so one 20 ms period at 15 kHz takes 7.4 million cycles. The power figure so far comes from ``test-seq-power``, which uses stand-in units.
+- CI runs ``make lint``, ``make elab``, ``make test`` and ``make formal``. ``make coverage`` and ``make mutants`` are run by their own targets and not by CI, because with them the flow took about 94 minutes on a shared 8-core machine with two jobs, against the half hour aimed at.
+- ``make mutants``: of the 30 rows, m15 (a tracking timing difference of exactly zero in ``ff_seq_track``) survives ``test-seq`` and has no test yet. m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``).
+- ``make coverage`` reaches 98.9% of lines and 96.9% of branches. Two malformed reasons of neighbour jobs (WINDOW_LENGTH zero, and a window past the burst period) are reached by no test, so their cover points are not hit.
+- ``make test`` took 15.7 minutes with two jobs on a shared machine, above the ten minutes aimed at. Most of the time goes to the Verilator builds of the unit testbenches and of the three top-level builds.
+- The initial-search tests at every numerology, review cases 3, 5, R2 and R4 at the top level, the drift test and the power tests need whole burst periods and run in ``make top-long`` (about 12 minutes), not in ``make test``. ``make test`` runs neighbour, dominance, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
+- ``make synth`` stops on the whole block, because ``ff_fine_sync_power`` holds its span powers (128 × 34 bits) in a register array outside a RAM wrapper, above the 4,096 bits the flow accepts. The array must move into eight ``ff_ram_1r1w`` banks. So the whole block has no cell count, area or slack yet. The PSS search and the candidate manager meet the clock at the slow corner on their own, and the DMRS, SSS, demodulator and DMA units were not synthesized in this round.
+- Small arrays below 4,096 bits are built from flops by the RAM wrappers, and they dominate the area (the PSS search's spectrum banks take about 1,500 µm² each against 234 µm² for a ``fakeregfile_64x64``).
+
+Targets
+-------
+
+- The quantization loss is measured at a false alarm of 0 in 10,000 noise-only streams, not at 1%. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing on noise, so the candidate thresholds are 0 and detection on one burst is set by the search (53.9% with two antennas and 44.35% with one at −3 dB). An operating point at exactly 1% needs a lower dispatch threshold (``make perf-quant``).
+- With one antenna at 0 dB, 5 of 1,000 FFT windows start 7 to 8 samples after the first path (``make perf-earliest``, which fails for this reason). Two antennas give none.
+- The RTL is compared with the bit-accurate model from the input stream only at the top level, on the search test cases. On the acceptance streams only the candidate path is compared (``make perf-rtl-exact``), not the ingress at DEC_STAGES 2, the PSS search or the candidate manager.
+- The latency of search jobs is measured with two cells 6,000 input samples apart, not with four candidates queued, because four cells whose SSBs overlap that closely fail in the detectors. The four-candidate figure comes from tracking jobs.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
-- The quantization loss, the N_ID accuracy at −3 dB and the residual CFO target are measured by ``make perf`` outside ``make test``, not by every CI run. Those measurements start at the capture ring, so the halfband chain and the PSS search are not in them.
-- With one antenna the N_ID accuracy at −3 dB is 98.56% against the 99% target, at the 1% false-alarm thresholds (``make perf-detect``, which fails for this reason). Two antennas reach 100.00%.
-- ``make coverage`` reaches 99.1% of lines and 98.0% of branches, but 2 of the 12 cover points of the test plan are not hit: no test sends a descriptor with NUM_CELLS 0 or RASTER_COUNT 0, and no descriptor read meets AR backpressure. Coverage is not yet part of CI, because the PSS search is in the file list without being instantiated.
-- In ``top_latency_15k`` and ``top_latency_30k`` the SSB placed late in a block ends, after the ingress delay, in the first quarter of the next ring block, so only the 120 and 240 kHz latency tests exercise an SSB end late in a block.
-- ``make test`` takes longer than the ten minutes aimed at on a 2-core machine. Most of the time goes to the Verilator builds of the unit testbenches and of the two top-level builds.
+- At the reset SEARCH_DOMINANCE of 10 dB, a strong cell's own SSS and PBCH symbols correlate 9 to 10 dB below its PSS peak and pass the dominance mask, so a search creates many candidates that fail (67 of 69 in ``top_search_min_30k``). The search tests set 5 dB. Review case 3 (a cell 3 dB weaker with the same N_ID2) needs a ratio of about 7 dB or more, and at the top level it passes only with THR_SSS 0x0800, THR_DMRS 0x0700 and a ratio of 8 dB.
 
 Design weaknesses
 -----------------
 
-- The capture ring answers a window as neither stale nor bad when it is opened behind the samples already received but ahead of the last written word, and then reports it complete without its samples having been written. The sequencer only opens windows ahead of the stream, so no test reaches it, and the formal harness assumes it away.
-- The formal proof of the capture ring is bounded at depth 14, which never reaches a written window, so its window properties rest on the ring's testbench (``make formal``).
-
-- The FFT engine never shifts a frame left, so small input frames lose precision (samples within ±40 give about 44 dB SNR). The demodulator must fill most of the 16 bits.
+- The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
+- Fine sync's span rule gives a fine timing one sample early on some clean single paths (12 to 18% of three-path trials at 30 dB). The FFT window stays inside the cyclic prefix.
+- After an exclusion retry the record of the weaker of two same-N_ID2 cells carries the stronger cell's timing, because fine sync locks on the stronger PSS (20 samples off in a model case).
+- A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
+- Only the last 32 reported cells of a job are kept for the duplicate check.
+- A cell record of an initial job does not say which raster point found it. Its CFO is relative to that point's shift, so firmware must find the point from the record's timing.
+- After the ingress has been stopped for more than 2^31 samples, the first window opened before the first new sample is answered stale in about half of the cases, because the ring has no live index until that sample arrives. A stop of exactly a multiple of 2^32 samples (within 4,096) cannot be seen in the 32-bit index.
+- A measurement entry last updated more than 2^30 samples earlier (17 seconds at 240 kHz) can miss its match, or rarely match a wrong entry, because only two timing bits are stored. Entries are not keyed by subcarrier spacing, so a later job with another numerology can match an old entry by chance.
+- The formal proof of the capture ring is bounded at depth 14, one step short of the gap case, which rests on the ring's unit test and testbench (``make formal``).
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.
-- Fine sync's earliest-path rule at the default fraction picked the 12-sample path of the three-path channel in one unit case, where the paths at 0 and 1 samples partly cancelled. The FFT window is then late for the first path.
 - The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
-- The measurement key by timing phase in FR2 search jobs breaks when the 32-bit SSB-rate index wraps.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
+- The reference model brackets outcomes that depend on cycle timing at three points (five with an abort) and refuses a case where they differ. That is not a proof that a case is independent of timing. The model does not cover an abort during a tracking job or a bus error in a search job.

@@ -22,6 +22,7 @@ filefish-ics is a 5G NR cell search subsystem for an always-on handset modem, wr
 - AXI4-Stream sample input with two 16-bit I/Q samples per beat per antenna, up to 245.76 Msps, never stalled.
 - SSB subcarrier spacings of 15, 30, 120 and 240 kHz, one or two receive antennas.
 - Job ring and result ring in memory over a 128-bit AXI4 manager, APB4 registers and one level interrupt.
+- Initial search over raster points and neighbour search in a timing window, with an overlap-save PSS matched filter, five frequency hypotheses, a CFAR peak manager with sorted lists per N_ID2 and eight candidates in flight.
 - Known-cell tracking of up to 8 cells with per-cell timing and drift.
 - Build options RX2, FR2 and TRACK in one configuration struct. The default build has all three, and the reduced build (define `FF_BUILD_MIN`) has none.
 - Clock gating of every datapath unit through one gating-cell wrapper.
@@ -36,33 +37,44 @@ The tools are Verilator 5.052, Icarus Verilog 13, slang, Yosys 0.69 with read_sl
 .ci/run
 ```
 
-runs the CI flow on a clean clone: it installs the Python packages into `build/venv`, then runs `make lint`, `make elab` and `make test`, and ends with a line of the form `N passed, N failed`. The targets can also be run one by one:
+runs the CI flow on a clean clone: it installs the Python packages into `build/venv`, then runs `make lint`, `make elab`, `make test` and `make formal`, and ends with a line of the form `N passed, N failed`. The targets can also be run one by one:
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default and the reduced build |
 | `make elab` | Yosys with read_slang on both builds, failing on an unintended latch, a combinational loop or a conflicting driver |
 | `make test` | unit and top-level tests, with assertions on and random initial state |
+| `make formal` | the SymbiYosys proofs and their simulation twins |
+| `make top-long` | top-level tests over whole burst periods: initial search at every numerology, drift, power |
 | `make latency` | the four latency tests, with the worst record latency per numerology |
-| `make perf` | the quantization loss, N_ID accuracy, residual CFO and RTL bit-exactness measurements (about half an hour on 8 cores) |
+| `make coverage` | line, branch and cover-point coverage of the top-level and unit tests |
+| `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each run against its test on a copy of the RTL |
+| `make perf` | the quantization loss, N_ID accuracy, residual CFO, FFT window placement and RTL bit-exactness measurements (about an hour) |
+| `make synth` | synthesis with the OpenROAD flow on ASAP7 and timing at both corners |
 
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| record latency after the candidate's last SSB sample, four candidates queued, 15 kHz | 20,000 cycles | 11,601 cycles | `make latency` |
-| the same at 30 kHz | 20,000 cycles | 10,149 cycles | `make latency` |
-| the same at 120 kHz | 20,000 cycles | 9,039 cycles | `make latency` |
-| the same at 240 kHz | 20,000 cycles | 8,851 cycles | `make latency` |
-| tracking datapath enables, one SSB per 20 ms at 15 kHz, with stand-in units | 3% of cycles | 1.944% | `make test-seq-power` |
-| quantization loss at 90% detection and 1% false alarm per window, two antennas, 2,000 trials per point | 0.5 dB | −0.01 dB | `make perf-quant` |
-| correct N_ID among detections at −3 dB, three-path channel, offsets across ±1.25 subcarriers, two antennas | 99% | 100.00% | `make perf-detect` |
-| the same with one antenna | 99% | 98.56%, missed | `make perf-detect` |
-| residual CFO RMS at 0 dB, two antennas | 2% of the subcarrier spacing | 0.488% | `make perf-detect` |
-| the same with one antenna | 2% of the subcarrier spacing | 0.697% | `make perf-detect` |
-| RTL bit-exact against the bit-accurate model | 100 trials | 100 of 100 | `make perf-rtl-exact` |
-
-The latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The signal-path figures run the candidate path from the ring onward; the halfband chain and the PSS search are not in them, and each candidate takes the nearest of the five search hypotheses as its coarse CFO. No layout has been run on the whole block.
+| record latency after the candidate's last SSB sample, four candidates queued, tracking, 15 kHz | 20,000 cycles | 11,595 cycles | `make latency` |
+| the same at 30 kHz | 20,000 cycles | 10,141 cycles | `make latency` |
+| the same at 120 kHz | 20,000 cycles | 9,045 cycles | `make latency` |
+| the same at 240 kHz | 20,000 cycles | 8,905 cycles | `make latency` |
+| record latency in initial search, two cells, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 6,832 / 5,594 / 4,902 / 5,124 cycles | `make top-long` |
+| tracking datapath enables, one SSB per 20 ms, two periods, 15 kHz | 3% of cycles | 2.21% | `make top-long` |
+| the same at 240 kHz | 3% of cycles | 0.17% | `make top-long` |
+| quantization loss at 90% detection, two antennas, 2,000 streams per point from the input stream | 0.5 dB | 0.00 dB, at a false alarm of 0 in 10,000 noise-only streams | `make perf-quant` |
+| correct N_ID among reports at −3 dB, three-path channel, offsets across ±1.25 subcarriers, two antennas | 99% | 100.00% | `make perf-detect` |
+| the same with one antenna | 99% | 99.33% | `make perf-detect` |
+| residual CFO RMS at 0 dB, two antennas | 2% of the subcarrier spacing | 0.468% | `make perf-detect` |
+| the same with one antenna | 2% of the subcarrier spacing | 0.642% | `make perf-detect` |
+| FFT window never after the first path, 1,000 streams at 0 dB, two antennas | no late window | 0 late | `make perf-earliest` |
+| the same with one antenna | no late window | 5 late, missed | `make perf-earliest` |
+| RTL candidate path bit-exact against the bit-accurate model | dispatches of 100 streams | 74 of 74 dispatches, no mismatch | `make perf-rtl-exact` |
+| setup slack after synthesis, slow corner, PSS search alone | 0 ps | +728.5 ps (222,133 cells, 32,088 µm²) | `make synth-pss_search` |
+| the same for the candidate manager alone | 0 ps | +732.3 ps (117,122 cells, 14,468 µm²) | `make synth-cand_mgr` |
+| the same for the whole block | 0 ps | not measured, synthesis stops at a register array of fine sync | `make synth` |
+The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The search latency figures come from initial jobs with two cells 6,000 input samples apart, because four cells whose SSBs overlap closely enough to be queued together fail in the detectors. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatched a candidate, so the candidate thresholds are 0 and detection is set by the search's dispatch threshold on a single burst. The RTL comparison covers the candidate path only. The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`), and no layout has been run.
 
 ## Known issues
 
