@@ -557,7 +557,7 @@ An initial job searches RASTER_COUNT raster points one after another, and a neig
 Raster points
 ^^^^^^^^^^^^^
 
-Point k, counted from 0, shifts the stream by NCO_STEP + k × RASTER_NCO_STEP modulo 2^32, and its candidates remove the per-symbol carrier phase SYMBOL_PHASE + k × RASTER_PHASE_STEP modulo 2^16 (see Carrier phase). A neighbour job runs NCO_STEP and SYMBOL_PHASE. Every CFO of a point's records is relative to the point's own shift.
+Point k, counted from 0, shifts the stream by NCO_STEP + k × RASTER_NCO_STEP modulo 2^32, and its candidates remove the per-symbol carrier phase SYMBOL_PHASE + k × RASTER_PHASE_STEP modulo 2^16 (see Carrier phase). A neighbour job runs NCO_STEP and SYMBOL_PHASE. Every CFO of a point's records is relative to the point's own shift, and each record gives its point in RASTER_POINT.
 
 Periods and dwell
 ^^^^^^^^^^^^^^^^^
@@ -768,6 +768,10 @@ Cell record
      - 11:0
      - RESULT_INDEX
      - result ring index of this record, which selects its soft-bit slot
+   * - 9
+     - 31:16
+     - RASTER_POINT
+     - raster point k of an initial job at which the candidate was dispatched, 0 in neighbour and tracking jobs
    * - 10
      - 8:0
      - SECOND_NID1
