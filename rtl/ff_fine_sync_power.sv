@@ -29,8 +29,9 @@ module ff_fine_sync_power #(
     output logic signed [       ZW-1:0]                       zs_im_o
 );
 
-  localparam int unsigned MaxLags = 2 ** LagIndexW;
-  localparam int unsigned GroupW = LagIndexW - 3;
+  localparam int unsigned BankW = $clog2(Lags);
+  localparam int unsigned GroupW = LagIndexW - BankW;
+  localparam int unsigned Groups = 2 ** GroupW;
   localparam int unsigned Terms = 4;
   localparam int unsigned ProductW = 2 * KW;
   localparam int unsigned ThresholdW = PowerW + 8;
@@ -182,7 +183,6 @@ module ff_fine_sync_power #(
   logic span_valid_q;
   logic [LagIndexW-1:0] span_index_q;
   logic [SpanW-1:0] span_q;
-  logic [SpanW-1:0] lag_span_q[MaxLags];
 
   always_ff @(posedge clk_i) begin
     if (power_valid_q) begin
@@ -192,9 +192,6 @@ module ff_fine_sync_power #(
     if (pair_valid_q) begin
       span_q       <= SpanW'(pair_q) + SpanW'(pair_history_q[1]);
       span_index_q <= pair_index_q;
-    end
-    if (span_valid_q) begin
-      lag_span_q[span_index_q] <= span_q;
     end
   end
 
@@ -255,15 +252,43 @@ module ff_fine_sync_power #(
     end
   end
 
-  // scan for the earliest lag at or above the threshold
+  // span banks, one per lag of a scan group
+  logic scan_read;
+  logic [GroupW-1:0] scan_group;
+  logic [Lags-1:0][SpanW-1:0] group_span;
 
+  // The bank output is registered, so the read address runs one group ahead
+  // of group_q and group 0 is read in PowerLimit.
+  assign scan_read  = (state_q == PowerLimit) || (state_q == PowerScan);
+  assign scan_group = (state_q == PowerScan) ? group_q + GroupW'(1) : '0;
+
+  for (genvar j = 0; j < Lags; j++) begin : g_bank
+    logic bank_write;
+
+    assign bank_write = span_valid_q && (span_index_q[BankW-1:0] == BankW'(j));
+
+    ff_ram_1r1w #(
+        .Depth(Groups),
+        .Width(SpanW)
+    ) u_span_ram (
+        .clk_i  (clk_i),
+        .we_i   (bank_write),
+        .waddr_i(span_index_q[LagIndexW-1:BankW]),
+        .wdata_i(span_q),
+        .re_i   (scan_read),
+        .raddr_i(scan_group),
+        .rdata_o(group_span[j])
+    );
+  end
+
+  // scan for the earliest lag at or above the threshold
   always_comb begin
     hit     = '0;
     hit_lag = '0;
     for (int j = 0; j < Lags; j++) begin
       logic [LagIndexW:0] index;
-      index  = {1'b0, group_q, 3'(j)};
-      hit[j] = index < num_lags_i && lag_span_q[index[LagIndexW-1:0]] >= SpanW'(threshold_q);
+      index  = {1'b0, group_q, BankW'(j)};
+      hit[j] = index < num_lags_i && group_span[j] >= SpanW'(threshold_q);
     end
     for (int j = Lags - 1; j >= 0; j--) begin
       if (hit[j]) begin
@@ -380,8 +405,8 @@ module ff_fine_sync_power #(
 
   a_spans_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(state_q == PowerScan) || (!pair_valid_q && !span_valid_q))
-  else $error("scan started before the last span energy was stored");
+      !scan_read || (!pair_valid_q && !span_valid_q))
+  else $error("span banks read before the last span energy was stored");
 
   a_power_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
