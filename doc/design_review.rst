@@ -16,7 +16,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - At 15 kHz a block lasts 24,576 cycles. A candidate issued only when the last block of its window is full can wait 24,480 cycles after the SSB ends, which with the ingress delay exceeds the 20,000-cycle latency target. 30 kHz also fails.
      - serious
      - A window carries its last sample index, and the candidate is issued as soon as the ring's write index (in 8-sample words) passes it.
-     - ``top_latency_15k``, ``top_latency_30k``, ``top_latency_120k`` and ``top_latency_240k``, with four candidates queued
+     - ``top_latency_15k``, ``top_latency_30k``, ``top_latency_120k`` and ``top_latency_240k``, with four candidates queued, and on search jobs ``top_search_queue_15k`` to ``top_search_queue_240k`` (four overlapping cells whose windows are complete before the first record is visible, in ``make top-long``)
    * - 2
      - A window opened before its samples arrive is judged by per-position counts of the older blocks that still occupy those positions. The candidate is dropped as an overrun, or under the other reading the future window is unprotected and stale samples are served.
      - serious
@@ -36,7 +36,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - An entry crosses the dispatch threshold while all 8 slots are busy. With dispatch on the crossing only, it is never dispatched in a later burst.
      - serious
      - Dispatch is level-sensitive on every occurrence while the entry is above the threshold, and pending retries take a slot only a lead time before their occurrence.
-     - ``test-cand`` (case slots), and ``top_search_hold`` (a full result ring holds every slot, so later dispatches go stale and are dispatched again in the next period, in ``make top-long``)
+     - ``test-cand`` (case slots), and ``top_search_hold`` (a full result ring holds every slot, and cells above the threshold in period 0 are reported only in later periods, in ``make top-long``)
    * - 6
      - With retries the completion counts do not add up, and retries pending at the job end are in no count.
      - serious
@@ -76,7 +76,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A candidate dispatched long after its peak opens a window on samples already overwritten, and, because overrun is checked only when a block is about to be overwritten, it is served newer samples.
      - serious
      - The ring checks a window's first block when it is opened and answers stale if that block has been or is being overwritten. No candidate is created, and a tracking occurrence is counted as skipped.
-     - ``test-ring`` (phases stale, including an open in the cycle of the overwrite, behind the stream, first sample after reset and index wrap), and ``top_search_hold``
+     - ``test-ring`` (phases stale, including an open in the cycle of the overwrite, behind the stream, first sample after reset and index wrap). No top-level test reaches a stale open, because while the ring runs, every drop of a held window frees a slot for the oldest queued dispatch, whose window is newer
    * - R3
      - After the ingress has been stopped for a multiple of 16 blocks, the block number derived from the write index names an older block than the one stored at that ring position, so a held window is overwritten without a drop.
      - serious
@@ -86,7 +86,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A new peak may replace a list entry whose candidate is in flight. The outcome of that candidate is then applied to the new cell, which is never searched.
      - serious
      - Entries in flight or awaiting a retry are excluded from replacement, and outcomes return by a fixed entry tag that does not change when the list is sorted.
-     - ``test-cand`` (case r4), and ``top_search_hold``
+     - ``test-cand`` (case r4), and ``top_search_hold`` (the stronger cell meets a full list whose weakest entry, the last beam, is in flight, and no cell in flight loses its entry)
    * - R5
      - In tracking the sample clock drifts with the oscillator, up to 6 samples per 20 ms period at 240 kHz, so windows opened at the descriptor's timing lose the SSB after a few periods.
      - serious

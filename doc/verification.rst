@@ -309,7 +309,15 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_hold``
      - default
      - top-long
-     - review cases 5, R2 and R4: 16 beams of one cell and a cell 6 dB stronger after them at 120 kHz, a result ring of two entries left full by firmware until 9,000 input samples after the stronger cell; the slots stay busy, the later dispatches find their windows overwritten, and the stronger peak meets a full list whose entries are busy except the one already confirmed; over three periods every beam and the stronger cell are reported exactly once, beams 10 to 15 and the stronger cell no earlier than period 1; checked by rule, because which dispatches go stale depends on cycle timing; a queued candidate whose window is overwritten during the hold ends as dropped, so OVERRUN is allowed and CNT_OVERRUN must equal the DROPPED count of the completion
+     - review cases 5 and R4 over three periods of a neighbour job at 120 kHz: 16 beams of N_ID 300, then N_ID 303 6 dB stronger, so that its list is full when it arrives. Firmware leaves a result ring of two entries full until 600 input samples before the first SSB of period 1. The cells are those of the model's run without the hold, in which every cell is reported in period 0 by one candidate. Every record must be one of them and none may be reported twice. At most one cell of the full list may go unreported, which the replacement rule allows, and none whose SSB starts within 2,048 SSB-rate samples before N_ID 303. Such a cell's candidate is still in flight when the peak of N_ID 303 arrives, and in the model the last beam holds the weakest entry of the list (case R4). More cells must be reported after period 0 than can have lacked an entry there (case 5). CNT_OVERRUN must equal DROPPED
+   * - ``top_search_queue_15k``, ``_30k``, ``_120k``, ``_240k``
+     - default
+     - top-long
+     - four cells (N_ID 300, 100, 200 and 402) in a neighbour job at 20 dB SNR, their PSS 12, 31, 50 and 200 SSB-rate samples apart at 15, 30, 120 and 240 kHz, so that the four windows complete within 4,500 cycles, with THR_SSS 0x0800 and THR_DMRS 0x0700. Every record and the completion are checked against the model and the latency of each record against 20,000 cycles. At least four candidates must be created, the windows of all four SSBs must be complete before the first record is visible, and every reported candidate must have been in flight with a complete window together with the others (up to four). A window counts as complete 16 samples after its last ring index. Because the SSBs overlap, the model reports 3, 2, 2 and 4 of the cells at 15, 30, 120 and 240 kHz and ends the other candidates of the 14, 4, 34 and 15 created as failures
+   * - ``top_malformed_window``
+     - default
+     - test
+     - five neighbour jobs that the interface specification rejects, then one that runs at 240 kHz: WINDOW_LENGTH zero, WINDOW_OFFSET + WINDOW_LENGTH one past the 5 ms period, the sum carried past 24 bits (an offset of 0xFF_FFFF with a length of 1, and an offset of 1 with a length of 0xFF_FFFF), and a sum one past a 160 ms period. The testbench derives each status from the descriptor by the rule of the specification, and every completion (malformed, no candidate) and the last job's record are checked against the model, with JOB_REJECTED raised
    * - ``top_search_abort``
      - default
      - test
@@ -457,6 +465,10 @@ The wall time of a test includes the waveform generator and the model. For the l
      - passed
      - both cells, no other record
      - 4 s
+   * - ``top_malformed_window``
+     - passed
+     - five malformed completions with no candidate, and the last job's record, against the model
+     - 4 s
    * - ``top_search_abort``
      - passed
      - aborted completion with CREATED and ABORTED of one, and the next job, against the model run with ``--abort at``
@@ -515,9 +527,25 @@ The wall time of a test includes the waveform generator and the model. For the l
      - completion with no candidate
      - 48 s
    * - ``top_search_hold``
-     - failed
-     - see Open failures
-     - 8 s
+     - passed
+     - 16 of 17 cells reported, 12 after period 0, 29 candidates created and 13 dropped
+     - 128 s
+   * - ``top_search_queue_15k``
+     - passed
+     - 14 candidates created, 3 of 3 reported candidates in flight together, worst latency 6,248 cycles
+     - 29 s
+   * - ``top_search_queue_30k``
+     - passed
+     - 4 created, 2 of 2 together, worst latency 4,906 cycles
+     - 18 s
+   * - ``top_search_queue_120k``
+     - passed
+     - 34 created, 2 of 2 together, worst latency 5,502 cycles
+     - 3 s
+   * - ``top_search_queue_240k``
+     - passed
+     - 15 created, 4 of 4 together, worst latency 12,192 cycles
+     - 2 s
    * - ``top_drift_240k``
      - passed
      - 8 records against the model

@@ -101,6 +101,84 @@ task automatic test_latency();
   $display("LATENCY max %0d cycles over %0d records, target %0d", latency_max, latency_count, LatencyTarget);
 endtask
 
+// search latency with candidates queued: every SSB window of the stream is complete before the first record
+// is visible, so the records' latencies include the wait behind the other candidates
+longint unsigned queue_seen[MaxEntries];
+bit queue_watching = 0;
+
+task automatic test_search_queue();
+  localparam int unsigned QueueWanted = 4;
+  // a window counts as complete 16 samples after its last ring index, one ring word and some slack
+  localparam longint unsigned CompleteSlack = 16;
+  longint unsigned half_range;
+  longint unsigned first_visible;
+  longint unsigned done_cycle;
+  longint unsigned window_done[MaxJobCells];
+  longint unsigned visible[MaxJobCells];
+  int unsigned reported;
+  int unsigned complete;
+  int unsigned depth;
+  int unsigned deepest;
+  int found;
+
+  // firmware clears an entry's visible cycle when it frees the entry, so keep a copy
+  for (int e = 0; e < res_size && e < MaxEntries; e++) queue_seen[e] = 0;
+  queue_watching = 1;
+  fork
+    while (queue_watching) begin
+      @(posedge clk);
+      for (int e = 0; e < res_size && e < MaxEntries; e++) begin
+        if (queue_seen[e] == 0 && entry_visible[e] != 0) queue_seen[e] = entry_visible[e];
+      end
+    end
+  join_none
+  test_latency();
+  queue_watching = 0;
+  if (errors != 0) return;
+  if (num_jobs != 1) begin
+    tb_error("the case must post exactly one search job");
+    return;
+  end
+  half_range = 16;
+  for (int r = 0; r < num_regs; r++) if (reg_addr[r] == RegFineSync) half_range = reg_value[r][13:8];
+
+  // windows complete before the first record became visible
+  reported = rec_reported(completion_record[0]);
+  if (reported == 0 || reported >= res_size || reported > MaxJobCells) begin
+    tb_error($sformatf("%0d cell records in a result ring of %0d entries", reported, res_size));
+    return;
+  end
+  first_visible = queue_seen[res_first];
+  complete = 0;
+  for (int s = 0; s < num_ssbs; s++) begin
+    done_cycle = u_stream.sample_cycle((ssb_ring_last[s] + half_range + CompleteSlack) * oversample);
+    if (done_cycle != 0 && done_cycle < first_visible) complete++;
+  end
+  if (rec_created(completion_record[0]) < QueueWanted || complete < QueueWanted)
+    tb_error($sformatf("created %0d candidates, %0d SSB windows complete before the first record, %0d wanted",
+                       rec_created(completion_record[0]), complete, QueueWanted));
+
+  // reported candidates in flight together with complete windows
+  for (int r = 0; r < reported; r++) begin
+    visible[r] = queue_seen[(res_first+r)%res_size];
+    found = find_ssb(job_cell_nid[r], job_cell_timing[r]);
+    done_cycle = 0;
+    if (found >= 0)
+      done_cycle = u_stream.sample_cycle((ssb_ring_last[found] + half_range + CompleteSlack) * oversample);
+    window_done[r] = (done_cycle == 0) ? visible[r] : done_cycle;
+  end
+  deepest = 0;
+  for (int r = 0; r < reported; r++) begin
+    depth = 0;
+    for (int q = 0; q < reported; q++) if (window_done[q] < visible[r] && visible[q] >= visible[r]) depth++;
+    if (depth > deepest) deepest = depth;
+  end
+  if (deepest < reported && deepest < QueueWanted)
+    tb_error($sformatf("at most %0d of the %0d reported candidates were in flight together", deepest, reported));
+  $display("QUEUE created %0d, %0d SSB windows complete before the first record, %0d of %0d reported together",
+           rec_created(completion_record[0]), complete, deepest, reported);
+endtask
+
 task automatic test_axi_stress();
   u_mem.set_ready(50, 40, 50, 50, 40);
   u_mem.set_latency(1, 40, seed + 23);
@@ -269,16 +347,68 @@ task automatic test_enable_clear();
   u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
 endtask
 
-// firmware leaves the result ring full until the stream reaches the hold event, so every slot stays
-// busy and later dispatches find their samples overwritten; records are checked by rule
+// firmware leaves the result ring full until the hold event, so every slot stays busy and a stronger peak
+// meets a full list; the records are checked against the model's run of the same case without the hold
 task automatic test_result_hold();
+  localparam int unsigned ListEntries = 16;
+  localparam int unsigned NumNid2 = 3;
+  // a candidate created on a peak holds its slot until its window is overwritten, more than this span later
+  localparam longint unsigned InFlightSpan = 2048;
   logic [31:0] value;
-  int unsigned dropped;
+  record_t model_completion;
+  record_t model_cell;
+  record_t other_cell;
+  longint unsigned start;
+  longint unsigned period;
+  longint unsigned distance;
+  longint unsigned last_timing;
+  int unsigned cells;
+  int unsigned reported;
+  int unsigned later;
+  int unsigned overflow;
+  int unsigned list_cells[NumNid2];
+  int unsigned list_missing[NumNid2];
+  int unsigned seen[MaxJobCells];
+  int found;
 
   // a queued candidate whose window is overwritten during the hold ends as dropped, which is allowed
   irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqBusError) | (1 << IrqFatal);
-  for (int j = 0; j < num_jobs; j++) job_mode[j] = ModeRule;
+  job_mode[0] = ModeRule;
   if (event_hold == 0) tb_error("the case gives no hold event");
+  if (num_jobs != 1 || desc_type(job_words[0]) == JobTracking) tb_error("the case must post exactly one search job");
+  load_expected(expect_dir);
+  if (errors != 0) return;
+
+  // without the hold the model reports every cell in period 0, each with one candidate
+  start = {job_words[0][5][15:0], job_words[0][4]};
+  period = desc_period_samples(job_words[0]);
+  cells = expected_cell_count[0];
+  model_completion = expected_value[expected_completion[0]];
+  if (cells == 0 || cells > MaxJobCells) tb_error($sformatf("the model reports %0d cells", cells));
+  if (rec_created(model_completion) != cells || rec_reported(model_completion) != cells)
+    tb_error($sformatf("without the hold the model creates %0d candidates and reports %0d of %0d cells",
+                       rec_created(model_completion), rec_reported(model_completion), cells));
+  for (int n = 0; n < NumNid2; n++) begin
+    list_cells[n] = 0;
+    list_missing[n] = 0;
+  end
+  for (int c = 0; c < cells && c < MaxJobCells; c++) begin
+    model_cell = expected_value[expected_cell_first[0]+c];
+    if (rec_timing(model_cell) < start || (rec_timing(model_cell) - start) / period != 0)
+      tb_error($sformatf("the model reports N_ID %0d at timing %0d, outside period 0", rec_nid(model_cell),
+                         rec_timing(model_cell)));
+    list_cells[rec_nid(model_cell)%NumNid2]++;
+    seen[c] = 0;
+    if (event_hold < rec_timing(model_cell) + InFlightSpan * oversample)
+      tb_error($sformatf("the hold ends too soon after N_ID %0d at timing %0d", rec_nid(model_cell),
+                         rec_timing(model_cell)));
+  end
+  overflow = 0;
+  for (int n = 0; n < NumNid2; n++) if (list_cells[n] > ListEntries) overflow += list_cells[n] - ListEntries;
+  if (overflow == 0) tb_error("no N_ID2 has more cells than its list has entries");
+  if (errors != 0) return;
+
+  // hold
   fw_hold = 1;
   hard_reset(8);
   start_session();
@@ -290,12 +420,93 @@ task automatic test_result_hold();
   tb_info($sformatf("result ring released at sample %0d", u_stream.samples_sent()));
   fw_hold = 0;
   finish_session(0);
-  dropped = 0;
-  for (int j = 0; j < num_jobs; j++) dropped += rec_dropped(completion_record[j]);
-  u_apb.check(RegCntOverrun, dropped, 32'hffff_ffff, "CNT_OVERRUN against the dropped candidates");
+
+  // each record against the model's cells, by N_ID and timing phase
+  reported = rec_reported(completion_record[0]);
+  later = 0;
+  for (int r = 0; r < reported && r < MaxJobCells; r++) begin
+    found = -1;
+    for (int c = 0; c < cells && c < MaxJobCells && found < 0; c++) begin
+      model_cell = expected_value[expected_cell_first[0]+c];
+      if (rec_nid(model_cell) != job_cell_nid[r]) continue;
+      distance = (job_cell_timing[r] % period > rec_timing(model_cell) % period) ?
+          job_cell_timing[r] % period - rec_timing(model_cell) % period :
+          rec_timing(model_cell) % period - job_cell_timing[r] % period;
+      if (period - distance < distance) distance = period - distance;
+      if (distance <= 64 * oversample) found = c;
+    end
+    if (found < 0) begin
+      tb_error($sformatf("N_ID %0d at timing %0d matches no cell of the model", job_cell_nid[r], job_cell_timing[r]));
+      continue;
+    end
+    seen[found]++;
+    if (seen[found] > 1) tb_error($sformatf("N_ID %0d reported twice at the phase of timing %0d", job_cell_nid[r],
+                                            job_cell_timing[r]));
+    if (job_cell_timing[r] >= start + period) later++;
+  end
+
+  // a peak that meets a full list may take the entry of a cell that is then never searched again
+  for (int c = 0; c < cells && c < MaxJobCells; c++) begin
+    model_cell = expected_value[expected_cell_first[0]+c];
+    if (seen[c] == 0) list_missing[rec_nid(model_cell)%NumNid2]++;
+  end
+  for (int n = 0; n < NumNid2; n++) begin
+    if (list_missing[n] > ((list_cells[n] > ListEntries) ? list_cells[n] - ListEntries : 0))
+      tb_error($sformatf("%0d of the %0d cells of N_ID2 %0d never reported", list_missing[n], list_cells[n], n));
+  end
+
+  // entries still in flight when the last peak of a full list arrives must keep their cells
+  for (int c = 0; c < cells && c < MaxJobCells; c++) begin
+    model_cell = expected_value[expected_cell_first[0]+c];
+    if (seen[c] != 0 || list_cells[rec_nid(model_cell)%NumNid2] <= ListEntries) continue;
+    last_timing = 0;
+    for (int d = 0; d < cells && d < MaxJobCells; d++) begin
+      other_cell = expected_value[expected_cell_first[0]+d];
+      if (rec_nid(other_cell) % NumNid2 == rec_nid(model_cell) % NumNid2 && rec_timing(other_cell) > last_timing)
+        last_timing = rec_timing(other_cell);
+    end
+    if (rec_timing(model_cell) < last_timing && rec_timing(model_cell) + InFlightSpan * oversample > last_timing)
+      tb_error($sformatf("N_ID %0d at timing %0d, in flight when the list was full, never reported",
+                         rec_nid(model_cell), rec_timing(model_cell)));
+  end
+
+  // dispatched again in a later period
+  if (later <= overflow)
+    tb_error($sformatf("%0d cells reported after period 0, no cell shown to be dispatched again", later));
+  tb_info($sformatf("%0d of %0d cells reported, %0d after period 0, created %0d, dropped %0d", reported, cells, later,
+                    rec_created(completion_record[0]), rec_dropped(completion_record[0])));
+
+  u_apb.check(RegCntOverrun, rec_dropped(completion_record[0]), 32'hffff_ffff,
+              "CNT_OVERRUN against the dropped candidates");
   u_apb.check(RegCntBeatDrop, 32'h0, 32'hffff_ffff, "beat drops");
   u_apb.check(RegCntBusError, 32'h0, 32'hffff_ffff, "bus errors");
   u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
+endtask
+
+// neighbour windows that the specification rejects, each status decided here from the descriptor
+task automatic test_malformed_window();
+  localparam logic [3:0] NeighbourType = 4'd2;
+  longint unsigned period;
+  longint unsigned window_end;
+  int unsigned rejected;
+
+  rejected = 0;
+  for (int j = 0; j < num_jobs; j++) begin
+    if (desc_type(job_words[j]) != NeighbourType) continue;
+    period = desc_period_samples(job_words[j]) >> job_words[j][1][6:4];
+    window_end = longint'(job_words[j][6][23:0]) + longint'(job_words[j][7][23:0]);
+    if (job_words[j][7][23:0] == 24'h0 || window_end > period) begin
+      job_status[j] = StatusMalformed;
+      rejected++;
+    end else begin
+      job_status[j] = StatusDone;
+    end
+  end
+  if (rejected == 0) tb_error("the case posts no neighbour job with a malformed window");
+
+  test_program();
+  if (!irq_seen[IrqJobRejected]) tb_error("JOB_REJECTED not raised by the malformed jobs");
+  tb_info($sformatf("%0d neighbour jobs rejected as malformed", rejected));
 endtask
 
 // firmware posts one job, lets the ring run empty, then refills it
@@ -631,12 +842,16 @@ task automatic run_test(input string name);
     test_program();
   end else if (name == "top_latency") begin
     test_latency();
+  end else if (name == "top_search_queue") begin
+    test_search_queue();
   end else if (name == "top_axi_stress") begin
     test_axi_stress();
   end else if (name == "top_power") begin
     test_power();
   end else if (name == "top_result_hold") begin
     test_result_hold();
+  end else if (name == "top_malformed_window") begin
+    test_malformed_window();
   end else if (name == "top_reset_mid_job") begin
     test_reset(1);
   end else if (name == "top_reset_resume") begin

@@ -88,6 +88,7 @@ $(eval $(call TB_TEST,top_reset_min,min,reset_min,top_reset_resume,model))
 # search jobs, timebase wrap and gating
 $(eval $(call TB_TEST,top_search_neighbour,default,search_neighbour_240k,top_program,model,+max_cycles=400000))
 $(eval $(call TB_TEST,top_search_dominance,default,search_dominance_240k,top_program,model))
+$(eval $(call TB_TEST,top_malformed_window,default,malformed_window_240k,top_malformed_window,model))
 $(eval $(call TB_TEST,top_search_abort,default,search_abort_240k,top_abort_in_flight,model,+max_cycles=1000000,--abort at))
 $(eval $(call TB_TEST,top_search_enable_clear,default,search_enable_240k,top_enable_clear,model,+max_cycles=1000000,--enable-clear at))
 $(eval $(call TB_TEST,top_wrap_track,default,wrap_track_240k,top_program,model))
@@ -101,8 +102,14 @@ $(eval $(call TB_LONG_TEST,top_search_120k,default,search_120k,top_latency,model
 $(eval $(call TB_LONG_TEST,top_search_240k,default,search_240k,top_latency,model,+max_cycles=8000000))
 $(eval $(call TB_LONG_TEST,top_search_min_30k,min,search_min_30k,top_program,model,+max_cycles=8000000))
 $(eval $(call TB_LONG_TEST,top_search_two_cells,default,search_two_cells_30k,top_program,model,+max_cycles=4000000))
-$(eval $(call TB_LONG_TEST,top_search_hold,default,search_hold_120k,top_result_hold,,+max_cycles=6000000))
+$(eval $(call TB_LONG_TEST,top_search_hold,default,search_hold_120k,top_result_hold,model,+max_cycles=6000000))
 $(eval $(call TB_LONG_TEST,top_search_noise,default,search_noise_15k,top_program,model,+max_cycles=4000000))
+
+# search latency with four candidates queued
+$(eval $(call TB_LONG_TEST,top_search_queue_15k,default,search_queue_15k,top_search_queue,model,+max_cycles=3000000))
+$(eval $(call TB_LONG_TEST,top_search_queue_30k,default,search_queue_30k,top_search_queue,model,+max_cycles=3000000))
+$(eval $(call TB_LONG_TEST,top_search_queue_120k,default,search_queue_120k,top_search_queue,model,+max_cycles=3000000))
+$(eval $(call TB_LONG_TEST,top_search_queue_240k,default,search_queue_240k,top_search_queue,model,+max_cycles=3000000))
 
 $(eval $(call TB_LONG_TEST,top_drift_240k,default,drift_240k,top_program,model,+max_cycles=8000000))
 $(eval $(call TB_LONG_TEST,top_power,default,power_15k,top_power,model,+max_cycles=24000000))
@@ -137,7 +144,8 @@ latency: results-reset $(LATENCY_TESTS)
 # the long tests, with the power figures and the latency of the search records
 .PHONY: top-long
 top-long: results-reset $(TOP_LONG_TESTS)
-	@for test in top_search_15k top_search_30k top_search_120k top_search_240k; do \
+	@for test in top_search_15k top_search_30k top_search_120k top_search_240k \
+	  top_search_queue_15k top_search_queue_30k top_search_queue_120k top_search_queue_240k; do \
 	  printf '%s: ' $$test; grep -h '^LATENCY max' $(TB_OUT)/$$test.log || echo 'not measured'; \
 	done
 	@for test in top_power top_power_240k; do \
