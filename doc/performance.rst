@@ -1,7 +1,7 @@
 Performance
 ===========
 
-The acceptance figures are measured on the reference model from the input sample stream. Every trial is one SSB burst in a stream at four times the SSB rate. The stream passes through the ingress (NCO, two halfband stages and block floating point), the PSS search and the candidate manager, and every dispatch runs through the candidate path of fine sync, the SSB demodulator, the SSS detector and the DMRS detector. The bit-accurate mode of the model follows the specification of every unit. The floating-point mode runs the same algorithms without rounding, saturation or block scaling. The RTL of the candidate path is compared with the bit-accurate model on the dispatches of the same streams. The scripts are in ``dv/perf``, the chain testbench in ``dv/chain``, and the make targets in ``dv/perf.mk``.
+The acceptance figures are measured on the reference model from the input sample stream. Every trial is one SSB burst in a stream at four times the SSB rate. The stream passes through the ingress (NCO, two halfband stages and block floating point), the PSS search and the candidate manager, and every dispatch runs through the candidate path of fine sync, the SSB demodulator, the SSS detector and the DMRS detector. The bit-accurate mode of the model follows the specification of every unit. The floating-point mode runs the same algorithms without rounding, saturation or block scaling. The RTL is compared with the bit-accurate model on the same streams, the candidate path from the dispatches and the whole block from the input stream. The scripts are in ``dv/perf``, the chain testbench in ``dv/chain``, and the make targets in ``dv/perf.mk``.
 
 Results
 -------
@@ -45,6 +45,10 @@ Results
    * - RTL candidate path bit-exact on the dispatches of 100 streams of the quantization set
      - every output equal
      - 74 of 74 dispatches, no mismatch in 88,578 fields
+     - ``make perf-rtl-exact``
+   * - RTL bit-exact from the input stream on 100 streams of the quantization set
+     - every record field, soft bit and completion count equal
+     - not measured, the reference model cannot run the cases (see RTL from the input stream)
      - ``make perf-rtl-exact``
 
 The false alarm lies below its 1% limit, not at it. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing in any of the 10,000 noise-only streams of either antenna count, so the rule below sets the three candidate thresholds to 0, and the detection figures are set by the search's dispatch threshold on a single burst. A measurement at 1% false alarm per window would need a lower dispatch threshold, which is a choice of operating point and is not made by these scripts.
@@ -244,6 +248,40 @@ Each result must also carry the previous unit's result unchanged. A mismatch is 
 
 ``make perf-rtl-exact`` runs the dispatches of trials 0 to 99 of the quantization set, trial n at SNR point n mod 5, with the bit-accurate two-antenna thresholds. 74 of the 100 streams dispatch one candidate each and 26 dispatch none. All 74 candidates are reported and match the model in every field (88,578 fields compared). ``make test-chain`` takes the first five dispatches of the quantization set, from its first nine streams, with thresholds set to give two reports and one of each failure end, and it is part of ``make test``. The C++ of the testbench is compiled without optimization because its compile time dominates that test. ``make test-chain-icarus`` runs the same five records in Icarus outside ``make test`` and matches as well.
 
+RTL from the input stream
+-------------------------
+
+``make perf-rtl-exact`` also runs every trial through the whole block in the top-level testbench (``ff_tb_top``, default build, test ``top_program``), from the AXI4-Stream input to the records and soft bits in memory. The script ``dv/perf/stream_exact.py`` writes one case per trial into the perf build folder and runs the reference model on it. A case holds the trial's 16-bit samples as the beat file, starting at timebase 0 and followed by 8 blocks of zeros so that the job can finish, the register writes of the settings table with the calibrated thresholds, and one neighbour job. Each beat carries two samples, and a beat is offered every 24 cycles, the input rate of 30.72 MHz. The expected records, soft bits and final registers are those of the model's run of the same program.
+
+.. list-table:: Neighbour job of every case
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Field
+     - Value
+     - Note
+   * - START
+     - 3,712
+     - first period start, above the setup bound with a margin
+   * - WINDOW_OFFSET, WINDOW_LENGTH
+     - 0, 587
+     - coarse timings 943 to 1,529 admitted
+   * - NUM_PERIODS, RETRY, CELLS_WANTED, EXP_FLOOR
+     - 1, 1, 0, 0
+     -
+   * - NCO_STEP, SYMBOL_PHASE
+     - of the trial
+     -
+   * - JOB_ID
+     - 0x5E00 plus the trial number
+     -
+
+With these values the search interval runs from input sample 486 to 9,193, and under every timing bound of the model the PSS search processes blocks 3 to 7 and the candidate manager is flushed after block 7, as in the acceptance flow. The ingress output after its warm-up depends only on the samples and their timebase index, so the job reproduces the acceptance flow exactly. The script checks this for every trial: each dispatch of the acceptance run must lie in the timing window, and the model's reports of the job must equal the acceptance run's reports in N_ID, fine timing, PSS quality, SSS and DMRS metrics and CFO. A trial that fails either check, that the model cannot run, or whose simulation ends without a verdict counts as failed.
+
+The testbench compares every cell record with the model's record under the model's mask, all 864 soft-bit bytes of each cell record, the completion record (status, JOB_ID, the eight counts and JOB_INDEX), and the final registers. It also applies its own checks of the record order, RES_PI, the result ring and the duplicate rule, and matches each cell record to the trial's SSB. Two fields are not compared with the model: END_TIME, which the model masks because it depends on cycle timing, and RASTER_POINT, because the testbench masks word 9 and checks RESULT_INDEX against the ring entry instead. The script prints, for every trial, the records and soft bits compared and the mismatches, and a final line with the totals. A failed trial is printed with its seed, SNR, N_ID, beat file and the testbench's first error, decoded to the first differing field with its expected and seen values. The testbench ends the test at its first error, so later mismatches of the same trial are not counted.
+
+``make perf-rtl-exact`` runs trials 0 to 99 of the quantization set, trial n at SNR point n mod 5, with the bit-accurate two-antenna thresholds. With the current reference model no case can be compared, and every trial counts as failed. The model computes the ingress output of a search job's block from a run that starts two blocks and the warm-up (3,194 input samples) ahead of the block, so for block 3 of a stream that starts at timebase 0 it stops with the error that the block is too close to the stream start. Moving the trial later in the timebase is not a substitute, because the NCO phase follows the timebase index, and with the stream moved by two blocks the model's reports differ from the acceptance run's in 75 of the 100 trials.
+
 Run times
 ---------
 
@@ -264,7 +302,7 @@ The measurements use Python multiprocessing, one worker per core given unless ``
    * - ``make perf-earliest``
      - 2 minutes
    * - ``make perf-rtl-exact`` after the calibration
-     - 3 minutes, of which the simulation takes 138 seconds
+     - 5 minutes with ``PERF_JOBS=2``, including a build of the top-level testbench, while no case of the comparison from the input stream could be run
    * - ``make test-chain``
      - 7 seconds of simulation after the testbench build
    * - ``make test-chain-icarus``
@@ -275,6 +313,6 @@ Limits
 
 - One burst per trial, so the merging of list entries across bursts, retries and the retry with an excluded N_ID1 are not exercised.
 - The candidate manager has no floating-point mode, so its own arithmetic is the same in both modes and is not part of the quantization loss.
-- The RTL comparison covers the candidate path. The ingress, the PSS search and the candidate manager run in the model only, because the chain testbench does not contain them.
+- The ingress at DEC_STAGES 2, the PSS search and the candidate manager are not compared with the model on these streams while the comparison from the input stream cannot run.
 - The one-antenna figures come from the model alone.
 - All trials use 30 kHz with DEC_STAGES 2.

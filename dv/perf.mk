@@ -10,6 +10,8 @@ CHAIN_BIN := $(CHAIN_BUILD)/Vtb_ff_chain
 CHAIN_DEPS := $(CHAIN_DIR)/tb_ff_chain.sv $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.f $(RTL_DIR)/macros/*.sv)
 CHAIN_EXACT_TRIALS := 100
 CHAIN_SHORT_TRIALS := 5
+STREAM_BUILD := $(PERF_BUILD)/stream
+STREAM_DEPS := $(PERF_THRESHOLDS) $(PERF_DIR)/stream_exact.py $(PERF_MODEL) $(wildcard dv/py/ffwave/*.py)
 
 # one BLAS thread in every worker process, PERF_JOBS workers (default: every core given)
 PERF_PYTHON = env OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 $(if $(PERF_JOBS),PERF_JOBS=$(PERF_JOBS)) $(PYTHON)
@@ -77,9 +79,21 @@ test-chain-icarus: $(CHAIN_BUILD)/icarus/tb_ff_chain.vvp $(CHAIN_BUILD)/short.tx
 	@$(RUN_TEST) test-chain-icarus $(CHAIN_BUILD)/test-chain-icarus.log vvp -n $< \
 	  +vectors=$(CHAIN_BUILD)/short.txt
 
-perf-rtl-exact: $(CHAIN_BIN) $(CHAIN_BUILD)/exact.txt
+# one top-level case per trial, with the model's records and soft bits
+$(STREAM_BUILD)/cases.stamp: $(STREAM_DEPS)
+	@mkdir -p $(STREAM_BUILD)
+	@rm -rf $@ $(STREAM_BUILD)/cases
+	@$(PERF_PYTHON) $(PERF_DIR)/stream_exact.py cases --out $(STREAM_BUILD)/cases --trials $(CHAIN_EXACT_TRIALS) \
+	  --thresholds $< >$(STREAM_BUILD)/cases.log 2>&1 && touch $@ || { cat $(STREAM_BUILD)/cases.log; exit 1; }
+
+# the candidate path from the chain vectors, then the whole block from the stream
+perf-rtl-exact: $(CHAIN_BIN) $(CHAIN_BUILD)/exact.txt $(TB_OUT)/default/build.stamp $(STREAM_BUILD)/cases.stamp
 	@cat $(CHAIN_BUILD)/exact.log
 	@$(CHAIN_BIN) $(VERILATOR_RUN_FLAGS) +vectors=$(CHAIN_BUILD)/exact.txt \
 	  >$(CHAIN_BUILD)/perf-rtl-exact.log 2>&1; status=$$?; cat $(CHAIN_BUILD)/perf-rtl-exact.log; \
-	  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(CHAIN_BUILD)/perf-rtl-exact.log \
-	  && ! grep -q '^TEST FAILED' $(CHAIN_BUILD)/perf-rtl-exact.log
+	  chain=1; [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(CHAIN_BUILD)/perf-rtl-exact.log \
+	  && ! grep -q '^TEST FAILED' $(CHAIN_BUILD)/perf-rtl-exact.log && chain=0; \
+	  cat $(STREAM_BUILD)/cases.log; \
+	  $(PERF_PYTHON) $(PERF_DIR)/stream_exact.py run --cases $(STREAM_BUILD)/cases --trials $(CHAIN_EXACT_TRIALS) \
+	  --binary $(TB_OUT)/default/Vff_tb_top $(VERILATOR_RUN_FLAGS) >$(STREAM_BUILD)/run.log 2>&1; status=$$?; \
+	  cat $(STREAM_BUILD)/run.log; [ $$chain -eq 0 ] && [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(STREAM_BUILD)/run.log

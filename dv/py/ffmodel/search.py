@@ -175,7 +175,7 @@ class SearchJob:
 
     def _batch_begin(self, block):
         begin = (block - 1) * BLOCK * self.scale - self.warmup - 2 * BLOCK * self.scale
-        return begin - begin % 2
+        return max(begin - begin % 2, 0)
 
     def _batch_end(self, block):
         return (block + SEARCH_BATCH + 1) * BLOCK * self.scale + 2
