@@ -75,6 +75,7 @@ module ff_seq #(
     input  ff_pkg::ff_dispatch_t          dispatch_i,
     output logic                          outcome_valid_o,
     output ff_pkg::ff_outcome_t           outcome_o,
+    output ff_seq_pkg::ff_points_t        slot_points_o,
     input  logic                          sss_snoop_valid_i,
     input  ff_pkg::ff_sss_res_t           sss_snoop_i,
     input  ff_pkg::ff_gate_mask_t         idle_i,
@@ -129,6 +130,8 @@ module ff_seq #(
   ff_sidx_t grid;
   logic signed [31:0] point_nco;
   ff_phase_t point_phase;
+  ff_point_t point_index;
+  ff_points_t search_points;
   logic take_allow;
   logic hold_ingress;
   logic dispatch_idle;
@@ -269,17 +272,22 @@ module ff_seq #(
       .grid_o             (grid),
       .point_nco_o        (point_nco),
       .point_phase_o      (point_phase),
+      .point_index_o      (point_index),
       .done_o             (search_done),
       .retired_o          (search_retired)
   );
 
   assign retired = search_job_q ? search_retired : '0;
 
+  // the dispatch keeps the points of the last search job, so other jobs read zeros
+  assign slot_points_o = search_job_q ? search_points : '0;
+
   ff_seq_dispatch u_dispatch (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .start_i               (search_start),
       .point_i               (cand_start_o || cand_clear_o),
+      .point_index_i         (point_index),
       .dec_stages_i          (start_desc.par.dec_stages),
       .half_range_i          (ctrl_i.thresholds.fine_half_range),
       .accepting_i           (accepting),
@@ -311,6 +319,7 @@ module ff_seq #(
       .info_second_dominant_i(info_second_dominant),
       .outcome_valid_o       (outcome_valid_o),
       .outcome_o             (outcome_o),
+      .slot_points_o         (search_points),
       .hold_ingress_o        (hold_ingress),
       .idle_o                (dispatch_idle)
   );

@@ -6,6 +6,7 @@ module ff_seq_dispatch (
     // verilator lint_on SYNCASYNCNET
     input  logic                                         start_i,
     input  logic                                         point_i,
+    input  ff_seq_pkg::ff_point_t                        point_index_i,
     input  logic                  [                 2:0] dec_stages_i,
     input  logic                  [                 5:0] half_range_i,
     input  logic                                         accepting_i,
@@ -37,6 +38,7 @@ module ff_seq_dispatch (
     input  logic                                         info_second_dominant_i,
     output logic                                         outcome_valid_o,
     output ff_pkg::ff_outcome_t                          outcome_o,
+    output ff_seq_pkg::ff_point_t [ff_pkg::NumSlots-1:0] slot_points_o,
     output logic                                         hold_ingress_o,
     output logic                                         idle_o
 );
@@ -122,6 +124,7 @@ module ff_seq_dispatch (
   ff_slot_mask_t pend_created_q;
   ff_end_e [NumSlots-1:0] pend_code_q;
   ff_entry_tag_t tag_q[NumSlots];
+  ff_points_t point_q;
   logic [8:0] nid1_q[NumSlots];
   ff_slot_mask_t second_valid_q;
   logic [8:0] second_nid1_q[NumSlots];
@@ -411,6 +414,7 @@ module ff_seq_dispatch (
     for (int unsigned s = 0; s < NumSlots; s++) begin
       if (create_take && (pick_slot == SlotW'(s))) begin
         tag_q[s]             <= disp_q.tag;
+        point_q[s]           <= point_index_i;
         nid1_q[s]            <= '0;
         second_valid_q[s]    <= 1'b0;
         second_nid1_q[s]     <= '0;
@@ -450,6 +454,7 @@ module ff_seq_dispatch (
   // outputs
   assign outcome_valid_o = outcome_valid_q;
   assign outcome_o = outcome_q;
+  assign slot_points_o = point_q;
   assign hold_ingress_o = (step_q != StepIdle) && accepting_i;
   assign idle_o = (step_q == StepIdle) && !refuse_valid_q && (owned_q == '0) && !outcome_valid_q;
 

@@ -30,6 +30,10 @@ package ff_seq_pkg;
 
   typedef logic [CountW-1:0] ff_count_t;
 
+  // raster point of a search candidate
+  typedef logic [RasterW-1:0] ff_point_t;
+  typedef ff_point_t [ff_pkg::NumSlots-1:0] ff_points_t;
+
   typedef struct packed {
     logic [NidW-1:0] nid;
     logic [SsbIndexW-1:0] ssb_index;

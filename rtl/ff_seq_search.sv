@@ -31,6 +31,7 @@ module ff_seq_search (
     output ff_pkg::ff_sidx_t                grid_o,
     output logic signed              [31:0] point_nco_o,
     output ff_pkg::ff_phase_t               point_phase_o,
+    output ff_seq_pkg::ff_point_t           point_index_o,
     output logic                            done_o,
     output ff_seq_pkg::ff_count_t           retired_o
 );
@@ -109,6 +110,7 @@ module ff_seq_search (
   point_state_e state_q;
   point_state_e state_next;
   logic [RasterW-1:0] points_left_q;
+  ff_point_t point_index_q;
   logic [NumPeriodsW-1:0] periods_left_q;
   logic halt_q;
   logic cand_start_q;
@@ -431,6 +433,7 @@ module ff_seq_search (
     if (!rst_ni) begin
       state_q        <= PtIdle;
       points_left_q  <= '0;
+      point_index_q  <= '0;
       periods_left_q <= '0;
       halt_q         <= 1'b0;
       cand_start_q   <= 1'b0;
@@ -452,6 +455,7 @@ module ff_seq_search (
       end
       if (search_start_i) begin
         points_left_q <= (desc_i.par.job_type == JobNeighbour) ? RasterW'(1) : desc_i.raster_count;
+        point_index_q <= '0;
         halt_q        <= 1'b0;
         retired_q     <= '0;
       end else begin
@@ -460,6 +464,7 @@ module ff_seq_search (
         end
         if (state_q == PtNext) begin
           points_left_q <= points_left_q - RasterW'(1);
+          point_index_q <= point_index_q + RasterW'(1);
         end
         // the manager's count is final once it has settled after the last outcome
         if ((state_q == PtDrain) && (state_next == PtDone)) begin
@@ -661,6 +666,7 @@ module ff_seq_search (
   assign grid_o = grid_q;
   assign point_nco_o = nco_q;
   assign point_phase_o = phase_q;
+  assign point_index_o = point_index_q;
   assign done_o = state_q == PtDone;
   assign retired_o = retired_q;
 
@@ -681,6 +687,10 @@ module ff_seq_search (
   a_run_after_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !search_run_o || grid_on_q)
   else $error("search ran before its period grid was set");
+
+  a_point_neighbour :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !neighbour_q || (point_index_q == '0))
+  else $error("neighbour job left its only raster point");
 
   a_clear_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
