@@ -196,6 +196,7 @@ module ff_cell_search #(
   ff_dispatch_t dispatch;
   logic outcome_valid;
   ff_outcome_t outcome;
+  ff_seq_pkg::ff_points_t slot_points;
 
   always_comb begin
     end_fine_taken       = end_fine;
@@ -280,6 +281,7 @@ module ff_cell_search #(
       .dispatch_i          (dispatch),
       .outcome_valid_o     (outcome_valid),
       .outcome_o           (outcome),
+      .slot_points_o       (slot_points),
       .sss_snoop_valid_i   (sss_valid && sss_ready),
       .sss_snoop_i         (sss_res),
       .idle_i              (unit_idle),
@@ -658,6 +660,7 @@ module ff_cell_search #(
       .soft_ready_o        (soft_ready),
       .soft_i              (soft_beat),
       .kill_i              (kill),
+      .slot_points_i       (slot_points),
       .end_o               (end_dma),
       .rec_bus_error_o     (rec_bus_error),
       .rec_bus_error_slot_o(rec_bus_error_slot),

@@ -7,6 +7,7 @@ module ff_dma_build (
     input  ff_pkg::ff_job_par_t      job_i,
     input  ff_pkg::ff_time_t         timebase_i,
     input  ff_pkg::ff_slot_mask_t    kill_i,
+    input  ff_dma_pkg::ff_points_t   slot_points_i,
     input  logic                     discard_i,
     input  logic                     meas_valid_i,
     output logic                     meas_ready_o,
@@ -56,6 +57,7 @@ module ff_dma_build (
   ff_sss_res_t sss;
   ff_dmrs_res_t dmrs;
   ff_meas_t meas;
+  logic [RasterPointW-1:0] point;
   logic meas_take;
   logic keep;
   logic killed;
@@ -65,6 +67,7 @@ module ff_dma_build (
   assign sss = meas_i.dmrs.sss;
   assign sync = meas_i.dmrs.sss.demod.sync;
   assign meas = meas_i.meas;
+  assign point = slot_points_i[sync.cand.slot];
 
   assign meas_ready_o = awake_q && (step_q == StepIdle);
   assign meas_take = meas_valid_i && meas_ready_o;
@@ -90,6 +93,7 @@ module ff_dma_build (
     fields.second_nid1 = sss.second_nid1;
     fields.second_valid = sss.second_valid;
     fields.second_metric = sss.second_metric;
+    fields.raster_point = point;
 
     // i_SSB carries the half-frame bit above a 2-bit index when L_max is 4
     fields.half_frame = (job_i.lmax == Lmax4) && dmrs.issb[2];
@@ -200,6 +204,11 @@ module ff_dma_build (
   ) || meas_valid_i || $past(
       |kill_i
   ) || (|kill_i));
+
+  a_point_tracking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(meas_take && sync.cand.tracking) || (point == '0))
+  else $error("tracking record with a nonzero raster point");
 
   a_step_forward :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -18,6 +18,11 @@ package ff_dma_pkg;
   localparam int unsigned RecordBeats = 4;
   localparam int unsigned DescriptorBeats = 8;
 
+  // raster point of each slot's candidate, from the sequencer
+  localparam int unsigned RasterPointW = 16;
+
+  typedef logic [ff_pkg::NumSlots-1:0][RasterPointW-1:0] ff_points_t;
+
   typedef logic [ff_pkg::AxiDataW-1:0] ff_mgr_data_t;
 
   typedef struct packed {
@@ -64,6 +69,7 @@ package ff_dma_pkg;
     logic [8:0] second_nid1;
     logic second_valid;
     logic [15:0] second_metric;
+    logic [RasterPointW-1:0] raster_point;
   } ff_dma_cell_t;
 
 endpackage

@@ -83,6 +83,7 @@ module ff_dma_results (
     record[CellDmrsMetricWord][CellDmrsMetricShift+:CellDmrsMetricWidth] = fields.dmrs_metric;
     record[CellPssMetricWord][CellPssMetricShift+:CellPssMetricWidth] = fields.pss_metric;
     record[CellResultIndexWord][CellResultIndexShift+:CellResultIndexWidth] = index;
+    record[CellRasterPointWord][CellRasterPointShift+:CellRasterPointWidth] = fields.raster_point;
     record[CellSecondNid1Word][CellSecondNid1Shift+:CellSecondNid1Width] = fields.second_nid1;
     record[CellSecondValidWord][CellSecondValidShift] = fields.second_valid;
     record[CellSecondMetricWord][CellSecondMetricShift+:CellSecondMetricWidth] =
