@@ -24,7 +24,7 @@ The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the w
    * - ``ff_seq_gate``
      - ingress run and clock-gate enables
    * - ``ff_seq_pkg``
-     - decoded descriptor, counts, window and scheduling constants
+     - decoded descriptor, counts, raster point types, window and scheduling constants
 
 Ports
 -----
@@ -171,6 +171,10 @@ Status outputs map one to one onto the fields of ``ff_csr_stat_t`` with the same
      - out
      - pulse, ``ff_outcome_t``
      - outcome of a dispatch, by its tag
+   * - ``slot_points_o``
+     - out
+     - ``ff_points_t``
+     - raster point of each slot's candidate, zero outside search jobs
    * - ``sss_snoop_valid_i``, ``sss_snoop_i``
      - in
      - level, ``ff_sss_res_t``
@@ -315,7 +319,7 @@ The interval of period k runs from on_k = A_k − L to off_k = A_k + Λ + T. The
 
 The candidate manager's run (``cand_run_o``) rises while ``pss_run_o`` is high, the manager is idle, ``cand_run_o`` has been low for 3 cycles, and no start or clear is given in that or the previous cycle. It falls once ``pss_run_o`` has been low for 3 cycles and the PSS search is idle, so the manager flushes the last block. ``cand_start_o`` is the cycle after the search job start, and ``cand_clear_o`` the cycle of the next point's setup.
 
-A point is drained when the ingress tail has ended, ``cand_run_o`` is low, the manager is idle and settled, ``ff_seq_dispatch`` holds no dispatch and owes no outcome, every slot is free and the ingress is idle. The next point then clears the lists and adds RASTER_NCO_STEP and RASTER_PHASE_STEP to the job parameters ``nco_step`` and ``symbol_phase_step``, which the ingress and the demodulator take from ``job_o``. After the last point, after an early end (``cand_done_i`` while a point runs) or after an abort or record bus error, the module cuts the current interval short, drains and is done. RETIRED is taken from ``cand_retired_count_i`` when the last point has drained.
+A point is drained when the ingress tail has ended, ``cand_run_o`` is low, the manager is idle and settled, ``ff_seq_dispatch`` holds no dispatch and owes no outcome, every slot is free and the ingress is idle. The next point then clears the lists, counts ``point_index_o`` up by one and adds RASTER_NCO_STEP and RASTER_PHASE_STEP to the job parameters ``nco_step`` and ``symbol_phase_step``, which the ingress and the demodulator take from ``job_o``. After the last point, after an early end (``cand_done_i`` while a point runs) or after an abort or record bus error, the module cuts the current interval short, drains and is done. RETIRED is taken from ``cand_retired_count_i`` when the last point has drained.
 
 The period grid g' is the SSB-rate index (S + G) >> D of the latest period start that has passed. It is loaded at the first setup of the job and advanced by P_s in every cycle in which the SSB-rate timebase has reached the next grid time, as a signed 32-bit difference. It therefore stays within one period of the timebase across any wrap of the 32-bit index. Because every point's periods start on the START grid, g' continues across points.
 
@@ -345,6 +349,8 @@ Refused dispatches return an outcome with ``created`` clear and code ``EndDroppe
      - from the dispatch
    * - ``window_first``, ``window_last``
      - first and last above
+
+The raster point k of the job (0 in a neighbour job) is stored per slot at the create, next to the tag, and ``slot_points_o`` presents it to the result DMA, which copies the point of the result's slot into RASTER_POINT of the cell record. A dispatch is created only while its point runs, so the stored point is the one at which the candidate was dispatched. Outside search jobs ``ff_seq`` drives ``slot_points_o`` to zero, so tracking records give point 0.
 
 A slot stays owned by its dispatch until the outcome has left, so a slot that ended is reused only after its outcome. The end of each owned slot (or the stale answer to its open) is held per slot and sent as an outcome, one per cycle, a refusal first and then the lowest slot. The outcome carries the tag, ``created``, the end code, and the identity fields that ``ff_seq_dup`` took from the SSS result of that slot (zero if it never reached the SSS detector).
 
