@@ -49,6 +49,8 @@ def cell_record(job, cand, out, timing, meas, result_index):
         ssb_index, index_full = issb, 0
     half_frame = (issb >> 2) & 1 if lmax == 4 else 0
     slot = cand.extra.get("slot")
+    point = cand.extra.get("point")
+    raster_point = point.number if job.job_type == jobs.INITIAL and point is not None else 0
     count = meas.get("count")
     values[0] = CELL | (job.job_id << 16)
     values[1] = (ident["nid"] | (ssb_index & 0x3F) << 10 | index_full << 16 | half_frame << 17
@@ -67,7 +69,7 @@ def cell_record(job, cand, out, timing, meas, result_index):
             values[word] |= (meas[key] & 0xFFFF) << shift
     values[7] = sync["pss_quality"] | ident["sss_metric"] << 16
     values[8] = det["dmrs_metric"] | dem["pss_metric"] << 16
-    values[9] = result_index
+    values[9] = result_index | (raster_point & 0xFFFF) << 16
     values[10] = ident["second_nid1"] | ident["second_valid"] << 9 | ident["second_metric"] << 16
     return values, masks
 
