@@ -45,6 +45,8 @@ longint unsigned expect_cell_phase[MaxExpectCells];
 longint unsigned expect_cell_after[MaxExpectCells];
 bit expect_cell_seen[MaxExpectCells];
 bit expect_cells_listed[MaxJobs];
+// raster point that holds the listed cells of an initial job, -1 when not given
+int expect_point[MaxJobs];
 
 // truth of the stream
 int unsigned num_ssbs = 0;
@@ -136,7 +138,10 @@ task automatic load_program(input string path);
   num_regs = 0;
   num_jobs = 0;
   num_expect_cells = 0;
-  for (int j = 0; j < MaxJobs; j++) expect_cells_listed[j] = 0;
+  for (int j = 0; j < MaxJobs; j++) begin
+    expect_cells_listed[j] = 0;
+    expect_point[j] = -1;
+  end
   forever begin
     code = $fscanf(fd, "%s", keyword);
     if (code != 1) begin
@@ -186,6 +191,10 @@ task automatic load_program(input string path);
       end else begin
         tb_error("program lists too many expected cells");
       end
+    end else if (keyword == "expect_point") begin
+      code = $fscanf(fd, "%d %d", a, b);
+      if (code != 2 || a >= MaxJobs) tb_error($sformatf("program %s: bad expect_point line", path));
+      else expect_point[a] = int'(b);
     end else if (keyword == "reg") begin
       code = $fscanf(fd, "%h %h", a, b);
       if (num_regs < MaxRegs) begin
@@ -211,6 +220,12 @@ task automatic load_program(input string path);
     end
   end
   $fclose(fd);
+  for (int j = 0; j < num_jobs; j++) begin
+    if (expect_cells_listed[j] && desc_type(job_words[j]) == JobInitial && desc_raster_count(job_words[j]) > 1 &&
+        expect_point[j] < 0)
+      tb_error($sformatf("program lists the cells of initial job %0d over %0d raster points without their point", j,
+                         desc_raster_count(job_words[j])));
+  end
   for (int j = 0; j < MaxJobs; j++) begin
     job_mode[j] = ModeExact;
     job_status[j] = -1;
@@ -469,6 +484,12 @@ task automatic sb_check_record(input int unsigned index);
                          desc_job_id(job_words[job])));
     if (rec_result_index(record) != index)
       tb_error($sformatf("cell record at entry %0d has RESULT_INDEX %0d", index, rec_result_index(record)));
+    if (desc_type(job_words[job]) != JobInitial && rec_raster_point(record) != 0)
+      tb_error($sformatf("cell record at entry %0d has RASTER_POINT %0d in a job of type %0d", index,
+                         rec_raster_point(record), desc_type(job_words[job])));
+    if (desc_type(job_words[job]) == JobInitial && rec_raster_point(record) >= desc_raster_count(job_words[job]))
+      tb_error($sformatf("cell record at entry %0d has RASTER_POINT %0d, the job searches %0d points", index,
+                         rec_raster_point(record), desc_raster_count(job_words[job])));
     for (int i = 0; i < SoftBytes; i++) begin
       soft_byte = u_mem.read_byte(soft_addr(index) + 40'(i));
       if (soft_byte[7:5] != {3{soft_byte[5]}})
@@ -482,7 +503,8 @@ task automatic sb_check_record(input int unsigned index);
         expected_index = expected_cell_first[job] + sb_job_cells;
         expected = expected_value[expected_index];
         mask = expected_mask[expected_index];
-        mask[9] = 32'h0;
+        // RESULT_INDEX follows the ring and is checked against the entry above
+        mask[9][11:0] = '0;
         {expected[3][15:0], expected[2]} = {expected[3][15:0], expected[2]} + timebase_offset[47:0];
         if ((record & mask) != (expected & mask))
           tb_error($sformatf("cell record %0d of job %0d differs from the model\n  got     %s\n  expected%s\n  mask    %s",
@@ -636,6 +658,9 @@ task automatic sb_search_cell(input int unsigned index, input int unsigned job, 
                          rec_nid(record), timing));
     end else begin
       expect_cell_seen[listed] = 1;
+      if (expect_point[job] >= 0 && rec_raster_point(record) != expect_point[job])
+        tb_error($sformatf("job %0d reports N_ID %0d at raster point %0d, the case places it on point %0d", job,
+                           rec_nid(record), rec_raster_point(record), expect_point[job]));
       if (timing < expect_cell_after[listed])
         tb_error($sformatf("job %0d reports N_ID %0d at timing %0d, expected at %0d or later", job, rec_nid(record),
                            timing, expect_cell_after[listed]));

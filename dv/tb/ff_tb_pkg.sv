@@ -96,6 +96,7 @@ package ff_tb_pkg;
   localparam logic [3:0] StatusUnsupported = 4'd3;
   localparam logic [3:0] StatusBusError = 4'd4;
 
+  localparam logic [3:0] JobInitial = 4'd1;
   localparam logic [3:0] JobTracking = 4'd3;
 
   typedef logic [RecordWords-1:0][31:0] record_t;
@@ -183,6 +184,11 @@ package ff_tb_pkg;
     return r[9][11:0];
   endfunction
 
+  function automatic int unsigned rec_raster_point(record_t r);
+    /*verilator no_inline_task*/
+    return r[9][31:16];
+  endfunction
+
   // descriptor fields
   function automatic logic [3:0] desc_type(descriptor_t d);
     /*verilator no_inline_task*/
@@ -202,6 +208,11 @@ package ff_tb_pkg;
   function automatic int unsigned desc_num_cells(descriptor_t d);
     /*verilator no_inline_task*/
     return d[6][3:0];
+  endfunction
+
+  function automatic int unsigned desc_raster_count(descriptor_t d);
+    /*verilator no_inline_task*/
+    return d[6][15:0];
   endfunction
 
   // burst period in input samples, with the SCS code equal to mu
