@@ -135,6 +135,8 @@ Cell records
      - 0
      - 0
 
+RASTER_POINT is the entry of ``slot_points_i`` for the result's slot, taken when the result is accepted.
+
 Result ring
 -----------
 
@@ -204,6 +206,10 @@ Ports of the result DMA
      - in
      - ``ff_slot_mask_t``
      - kill pulse, one bit per slot
+   * - ``slot_points_i``
+     - in
+     - ``ff_points_t``
+     - raster point of each slot's candidate, from the sequencer
    * - ``end_o``
      - out
      - ``ff_end_t``

@@ -318,6 +318,9 @@ class Program:
                 for number, job in enumerate(self.case.get("jobs", [])):
                     if "expect" in job:
                         handle.write(f"expect_job {number}\n")
+                        if job["type"] == "initial":
+                            point = int(job.get("raster_point", 0)) if "raster_step_hz" in job else 0
+                            handle.write(f"expect_point {number} {point}\n")
                 for number, nid, phase, after in self.expected_cells(truth):
                     handle.write(f"expect_cell {number} {nid} {phase} {after}\n")
                 for name, sample in self.events(truth):

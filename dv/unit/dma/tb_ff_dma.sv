@@ -26,6 +26,7 @@ module tb_ff_dma;
     bit bus_error;
     bit visible;
     int index;
+    logic [ff_dma_pkg::RasterPointW-1:0] point;
   } cand_t;
 
   typedef struct {
@@ -68,6 +69,7 @@ module tb_ff_dma;
   logic soft_ready;
   ff_soft_beat_t soft_beat;
   ff_slot_mask_t kill;
+  ff_dma_pkg::ff_points_t slot_points;
   ff_end_t end_info;
   logic rec_bus_error;
   ff_slot_t rec_bus_error_slot;
@@ -107,6 +109,7 @@ module tb_ff_dma;
       .soft_ready_o(soft_ready),
       .soft_i(soft_beat),
       .kill_i(kill),
+      .slot_points_i(slot_points),
       .end_o(end_info),
       .rec_bus_error_o(rec_bus_error),
       .rec_bus_error_slot_o(rec_bus_error_slot),
@@ -269,7 +272,7 @@ module tb_ff_dma;
     words[6] = 32'(unsigned'(m.meas.sinr));
     words[7] = 32'(m.dmrs.sss.demod.sync.pss_quality) | (32'(m.dmrs.sss.sss_metric) << 16);
     words[8] = 32'(m.dmrs.dmrs_metric) | (32'(m.dmrs.sss.demod.pss_metric) << 16);
-    words[9] = 32'(index);
+    words[9] = 32'(index) | (32'(cands[c].point) << 16);
     words[10] = 32'(m.dmrs.sss.second_nid1) | (32'(m.dmrs.sss.second_valid) << 9) |
         (32'(m.dmrs.sss.second_metric) << 16);
     return words;
@@ -737,6 +740,8 @@ module tb_ff_dma;
       cand.job = ji;
       cand.slot = ff_slot_t'(s);
       cand.meas = random_meas(cand.serial, cand.slot, par);
+      cand.point = cand.meas.dmrs.sss.demod.sync.cand.tracking ? '0 : 16'($urandom);
+      slot_points[s] = cand.point;
       cand.soft_first = $urandom_range(1);
       cand.meas_done = 0;
       cand.soft_done = 0;
@@ -881,6 +886,7 @@ module tb_ff_dma;
     fatal_seen = 0;
     pending_kill = '0;
     kill = '0;
+    slot_points = '0;
     meas_valid = 1'b0;
     soft_valid = 1'b0;
     cmpl_valid = 1'b0;
