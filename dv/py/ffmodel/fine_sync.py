@@ -13,6 +13,7 @@ HALF = 128
 CFO_BITS = 20
 SPAN_LAGS = 4
 ENERGY_FLOOR = (5, 6)
+PEAK_ENERGY = 2
 
 # split-half bias of the sign replica, turns x 2^16
 SPLIT_BIAS = (1325, 545, -1627)
@@ -78,9 +79,15 @@ def split_bias(nid2):
 
 
 def span_sums(power):
-    """Q(d) = P(d - 3) + P(d - 2) + P(d - 1) + P(d), with P = 0 below the first lag."""
-    padded = np.concatenate((np.zeros(SPAN_LAGS - 1, dtype=power.dtype), power))
-    return sum(padded[i:i + power.size] for i in range(SPAN_LAGS))
+    """Q(d) = P(d - 3) + P(d - 2) + P(d - 1) + P(d) for the lags from -H, with power from lag -H - 3."""
+    count = power.size - (SPAN_LAGS - 1)
+    return sum(power[i:i + count] for i in range(SPAN_LAGS))
+
+
+def energy_floor(energy, p_max):
+    """(5 x max(0, E - 2 P_max)) >> 6 in the units of P."""
+    scale, shift = ENERGY_FLOOR
+    return (scale * max(0, energy - PEAK_ENERGY * p_max)) >> shift
 
 
 def window(coarse, half_range):
@@ -123,9 +130,9 @@ def fine_sync(x_re, x_im, exp, first, cand, thr):
     def at(n):
         return n - begin
 
-    # timing search
+    # timing search, three lags ahead of -H for the first spans
     r_re, r_im = REPLICAS[nid2]
-    lags = np.arange(-half_range, half_range + 1)
+    lags = np.arange(-half_range - SPAN_LAGS + 1, half_range + 1)
     rows = at(coarse) + lags[:, None] + np.arange(256)[None, :]
     seg_re = y_re[:, rows]
     seg_im = y_im[:, rows]
@@ -138,8 +145,9 @@ def fine_sync(x_re, x_im, exp, first, cand, thr):
     k1_re, k1_im = (c1_re + 8) >> 4, (c1_im + 8) >> 4
     k2_re, k2_im = (c2_re + 8) >> 4, (c2_im + 8) >> 4
     power = (k1_re**2 + k1_im**2 + k2_re**2 + k2_im**2).sum(axis=0)
-    p_max = int(power.max())
-    peak = int(np.argmax(power))
+    ahead = SPAN_LAGS - 1
+    p_max = int(power[ahead:].max())
+    peak = ahead + int(np.argmax(power[ahead:]))
     d_peak = int(lags[peak])
 
     # energy
@@ -148,10 +156,9 @@ def fine_sync(x_re, x_im, exp, first, cand, thr):
 
     # earliest lag whose four-lag span reaches the threshold
     span_power = span_sums(power)
-    scale, shift = ENERGY_FLOOR
-    threshold = min(p_max, max((fraction * p_max) >> 8, (scale * energy) >> shift))
+    threshold = min(p_max, max((fraction * p_max) >> 8, energy_floor(energy, p_max)))
     fine = int(np.flatnonzero(span_power >= threshold)[0])
-    d_fine = int(lags[fine])
+    d_fine = fine - half_range
     t_f = coarse + d_fine
 
     # quality
@@ -226,22 +233,24 @@ def fine_sync_float(x, first, cand, thr):
 
     r_re, r_im = REPLICAS[nid2]
     r = r_re + 1j * r_im
-    lags = np.arange(-half_range, half_range + 1)
+    lags = np.arange(-half_range - SPAN_LAGS + 1, half_range + 1)
     rows = at(coarse) + lags[:, None] + np.arange(256)[None, :]
     prod = np.conj(r) * y[:, rows]
     c1 = prod[..., :HALF].sum(axis=-1)
     c2 = prod[..., HALF:].sum(axis=-1)
     power = (np.abs(c1) ** 2 + np.abs(c2) ** 2).sum(axis=0)
-    p_max = power.max()
-    peak = int(np.argmax(power))
+    ahead = SPAN_LAGS - 1
+    p_max = power[ahead:].max()
+    peak = ahead + int(np.argmax(power[ahead:]))
     energy = float((np.abs(y[:, at(coarse):at(coarse) + 256]) ** 2).sum())
 
     # the energy floor in the units of these powers, which lack the 1/256 of K
     scale, shift = ENERGY_FLOOR
     span_power = span_sums(power)
-    threshold = min(p_max, max(fraction * p_max, 256.0 * scale * energy / 2**shift))
+    floor = scale * max(0.0, 256.0 * energy - PEAK_ENERGY * p_max) / 2**shift
+    threshold = min(p_max, max(fraction * p_max, floor))
     fine = int(np.flatnonzero(span_power >= threshold)[0])
-    t_f = coarse + int(lags[fine])
+    t_f = coarse + fine - half_range
     quality = 0.0 if energy == 0 else min(65535.0, 65536.0 * p_max / energy / 256.0)
     z_split = np.sum(c2[:, peak] * np.conj(c1[:, peak]))
     z_cp = 0j

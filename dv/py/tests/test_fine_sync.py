@@ -13,12 +13,13 @@ def ring(x, exponent=2):
 def fine_lag(out, half_range, fraction):
     """d_f from the lag powers by the span rule: four lags against the fraction of the peak and the noise floor."""
     power = [int(p) for p in out["lag_power"]]
-    peak = max(power)
-    threshold = min(peak, max((fraction * peak) >> 8, (5 * int(out["energy"])) >> 6))
-    for position in range(len(power)):
-        span = sum(power[max(0, position - 3):position + 1])
+    peak = max(power[3:])
+    floor = (5 * max(0, int(out["energy"]) - 2 * peak)) >> 6
+    threshold = min(peak, max((fraction * peak) >> 8, floor))
+    for position in range(3, len(power)):
+        span = sum(power[position - 3:position + 1])
         if span >= threshold:
-            return position - half_range
+            return position - 3 - half_range
     return None
 
 
@@ -62,8 +63,9 @@ class FineSyncTest(unittest.TestCase):
             self.assertEqual(out["d_fine"], fine_lag(out, 16, fraction))
             self.assertIn(out["fine_timing"], range(1021, 1025))
         self.assertLessEqual(quarter["fine_timing"], half["fine_timing"])
-        self.assertEqual(len(half["lag_power"]), 33)
-        self.assertEqual(int(np.argmax(half["lag_power"])) - 16, half["d_peak"])
+        self.assertEqual(len(half["lag_power"]), 36)
+        self.assertEqual(len(half["span_power"]), 33)
+        self.assertEqual(int(np.argmax(half["lag_power"][3:])) - 16, half["d_peak"])
 
     def test_quality_of_a_clean_pss(self):
         # the sign replica's own loss on the exact PSS symbol sets the noiseless quality
