@@ -9,16 +9,22 @@ import numpy as np
 
 import trials
 
-# model name and antennas of every calibrated configuration
-CONFIGS = (("fixed", 2), ("float", 2), ("fixed", 1))
+# model name and antennas of every calibrated configuration, per setting of the search registers
+CONFIGS = {"reset": (("fixed", 2), ("float", 2), ("fixed", 1)), "quant": (("fixed", 2), ("float", 2))}
+SEARCHES = {"reset": trials.RESET_SEARCH, "quant": trials.QUANT_SEARCH}
 
 
 def noise_window(task):
-    antennas, number, with_float = task
+    """Metrics of one noise-only stream for every configuration that has its antenna count."""
+    antennas, number = task
     trial = trials.make_trial(trials.SET_NOISE, antennas, number, None, signal=False)
-    fixed = trials.run_fixed(trial)
-    ideal = trials.run_float(trial) if with_float else None
-    return fixed, ideal
+    out = {}
+    for model, run in (("fixed", trials.run_fixed_each), ("float", trials.run_float_each)):
+        names = [name for name, configs in CONFIGS.items() if (model, antennas) in configs]
+        if names:
+            found = run(trial, [SEARCHES[name] for name in names])
+            out.update({(name, model): metrics_of(runs) for name, runs in zip(names, found)})
+    return out
 
 
 def metrics_of(found):
@@ -62,39 +68,43 @@ def main(argv=None):
     args = parser.parse_args(argv)
     start = time.time()
 
-    tasks = [(antennas, number, antennas == 2) for antennas in (2, 1) for number in range(args.windows)]
+    tasks = [(antennas, number) for antennas in (2, 1) for number in range(args.windows)]
     results = trials.pool_map(noise_window, tasks)
-    windows = {
-        ("fixed", 2): [metrics_of(r[0]) for t, r in zip(tasks, results) if t[0] == 2],
-        ("float", 2): [metrics_of(r[1]) for t, r in zip(tasks, results) if t[0] == 2],
-        ("fixed", 1): [metrics_of(r[0]) for t, r in zip(tasks, results) if t[0] == 1],
-    }
 
-    report = {"false_alarm_limit": trials.FALSE_ALARM, "windows": args.windows, "configs": {}}
+    report = {"false_alarm_limit": trials.FALSE_ALARM, "windows": args.windows}
     print(f"noise-only streams: {args.windows} per configuration, false-alarm limit "
           f"{100 * trials.FALSE_ALARM:.1f}% per window")
-    print(f"{'model':8} {'antennas':>8} {'dispatching':>12} {'candidates':>11} {'rank':>6} "
+    print(f"{'search':>14} {'model':8} {'antennas':>8} {'dispatching':>12} {'candidates':>11} {'rank':>6} "
           f"{'PSS quality':>12} {'SSS metric':>11} {'DMRS metric':>12} {'false alarm':>12}")
-    for model, antennas in CONFIGS:
-        values = windows[(model, antennas)]
-        rank, thresholds = equal_quantile(values, trials.FALSE_ALARM)
-        if model == "fixed":
-            thresholds = [int(np.ceil(v)) for v in thresholds]
+    for name, configs in CONFIGS.items():
+        cfar, dispatch = SEARCHES[name]
+        calibrated = {}
+        for model, antennas in configs:
+            values = [r[(name, model)] for t, r in zip(tasks, results) if t[0] == antennas]
+            rank, thresholds = equal_quantile(values, trials.FALSE_ALARM)
+            if model == "fixed":
+                thresholds = [int(np.ceil(v)) for v in thresholds]
+            else:
+                thresholds = [float(v) for v in thresholds]
+            achieved = false_alarm(values, thresholds)
+            dispatching = sum(1 for m in values if m) / len(values)
+            candidates = sum(len(m) for m in values)
+            calibrated[f"{model}_{antennas}"] = {
+                "rank": int(rank),
+                "thresholds": thresholds,
+                "false_alarm": achieved,
+                "dispatching": dispatching,
+                "candidates": candidates,
+                "false_alarm_at_zero": false_alarm(values, (0, 0, 0)),
+            }
+            print(f"{cfar:#06x},{dispatch:#06x} {model:8} {antennas:>8} {100 * dispatching:>11.2f}% "
+                  f"{candidates:>11} {rank:>6} {thresholds[0]:>12.1f} {thresholds[1]:>11.1f} "
+                  f"{thresholds[2]:>12.1f} {100 * achieved:>11.2f}%")
+        # the reset setting keeps the top-level keys that the other measurements read
+        if name == "reset":
+            report["configs"] = calibrated
         else:
-            thresholds = [float(v) for v in thresholds]
-        achieved = false_alarm(values, thresholds)
-        dispatching = sum(1 for m in values if m) / len(values)
-        candidates = sum(len(m) for m in values)
-        report["configs"][f"{model}_{antennas}"] = {
-            "rank": int(rank),
-            "thresholds": thresholds,
-            "false_alarm": achieved,
-            "dispatching": dispatching,
-            "candidates": candidates,
-            "false_alarm_at_zero": false_alarm(values, (0, 0, 0)),
-        }
-        print(f"{model:8} {antennas:>8} {100 * dispatching:>11.2f}% {candidates:>11} {rank:>6} "
-              f"{thresholds[0]:>12.1f} {thresholds[1]:>11.1f} {thresholds[2]:>12.1f} {100 * achieved:>11.2f}%")
+            report[name] = {"search": [cfar, dispatch], "configs": calibrated}
 
     with open(args.out, "w", encoding="utf-8") as handle:
         json.dump(report, handle, indent=2)

@@ -18,7 +18,8 @@ ANTENNAS = 2
 def signal_window(task):
     snr_db, number = task
     trial = trials.make_trial(trials.SET_QUANT, ANTENNAS, number, snr_db)
-    return trial.nid, trials.run_fixed(trial), trials.run_float(trial)
+    return (trial.nid, trials.run_fixed(trial, trials.QUANT_SEARCH),
+            trials.run_float(trial, trials.QUANT_SEARCH))
 
 
 def detected(nid, found, thresholds):
@@ -52,9 +53,14 @@ def main(argv=None):
     start = time.time()
 
     with open(args.thresholds, encoding="utf-8") as handle:
-        calibration = json.load(handle)["configs"]
-    models = {"bit-accurate": calibration[f"fixed_{ANTENNAS}"]["thresholds"],
-              "floating-point": calibration[f"float_{ANTENNAS}"]["thresholds"]}
+        calibration = json.load(handle)["quant"]
+    if tuple(calibration["search"]) != trials.QUANT_SEARCH:
+        print(f"TEST FAILED thresholds calibrated at search registers {calibration['search']}, "
+              f"not {list(trials.QUANT_SEARCH)}")
+        return 1
+    configs = {"bit-accurate": calibration["configs"][f"fixed_{ANTENNAS}"],
+               "floating-point": calibration["configs"][f"float_{ANTENNAS}"]}
+    models = {name: config["thresholds"] for name, config in configs.items()}
 
     grid = trials.QUANT_SNR_DB
     tasks = [(snr, number) for snr in grid for number in range(args.trials)]
@@ -66,22 +72,28 @@ def main(argv=None):
         hits["bit-accurate"][point] += detected(nid, fixed, models["bit-accurate"])
         hits["floating-point"][point] += detected(nid, ideal, models["floating-point"])
 
+    cfar, dispatch = trials.QUANT_SEARCH
     print(f"detection over {args.trials} bursts per point, {ANTENNAS} antennas, three-path channel, "
           f"offsets across +-{trials.MAX_CFO_SC} subcarriers, input at 2^{trials.DEC_STAGES} times the SSB rate")
+    print(f"SEARCH_CFAR {cfar:#06x}, SEARCH_DISPATCH {dispatch:#06x}")
+    for name, config in configs.items():
+        print(f"{name}: thresholds {config['thresholds']}, false alarm {100 * config['false_alarm']:.2f}% "
+              f"per window, noise dispatching in {100 * config['dispatching']:.2f}% of windows")
     print(f"{'SNR dB':>7} {'bit-accurate':>13} {'floating-point':>15}")
     for point, snr in enumerate(grid):
         print(f"{snr:>7.2f} {100 * hits['bit-accurate'][point] / args.trials:>12.2f}% "
               f"{100 * hits['floating-point'][point] / args.trials:>14.2f}%")
 
-    report = {"trials_per_point": args.trials, "snr_db": list(grid), "antennas": ANTENNAS, "models": {}}
+    report = {"trials_per_point": args.trials, "snr_db": list(grid), "antennas": ANTENNAS,
+              "search": list(trials.QUANT_SEARCH), "models": {}}
     errors = []
     crossing = {}
     for name, thresholds in models.items():
         a, b = fit_probit(grid, hits[name], [args.trials] * len(grid))
         snr90 = (stats.norm.ppf(TARGET_DETECTION) - a) / b
         crossing[name] = snr90
-        report["models"][name] = {"thresholds": thresholds, "detected": hits[name].tolist(),
-                                  "probit": [a, b], "snr90_db": snr90}
+        report["models"][name] = {"thresholds": thresholds, "false_alarm": configs[name]["false_alarm"],
+                                  "detected": hits[name].tolist(), "probit": [a, b], "snr90_db": snr90}
         if b <= 0 or not grid[0] <= snr90 <= grid[-1]:
             errors.append(f"{name} 90% point {snr90:.2f} dB lies outside the measured grid")
         print(f"{name}: 90% detection at {snr90:.2f} dB per-RE SNR (probit fit)")

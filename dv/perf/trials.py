@@ -34,6 +34,9 @@ HEADROOM = 1
 EXP_FLOOR = 0
 SEARCH_CFAR = 0x0C00
 SEARCH_DISPATCH = 0x1000
+RESET_SEARCH = (SEARCH_CFAR, SEARCH_DISPATCH)
+# SEARCH_CFAR and SEARCH_DISPATCH of the quantization-loss runs, low enough that noise alone dispatches
+QUANT_SEARCH = (0x0380, 0x0380)
 SEARCH_DOMINANCE = 10
 SEARCH_MERGE = 15
 PERIOD_CODE = 2
@@ -58,7 +61,7 @@ SEARCH_END = pss.BLOCK * (LAST_SEARCH_BLOCK + 1)
 PSS_FIRST = BLOCK * (PSS_BLOCK - 1) - pss.SEARCH_DELAY
 
 # quantization set, per-RE SNR in dB
-QUANT_SNR_DB = (-3.0, -2.25, -1.5, -0.75, 0.0)
+QUANT_SNR_DB = (-6.0, -5.25, -4.5, -3.75, -3.0)
 QUANT_TRIALS = 2000
 NOISE_WINDOWS = 10000
 FALSE_ALARM = 0.01
@@ -69,6 +72,7 @@ SET_NOISE = 2
 SET_DETECT = 3
 SET_CFO = 4
 SET_EARLIEST = 5
+SET_CLEAN = 6
 BASE_SEED = 20_251
 
 
@@ -109,8 +113,11 @@ def nco_residual_sc(offset_hz, step):
     return (offset_hz + signed_step * NUM.sample_rate / 2.0**32) / NUM.scs_hz
 
 
-def make_trial(family, antennas, number, snr_db, signal=True):
-    """One burst at the input rate. The draws depend on the key only, so the SNR scales the same noise."""
+def make_trial(family, antennas, number, snr_db, signal=True, paths=PATH_DELAYS):
+    """One burst at the input rate. The draws depend on the key only, so the SNR scales the same noise.
+
+    An SNR of infinity gives a stream without noise.
+    """
     key = (BASE_SEED, family, antennas, number)
     draw_rng, noise_rng = (np.random.default_rng(s) for s in np.random.SeedSequence(list(key)).spawn(2))
     nid = int(draw_rng.integers(0, 1008))
@@ -120,7 +127,7 @@ def make_trial(family, antennas, number, snr_db, signal=True):
     pss_start = PSS_FIRST + int(draw_rng.integers(0, BLOCK))
     f_ssb_hz = int(draw_rng.integers(F0_LOW_HZ, F0_HIGH_HZ))
     offset_hz = float(draw_rng.uniform(-MAX_RASTER_HZ, MAX_RASTER_HZ))
-    path_phases = draw_rng.uniform(0.0, 2.0 * np.pi, (antennas, len(PATH_DELAYS)))
+    path_phases = draw_rng.uniform(0.0, 2.0 * np.pi, (antennas, len(paths)))
     noise = noise_rng.standard_normal((2, antennas, INPUT_SAMPLES))
     step = nco_step_for(offset_hz)
 
@@ -135,9 +142,9 @@ def make_trial(family, antennas, number, snr_db, signal=True):
         base = np.zeros(INPUT_SAMPLES, dtype=complex)
         base[useful - NUM.cp:useful - NUM.cp + tx.size] = tx
         for antenna in range(antennas):
-            for theta, delay in zip(path_phases[antenna], PATH_DELAYS):
+            for theta, delay in zip(path_phases[antenna], paths):
                 shift = delay * OVERSAMPLE
-                x[antenna, shift:] += np.exp(1j * theta) / np.sqrt(len(PATH_DELAYS)) * base[:INPUT_SAMPLES - shift]
+                x[antenna, shift:] += np.exp(1j * theta) / np.sqrt(len(paths)) * base[:INPUT_SAMPLES - shift]
         x *= np.exp(2j * np.pi * (cfo_sc * NUM.scs_hz + offset_hz) * m / NUM.sample_rate)
     noise_var = 10.0 ** (-snr_db / 10.0) if snr_db is not None else 1.0
     x += np.sqrt(noise_var / 2.0) * (noise[0] + 1j * noise[1])
@@ -157,9 +164,9 @@ def settings(trial, thresholds=(0, 0, 0)):
         antennas=trial.antennas)
 
 
-def candidate_manager():
-    return cand.CandModel(SEARCH_CFAR, SEARCH_DISPATCH, SEARCH_DOMINANCE, SEARCH_MERGE, PERIOD,
-                          RETRY_BUDGET, CELLS_WANTED)
+def candidate_manager(search=RESET_SEARCH):
+    cfar, dispatch = search
+    return cand.CandModel(cfar, dispatch, SEARCH_DOMINANCE, SEARCH_MERGE, PERIOD, RETRY_BUDGET, CELLS_WANTED)
 
 
 def signed_cfo(value):
@@ -171,13 +178,13 @@ def window_of(coarse, half_range):
     return coarse - CP - half_range, coarse + SSB_LAST + half_range
 
 
-def dispatches(blocks):
+def dispatches(blocks, search=RESET_SEARCH):
     """Run the candidate manager over (index, regions) and take every dispatch.
 
     One burst gives every cell one occurrence, so outcomes cannot change what is
     dispatched; each dispatch is answered at once to keep the slots free.
     """
-    manager = candidate_manager()
+    manager = candidate_manager(search)
     taken = []
     for index, regions in blocks:
         manager.block(index, regions)
@@ -258,34 +265,51 @@ def _summary(request, out):
     }
 
 
-def run_fixed(trial):
+def run_fixed(trial, search=RESET_SEARCH):
     """Bit-accurate run with zero candidate thresholds: one summary per dispatch."""
+    return run_fixed_each(trial, (search,))[0]
+
+
+def run_fixed_each(trial, searches):
+    """Bit-accurate runs of one stream, one list of summaries per setting of the search registers."""
     out = presented(trial)
     blocks = search_blocks(out, trial.antennas)
     config = settings(trial)
-    found = []
-    for request in dispatches(blocks):
-        cand_in = candidate_of(request, config.half_range)
-        held = ring.window(out["ssb_index"], out["ssb_exp"], out["ssb_bad"], out["ssb_mantissa"],
-                           cand_in.window_first, cand_in.window_last)
-        if held["status"] != "complete":
-            raise RuntimeError(f"trial {trial.seed}: window {held['status']}")
-        result = chain.process(held["re"], held["im"], held["exp"], held["first"], cand_in, config)
-        found.append(_summary(request, result))
-    return found
+    runs = []
+    for search in searches:
+        found = []
+        for request in dispatches(blocks, search):
+            cand_in = candidate_of(request, config.half_range)
+            held = ring.window(out["ssb_index"], out["ssb_exp"], out["ssb_bad"], out["ssb_mantissa"],
+                               cand_in.window_first, cand_in.window_last)
+            if held["status"] != "complete":
+                raise RuntimeError(f"trial {trial.seed}: window {held['status']}")
+            result = chain.process(held["re"], held["im"], held["exp"], held["first"], cand_in, config)
+            found.append(_summary(request, result))
+        runs.append(found)
+    return runs
 
 
-def run_float(trial):
+def run_float(trial, search=RESET_SEARCH):
     """Floating-point run of the same stream with zero candidate thresholds."""
+    return run_float_each(trial, (search,))[0]
+
+
+def run_float_each(trial, searches):
+    """Floating-point runs of one stream, one list of summaries per setting of the search registers."""
     ssb_index, z = float_ingress(trial)
     fixed_first = pss.BLOCK * (first_search_block() - 1)
+    blocks = float_blocks(ssb_index, z, fixed_first)
     config = settings(trial)
-    found = []
-    for request in dispatches(float_blocks(ssb_index, z, fixed_first)):
-        cand_in = candidate_of(request, config.half_range)
-        result = chain.process_float(z, int(ssb_index[0]), cand_in, config)
-        found.append(_summary(request, result))
-    return found
+    runs = []
+    for search in searches:
+        found = []
+        for request in dispatches(blocks, search):
+            cand_in = candidate_of(request, config.half_range)
+            result = chain.process_float(z, int(ssb_index[0]), cand_in, config)
+            found.append(_summary(request, result))
+        runs.append(found)
+    return runs
 
 
 def first_search_block():
