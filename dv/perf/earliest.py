@@ -12,17 +12,23 @@ from ffmodel import fine_sync, ring
 
 SNR_DB = 0.0
 DRAWS = 1000
+CLEAN_DRAWS = 200
 DELAY_SPREAD = trials.PATH_DELAYS[-1]
 
 
 def fine_timing(task):
-    antennas, number = task
-    trial = trials.make_trial(trials.SET_EARLIEST, antennas, number, SNR_DB)
+    antennas, number, clean = task
+    if clean:
+        trial = trials.make_trial(trials.SET_CLEAN, antennas, number, np.inf, paths=(0,))
+        spread = 0
+    else:
+        trial = trials.make_trial(trials.SET_EARLIEST, antennas, number, SNR_DB)
+        spread = DELAY_SPREAD
     config = trials.settings(trial)
     half_range = config.half_range
     # every path within the lags that fine sync searches
     draw = np.random.default_rng(list(trial.key))
-    coarse = trial.pss_start - int(draw.integers(-half_range, half_range - DELAY_SPREAD + 1))
+    coarse = trial.pss_start - int(draw.integers(-half_range, half_range - spread + 1))
     # the nearest of the five search hypotheses
     hypothesis = int(np.clip(np.round(2.0 * trial.cfo_sc), -2, 2))
     cand = {"coarse_timing": coarse, "coarse_cfo": 2048 * hypothesis, "nid2": trial.nid % 3}
@@ -39,15 +45,22 @@ def fine_timing(task):
     return trial.seed, trial.pss_start, coarse, int(fixed["fine_timing"]), int(ideal["fine_timing"])
 
 
+def histogram(offsets):
+    values, counts = np.unique(offsets, return_counts=True)
+    return ", ".join(f"{v:+d}: {c}" for v, c in zip(values, counts)), values, counts
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--draws", type=int, default=DRAWS)
+    parser.add_argument("--clean-draws", type=int, default=CLEAN_DRAWS)
     args = parser.parse_args(argv)
     start = time.time()
 
     advance = min(trials.FINE_SYNC >> 16 & 0x1F, trials.CP)
-    tasks = [(antennas, number) for antennas in (2, 1) for number in range(args.draws)]
+    tasks = [(antennas, number, False) for antennas in (2, 1) for number in range(args.draws)]
+    tasks += [(antennas, number, True) for antennas in (2, 1) for number in range(args.clean_draws)]
     results = trials.pool_map(fine_timing, tasks)
 
     print(f"{args.draws} channel draws per antenna count at {SNR_DB:.0f} dB, paths at "
@@ -55,16 +68,15 @@ def main(argv=None):
     margin = trials.CP - DELAY_SPREAD
     print(f"{'antennas':>8} {'model':>15} {'late':>6} {'early':>6} {'latest start':>13}  "
           f"window start - first path: count")
-    report = {"draws": args.draws, "advance": advance, "configs": {}}
+    report = {"draws": args.draws, "clean_draws": args.clean_draws, "advance": advance, "configs": {}, "clean": {}}
     failures = []
     for antennas in (2, 1):
-        rows = [r for t, r in zip(tasks, results) if t[0] == antennas]
+        rows = [r for t, r in zip(tasks, results) if t[0] == antennas and not t[2]]
         for column, name in ((3, "bit-accurate"), (4, "floating-point")):
             offsets = np.array([row[column] - advance - row[1] for row in rows])
             late = [(row[0], int(offset)) for row, offset in zip(rows, offsets) if offset > 0]
             early = int(np.sum(offsets < -margin))
-            values, counts = np.unique(offsets, return_counts=True)
-            spread = ", ".join(f"{v:+d}: {c}" for v, c in zip(values, counts))
+            spread, values, counts = histogram(offsets)
             print(f"{antennas:>8} {name:>15} {len(late):>6} {early:>6} {int(offsets.max()):>+13d}  {spread}")
             for seed, offset in late[:20]:
                 print(f"{'':>8} late by {offset} samples, seed {seed}")
@@ -73,6 +85,20 @@ def main(argv=None):
                 "histogram": {int(v): int(c) for v, c in zip(values, counts)}}
             if late:
                 failures.append(f"{name} with {antennas} antennas starts {len(late)} windows after the first path")
+
+    # a lone path without noise, where the window should start exactly the advance ahead of it
+    print(f"{args.clean_draws} draws per antenna count of one path without noise")
+    print(f"{'antennas':>8} {'model':>15} {'ahead':>6} {'late':>6}  window start - path: count")
+    for antennas in (2, 1):
+        rows = [r for t, r in zip(tasks, results) if t[0] == antennas and t[2]]
+        for column, name in ((3, "bit-accurate"), (4, "floating-point")):
+            offsets = np.array([row[column] - advance - row[1] for row in rows])
+            ahead = int(np.sum(offsets < -advance))
+            late = int(np.sum(offsets > -advance))
+            spread, values, counts = histogram(offsets)
+            print(f"{antennas:>8} {name:>15} {ahead:>6} {late:>6}  {spread}")
+            report["clean"][f"{name}_{antennas}"] = {
+                "ahead": ahead, "late": late, "histogram": {int(v): int(c) for v, c in zip(values, counts)}}
 
     with open(args.out, "w", encoding="utf-8") as handle:
         json.dump(report, handle, indent=2)
