@@ -62,7 +62,7 @@ def main(argv=None):
                "floating-point": calibration["configs"][f"float_{ANTENNAS}"]}
     models = {name: config["thresholds"] for name, config in configs.items()}
 
-    grid = trials.QUANT_SNR_DB
+    grid = trials.LOSS_SNR_DB
     tasks = [(snr, number) for snr in grid for number in range(args.trials)]
     results = trials.pool_map(signal_window, tasks)
 

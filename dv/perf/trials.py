@@ -60,8 +60,10 @@ LAST_SEARCH_BLOCK = 7
 SEARCH_END = pss.BLOCK * (LAST_SEARCH_BLOCK + 1)
 PSS_FIRST = BLOCK * (PSS_BLOCK - 1) - pss.SEARCH_DELAY
 
-# quantization set, per-RE SNR in dB
-QUANT_SNR_DB = (-6.0, -5.25, -4.5, -3.75, -3.0)
+# quantization set, per-RE SNR in dB of the chain vectors
+QUANT_SNR_DB = (-3.0, -2.25, -1.5, -0.75, 0.0)
+# per-RE SNR in dB of the quantization-loss points, around 90% detection at 1% false alarm
+LOSS_SNR_DB = (-6.0, -5.25, -4.5, -3.75, -3.0)
 QUANT_TRIALS = 2000
 NOISE_WINDOWS = 10000
 FALSE_ALARM = 0.01
