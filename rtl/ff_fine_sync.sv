@@ -35,7 +35,9 @@ module ff_fine_sync #(
   localparam int unsigned PowerW = 32;
   localparam int unsigned ZW = 34;
   localparam int unsigned CpSumW = 32;
-  localparam int unsigned LagIndexW = 7;
+  localparam int unsigned LagIndexW = 8;
+  localparam int unsigned SpanIndexW = 7;
+  localparam int unsigned AheadLags = 3;
   localparam int unsigned PassW = 5;
   localparam int unsigned RelW = 12;
   localparam int unsigned WordW = 6;
@@ -94,20 +96,24 @@ module ff_fine_sync #(
   logic held_killed;
 
   // candidate geometry
+  ff_sidx_t lag_origin;
   ff_sidx_t pass_origin;
+  logic [6:0] pass_lead;
   logic [2:0] pass_offset;
-  logic [LagIndexW:0] num_lags;
+  logic [LagIndexW-1:0] num_lags;
   logic [PassW-1:0] num_passes;
   logic [PassW-1:0] energy_pass;
   logic [23:0] first_block;
   logic [23:0] last_block;
   logic [ProbeW-1:0] num_probes;
 
-  assign pass_origin = cand_q.coarse_timing - ff_sidx_t'(half_q);
+  assign lag_origin  = cand_q.coarse_timing - ff_sidx_t'(half_q);
+  assign pass_lead   = 7'(half_q) + 7'(AheadLags);
+  assign pass_origin = cand_q.coarse_timing - ff_sidx_t'(pass_lead);
   assign pass_offset = pass_origin[2:0];
-  assign num_lags    = {1'b0, half_q, 1'b1};
-  assign num_passes  = PassW'(({1'b0, half_q, 1'b0} + 8'd8) >> 3);
-  assign energy_pass = PassW'(half_q >> 3);
+  assign num_lags    = {1'b0, half_q, 1'b0} + LagIndexW'(AheadLags + 1);
+  assign num_passes  = PassW'((num_lags + LagIndexW'(7)) >> 3);
+  assign energy_pass = PassW'(pass_lead >> 3);
   assign first_block = cand_q.window_first[SampleIndexW-1:BlockLenW];
   assign last_block  = cand_q.window_last[SampleIndexW-1:BlockLenW];
   assign num_probes  = ProbeW'(last_block - first_block + 24'd1);
@@ -117,8 +123,8 @@ module ff_fine_sync #(
   // fine lag and CP read
   logic power_done;
   logic [PowerW-1:0] peak;
-  logic [LagIndexW-1:0] peak_index;
-  logic [LagIndexW-1:0] fine_index;
+  logic [SpanIndexW-1:0] peak_index;
+  logic [SpanIndexW-1:0] fine_index;
   logic signed [ZW-1:0] zs_re;
   logic signed [ZW-1:0] zs_im;
   ff_sidx_t fine_timing;
@@ -126,7 +132,7 @@ module ff_fine_sync #(
   ff_sidx_t cp_start;
   logic [7:0] cp_words;
 
-  assign fine_timing = pass_origin + ff_sidx_t'(fine_index);
+  assign fine_timing = lag_origin + ff_sidx_t'(fine_index);
   assign cp_origin   = fine_timing - ff_sidx_t'(CpLen);
   assign cp_start    = {cp_origin[SampleIndexW-1:3], 3'b000};
   assign cp_words    = 8'((11'(cp_origin[2:0]) + 11'(SsbLen) + 11'd7) >> 3);

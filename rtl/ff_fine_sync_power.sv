@@ -6,40 +6,43 @@ module ff_fine_sync_power #(
     localparam int unsigned PowerW = 32,
     localparam int unsigned EnergyW = 32,
     localparam int unsigned ZW = 34,
-    localparam int unsigned LagIndexW = 7,
+    localparam int unsigned LagIndexW = 8,
+    localparam int unsigned SpanIndexW = 7,
     localparam int unsigned PassW = 5
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              start_i,
-    input  logic        [  LagIndexW:0]                       num_lags_i,
-    input  logic        [    PassW-1:0]                       num_passes_i,
-    input  logic        [          7:0]                       fraction_i,
-    input  logic        [  EnergyW-1:0]                       energy_i,
-    input  logic                                              pass_valid_i,
-    input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c1_re_i,
-    input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c1_im_i,
-    input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c2_re_i,
-    input  logic signed [     Lags-1:0][NumAnt-1:0][AccW-1:0] c2_im_i,
-    output logic                                              done_o,
-    output logic        [   PowerW-1:0]                       peak_o,
-    output logic        [LagIndexW-1:0]                       peak_index_o,
-    output logic        [LagIndexW-1:0]                       fine_index_o,
-    output logic signed [       ZW-1:0]                       zs_re_o,
-    output logic signed [       ZW-1:0]                       zs_im_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               start_i,
+    input  logic        [ LagIndexW-1:0]                       num_lags_i,
+    input  logic        [     PassW-1:0]                       num_passes_i,
+    input  logic        [           7:0]                       fraction_i,
+    input  logic        [   EnergyW-1:0]                       energy_i,
+    input  logic                                               pass_valid_i,
+    input  logic signed [      Lags-1:0][NumAnt-1:0][AccW-1:0] c1_re_i,
+    input  logic signed [      Lags-1:0][NumAnt-1:0][AccW-1:0] c1_im_i,
+    input  logic signed [      Lags-1:0][NumAnt-1:0][AccW-1:0] c2_re_i,
+    input  logic signed [      Lags-1:0][NumAnt-1:0][AccW-1:0] c2_im_i,
+    output logic                                               done_o,
+    output logic        [    PowerW-1:0]                       peak_o,
+    output logic        [SpanIndexW-1:0]                       peak_index_o,
+    output logic        [SpanIndexW-1:0]                       fine_index_o,
+    output logic signed [        ZW-1:0]                       zs_re_o,
+    output logic signed [        ZW-1:0]                       zs_im_o
 );
 
   localparam int unsigned BankW = $clog2(Lags);
-  localparam int unsigned GroupW = LagIndexW - BankW;
+  localparam int unsigned GroupW = SpanIndexW - BankW;
   localparam int unsigned Groups = 2 ** GroupW;
   localparam int unsigned Terms = 4;
   localparam int unsigned ProductW = 2 * KW;
   localparam int unsigned ThresholdW = PowerW + 8;
   localparam int unsigned PairW = PowerW + 1;
   localparam int unsigned SpanW = PowerW + 2;
-  localparam int unsigned FloorW = EnergyW + 3;
+  localparam int unsigned ScaledEnergyW = EnergyW + 3;
+  localparam int unsigned ExcessW = EnergyW + 5;
   localparam int unsigned FloorShift = 6;
   localparam int unsigned DrainCycles = 3;
+  localparam int unsigned AheadLags = 3;
 
   typedef logic signed [KW-1:0] k_t;
 
@@ -113,7 +116,7 @@ module ff_fine_sync_power #(
 
   always_ff @(posedge clk_i) begin
     product_split_q <= split_mode;
-    product_index_q <= LagIndexW'({pass_q, lag_q});
+    product_index_q <= {pass_q, lag_q} - LagIndexW'(AheadLags);
     product_lag_q   <= lag_q;
     for (int a = 0; a < NumAnt; a++) begin
       for (int m = 0; m < Terms; m++) begin
@@ -158,11 +161,14 @@ module ff_fine_sync_power #(
 
   // stage 3, peak and pair sums
   logic [PowerW-1:0] peak_q;
-  logic [LagIndexW-1:0] peak_index_q;
+  logic [SpanIndexW-1:0] peak_index_q;
   logic peak_seen_q;
+  logic power_ahead;
   logic new_peak;
 
-  assign new_peak = power_valid_q && (!peak_seen_q || power_q > peak_q);
+  // The index counts from lag -H, so the three lags ahead of it are negative.
+  assign power_ahead = power_index_q[LagIndexW-1];
+  assign new_peak = power_valid_q && !power_ahead && (!peak_seen_q || power_q > peak_q);
 
   always_ff @(posedge clk_i) begin
     if (new_peak) begin
@@ -174,7 +180,7 @@ module ff_fine_sync_power #(
     end
   end
 
-  // the span energy sums four lags, and lags below the first count as zero
+  // span energy over four lags
   logic pair_valid_q;
   logic [LagIndexW-1:0] pair_index_q;
   logic [PowerW-1:0] previous_power_q;
@@ -222,27 +228,36 @@ module ff_fine_sync_power #(
   end
 
   // threshold from the peak and the energy floor
+  logic [ScaledEnergyW-1:0] energy_scaled_q;
+  logic signed [ExcessW-1:0] excess;
+  logic signed [ExcessW-1:0] excess_q;
   logic [ThresholdW-1:0] threshold_product;
-  logic [FloorW-1:0] floor_sum;
-  logic [PowerW-1:0] floor_q;
+  logic [PowerW-1:0] floor_energy;
   logic [PowerW-1:0] fraction_q;
   logic [PowerW-1:0] limit_q;
   logic [PowerW-1:0] threshold_q;
   logic [Lags-1:0] hit;
   logic [2:0] hit_lag;
-  logic [LagIndexW-1:0] fine_index_q;
+  logic [SpanIndexW-1:0] fine_index_q;
+  logic [SpanIndexW-1:0] span_count_q;
 
   logic unused_fraction_bits;
 
+  // 5 (E - 2 P_max) is taken as 5E - 10 P_max in PowerSplit, once the last lag
+  // power has reached the peak, so the floor is a shift of it.
+  assign excess = ExcessW'(energy_scaled_q) - (ExcessW'(peak_q) << 3) - (ExcessW'(peak_q) << 1);
+  assign floor_energy = excess_q[ExcessW-1] ? '0 : PowerW'(excess_q >>> FloorShift);
   assign threshold_product = ThresholdW'(peak_q) * ThresholdW'(fraction_i);
-  assign floor_sum = (FloorW'(energy_i) << 2) + FloorW'(energy_i);
-  assign unused_fraction_bits = ^{threshold_product[7:0], floor_sum[FloorShift-1:0]};
+  assign unused_fraction_bits = ^{threshold_product[7:0], excess_q[FloorShift-1:0]};
 
   always_ff @(posedge clk_i) begin
-    floor_q <= PowerW'(floor_sum >> FloorShift);
+    energy_scaled_q <= (ScaledEnergyW'(energy_i) << 2) + ScaledEnergyW'(energy_i);
+    if (state_q == PowerSplit) begin
+      excess_q <= excess;
+    end
     if (state_q == PowerThreshold) begin
       fraction_q <= threshold_product[ThresholdW-1:8];
-      limit_q    <= (floor_q < peak_q) ? floor_q : peak_q;
+      limit_q    <= (floor_energy < peak_q) ? floor_energy : peak_q;
     end
     if (state_q == PowerLimit) begin
       threshold_q <= (fraction_q > limit_q) ? fraction_q : limit_q;
@@ -265,7 +280,8 @@ module ff_fine_sync_power #(
   for (genvar j = 0; j < Lags; j++) begin : g_bank
     logic bank_write;
 
-    assign bank_write = span_valid_q && (span_index_q[BankW-1:0] == BankW'(j));
+    assign bank_write = span_valid_q && !span_index_q[LagIndexW-1]
+                     && (span_index_q[BankW-1:0] == BankW'(j));
 
     ff_ram_1r1w #(
         .Depth(Groups),
@@ -273,7 +289,7 @@ module ff_fine_sync_power #(
     ) u_span_ram (
         .clk_i  (clk_i),
         .we_i   (bank_write),
-        .waddr_i(span_index_q[LagIndexW-1:BankW]),
+        .waddr_i(span_index_q[SpanIndexW-1:BankW]),
         .wdata_i(span_q),
         .re_i   (scan_read),
         .raddr_i(scan_group),
@@ -286,9 +302,9 @@ module ff_fine_sync_power #(
     hit     = '0;
     hit_lag = '0;
     for (int j = 0; j < Lags; j++) begin
-      logic [LagIndexW:0] index;
-      index  = {1'b0, group_q, BankW'(j)};
-      hit[j] = index < num_lags_i && group_span[j] >= SpanW'(threshold_q);
+      logic [SpanIndexW-1:0] index;
+      index  = {group_q, BankW'(j)};
+      hit[j] = index < span_count_q && group_span[j] >= SpanW'(threshold_q);
     end
     for (int j = Lags - 1; j >= 0; j--) begin
       if (hit[j]) begin
@@ -316,12 +332,13 @@ module ff_fine_sync_power #(
       peak_q          <= '0;
       peak_index_q    <= '0;
       peak_seen_q     <= 1'b0;
+      span_count_q    <= '0;
     end else begin
       product_valid_q <= lag_valid || split_mode;
       power_valid_q   <= product_valid_q && !product_split_q;
       if (new_peak) begin
         peak_q       <= power_q;
-        peak_index_q <= power_index_q;
+        peak_index_q <= power_index_q[SpanIndexW-1:0];
         peak_seen_q  <= 1'b1;
       end
       if (start_i) begin
@@ -358,7 +375,8 @@ module ff_fine_sync_power #(
             end
           end
           PowerSplit: begin
-            state_q <= PowerThreshold;
+            state_q      <= PowerThreshold;
+            span_count_q <= SpanIndexW'(num_lags_i - LagIndexW'(AheadLags));
           end
           PowerThreshold: begin
             state_q <= PowerLimit;
@@ -398,10 +416,15 @@ module ff_fine_sync_power #(
   else $error("scan passed the peak lag without a hit");
 
   a_floor_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == PowerThreshold) || $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == PowerSplit) || $stable(
       energy_i
   ))
   else $error("PSS energy changed while the threshold was formed");
+
+  a_peak_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_q == PowerSplit) || (!product_valid_q && !power_valid_q))
+  else $error("lag power still in flight when the energy floor was formed");
 
   a_spans_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
