@@ -367,7 +367,7 @@ Latency
 
 The latency of a cell record is counted from the cycle in which the stream source delivered the beat holding the candidate's last SSB sample (the last sample of SSB symbol 3 on the direct path, from ``ssbs.txt``) to the end of the APB read that first shows RES_PI past the record. RES_PI is read back to back during the latency tests, so the figure is at most a few cycles above the true one. Each record is matched to its SSB by N_ID and timing. Every ``LATENCY`` line gives the ring index of the SSB's last sample and its position in a block of 256. A latency test fails when its SSBs do not end in each of the first, middle and last quarters of a block (positions 0 to 63, 96 to 159 and 192 to 255). ``make latency`` runs the four latency tests, prints the largest latency of each, and fails when a record takes longer than 20,000 cycles or a test fails. ``make top-long`` prints the largest latency of each of the four initial-search tests, which fail on the same target.
 
-In the search tests RES_PI is polled back to back from 4,000 input samples before the first cell of the period in which it is found. Their candidates are not queued four at a time. Four search candidates can be queued together only if four cells have their PSS within a few SSB-rate samples of each other at 15 and 30 kHz, or within about 250 at 240 kHz, so their SSBs overlap. With four such cells at equal power the model ends every candidate as an identity or DMRS failure, so the search latency is measured with two cells 6,000 input samples apart and the four-queued condition rests on the tracking latency tests, whose candidates take the same path from the ring onward.
+In the search tests RES_PI is polled back to back from 4,000 input samples before the first cell of the period in which it is found. ``top_search_queue_15k`` to ``top_search_queue_240k`` poll RES_PI from the start. Their four cells have their PSS within about 4,500 cycles of each other, so the four windows are complete before the first record. With overlapping SSBs the detectors fail some candidates, and only at 240 kHz are all four cells reported.
 
 Cover points
 ------------
@@ -406,7 +406,7 @@ Cover points
 Not covered yet
 ---------------
 
-Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. Review case R4 is reached at the top level only as far as ``top_search_hold`` goes: the stronger peak meets a list whose entries are busy except the confirmed ones, but which entry is weakest and in flight is not controlled. The candidate-manager unit test ``r4`` covers the exact case.
+Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. In ``top_search_hold`` the weakest entry, the last beam, is in flight when the stronger peak arrives. Review case R2 is reached only by ``test-ring``: with the result ring held, every drop of a held window frees a slot for the oldest queued dispatch, whose window is newer, so no top-level stimulus found so far opens a stale window.
 
 Runs
 ----
@@ -559,14 +559,14 @@ The wall time of a test includes the waveform generator and the model. For the l
      - enables active in 0.17% (26,346 of 14,745,607 cycles) over two 20 ms periods at 240 kHz
      - 224 s
 
-The search latencies are not those of four queued candidates (see Latency). In an earlier run of the same tests on a sequencer that was changed since, every search job of the default build that had created a candidate never completed, and the first record of ``top_search_two_cells`` differed from the model by one sample of TIMING. Neither shows on the RTL of the runs above.
+The latencies of ``top_search_15k`` to ``top_search_240k`` are not those of four queued candidates. Those of ``top_search_queue_15k`` to ``top_search_queue_240k`` are (see Latency). In an earlier run of the same tests on a sequencer that was changed since, every search job of the default build that had created a candidate never completed, and the first record of ``top_search_two_cells`` differed from the model by one sample of TIMING. Neither shows on the RTL of the runs above.
 
 Open failures
 ~~~~~~~~~~~~~
 
-``top_search_hold`` is listed in ``dv/known_failures.txt``. The result ring is held full, so candidates queue behind the result DMA and some windows are overwritten before they are read. After the ring is released at stream sample 45,262 the test fails on its own check: N_ID 303, the stronger cell, is reported in period 0 (TIMING 36,094), while the case allows it from period 1 only. A candidate that is dropped during the hold frees its slot, and the specification lets the next peak above SEARCH_DISPATCH take that slot, so this expectation of the case no longer holds once candidates are dropped.
+``top_search_hold_restart`` (``make top-long``) adds eight cells of N_ID2 1 and 2 to the hold case, in two groups 250 samples apart, and is listed in ``dv/known_failures.txt``. When the ring restarts for period 1 and drops every held window, the sequencer withdraws the candidate it offers to fine sync in the cycle of the kill, which the Kill rule of the microarchitecture specification allows, and fine sync's check of a held candidate (``a_cand_hold``) fired. The check now exempts a candidate whose slot is killed. The test then fails on its own check that every cell of a list that is not full is reported: one of the four cells of N_ID2 1 is never reported. Whether the specification allows that outcome has not been worked out yet.
 
-In the first runs above, ``top_search_abort`` and ``top_search_hold`` stopped on two checks of the demodulator. An abort kill withdrew an FFT input beat that the engine had not yet taken, because the PSS search held the engine, and the demodulator's check of a held fine-sync result fired after fine sync had withdrawn the result of a killed slot while the demodulator's clock was stopped. The demodulator now presents a waiting beat from a copy until the engine takes it and pads the rest of the frame, and its fine-sync check covers only a result of the same slot that stays offered. ``top_search_abort``, ``top_search_neighbour``, ``top_search_enable_clear``, ``top_search_iverilog``, ``top_abort_in_flight``, ``top_track_240k``, ``test-demod``, ``test-demod-rx1`` and ``test-demod-icarus`` were run again on that RTL and passed, and ``top_search_hold`` then failed only on the check above.
+In the first runs above, ``top_search_abort`` and ``top_search_hold`` stopped on two checks of the demodulator. An abort kill withdrew an FFT input beat that the engine had not yet taken, because the PSS search held the engine, and the demodulator's check of a held fine-sync result fired after fine sync had withdrawn the result of a killed slot while the demodulator's clock was stopped. The demodulator now presents a waiting beat from a copy until the engine takes it and pads the rest of the frame, and its fine-sync check covers only a result of the same slot that stays offered. ``top_search_abort``, ``top_search_neighbour``, ``top_search_enable_clear``, ``top_search_iverilog``, ``top_abort_in_flight``, ``top_track_240k``, ``test-demod``, ``test-demod-rx1`` and ``test-demod-icarus`` were run again on that RTL and passed, and ``top_search_hold`` then failed only on its own case, since reworked.
 
 Gated state
 -----------

@@ -698,10 +698,13 @@ module ff_fine_sync #(
   assign unused = ^{job_i, thr_i, peak_index, cordic_mag_x, cordic_mag_y, est_fine};
 
   // assertions
+  // the sequencer withdraws a killed candidate in the cycle of the kill
   a_cand_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       cand_valid_i && !cand_ready_o
-  ) || (cand_valid_i && $stable(
+  ) || kill_i[$past(
+      cand_i.slot
+  )] || (cand_valid_i && $stable(
       cand_i
   )))
   else $error("candidate changed before it was accepted");

@@ -103,6 +103,7 @@ $(eval $(call TB_LONG_TEST,top_search_240k,default,search_240k,top_latency,model
 $(eval $(call TB_LONG_TEST,top_search_min_30k,min,search_min_30k,top_program,model,+max_cycles=8000000))
 $(eval $(call TB_LONG_TEST,top_search_two_cells,default,search_two_cells_30k,top_program,model,+max_cycles=4000000))
 $(eval $(call TB_LONG_TEST,top_search_hold,default,search_hold_120k,top_result_hold,model,+max_cycles=6000000))
+$(eval $(call TB_LONG_TEST,top_search_hold_restart,default,search_hold_restart_120k,top_result_hold,model,+max_cycles=6000000))
 $(eval $(call TB_LONG_TEST,top_search_noise,default,search_noise_15k,top_program,model,+max_cycles=4000000))
 
 # search latency with four candidates queued
