@@ -12,8 +12,7 @@ SSB_LAST = 1077
 HALF = 128
 CFO_BITS = 20
 SPAN_LAGS = 4
-ENERGY_FLOOR = (5, 6)
-PEAK_ENERGY = 2
+ENERGY_FLOOR = 4
 
 # split-half bias of the sign replica, turns x 2^16
 SPLIT_BIAS = (1325, 545, -1627)
@@ -84,12 +83,6 @@ def span_sums(power):
     return sum(power[i:i + count] for i in range(SPAN_LAGS))
 
 
-def energy_floor(energy, p_max):
-    """(5 x max(0, E - 2 P_max)) >> 6 in the units of P."""
-    scale, shift = ENERGY_FLOOR
-    return (scale * max(0, energy - PEAK_ENERGY * p_max)) >> shift
-
-
 def window(coarse, half_range):
     return coarse - CP - half_range, coarse + SSB_LAST + half_range
 
@@ -156,7 +149,7 @@ def fine_sync(x_re, x_im, exp, first, cand, thr):
 
     # earliest lag whose four-lag span reaches the threshold
     span_power = span_sums(power)
-    threshold = min(p_max, max((fraction * p_max) >> 8, energy_floor(energy, p_max)))
+    threshold = min(p_max, max((fraction * p_max) >> 8, energy >> ENERGY_FLOOR))
     fine = int(np.flatnonzero(span_power >= threshold)[0])
     d_fine = fine - half_range
     t_f = coarse + d_fine
@@ -245,10 +238,8 @@ def fine_sync_float(x, first, cand, thr):
     energy = float((np.abs(y[:, at(coarse):at(coarse) + 256]) ** 2).sum())
 
     # the energy floor in the units of these powers, which lack the 1/256 of K
-    scale, shift = ENERGY_FLOOR
     span_power = span_sums(power)
-    floor = scale * max(0.0, 256.0 * energy - PEAK_ENERGY * p_max) / 2**shift
-    threshold = min(p_max, max(fraction * p_max, floor))
+    threshold = min(p_max, max(fraction * p_max, 256.0 * energy / 2**ENERGY_FLOOR))
     fine = int(np.flatnonzero(span_power >= threshold)[0])
     t_f = coarse + fine - half_range
     quality = 0.0 if energy == 0 else min(65535.0, 65536.0 * p_max / energy / 256.0)

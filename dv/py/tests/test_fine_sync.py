@@ -14,7 +14,7 @@ def fine_lag(out, half_range, fraction):
     """d_f from the lag powers by the span rule: four lags against the fraction of the peak and the noise floor."""
     power = [int(p) for p in out["lag_power"]]
     peak = max(power[3:])
-    floor = (5 * max(0, int(out["energy"]) - 2 * peak)) >> 6
+    floor = int(out["energy"]) >> 4
     threshold = min(peak, max((fraction * peak) >> 8, floor))
     for position in range(3, len(power)):
         span = sum(power[position - 3:position + 1])
