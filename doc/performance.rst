@@ -40,7 +40,7 @@ Results
      - ``make perf-earliest``
    * - The same with one antenna
      - no late window in 1,000 streams
-     - 5 late, missed
+     - 0 late
      - ``make perf-earliest``
    * - RTL candidate path bit-exact on the dispatches of 100 streams of the quantization set
      - every output equal
@@ -49,7 +49,7 @@ Results
 
 The false alarm lies below its 1% limit, not at it. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing in any of the 10,000 noise-only streams of either antenna count, so the rule below sets the three candidate thresholds to 0, and the detection figures are set by the search's dispatch threshold on a single burst. A measurement at 1% false alarm per window would need a lower dispatch threshold, which is a choice of operating point and is not made by these scripts.
 
-With one antenna the FFT window placement misses its target. Neither the rule nor the requirements name an antenna count, and the reduced build has one antenna, so both counts are held to the same targets.
+Neither the earliest-path rule nor the requirements name an antenna count, and the reduced build has one antenna, so the FFT window placement is held to the same target with one antenna and with two.
 
 Test streams
 ------------
@@ -195,7 +195,7 @@ FFT window placement
 
 ``make perf-earliest`` checks the earliest-path rule of fine sync on 1,000 streams at 0 dB per antenna count, in both model modes. The streams are the test streams above. The coarse timing is set by a random whole lag that keeps all three paths within the 16 lags on either side that fine sync searches, and the coarse CFO is the nearest search hypothesis. The FFT window of symbol 0 starts at the fine timing minus the advance of 4 samples. A window is late when it starts after the first path's useful part, and early when it starts more than 6 samples ahead of it, where the 12-sample path reaches into the window from the cyclic prefix. The target fails on any late window, and early windows are only counted.
 
-.. list-table:: 1,000 streams per row, bit-accurate and floating-point alike (``make perf-earliest``)
+.. list-table:: 1,000 streams per row (``make perf-earliest``)
    :header-rows: 1
    :widths: 14 14 14 58
 
@@ -205,14 +205,40 @@ FFT window placement
      - Window start minus first path (samples: streams)
    * - 2
      - 0
-     - 0
-     - −5: 158, −4: 815, −3: 21, −2: 6
-   * - 1
-     - 5
      - 4
-     - −17: 1, −13: 1, −7: 2, −6: 3, −5: 186, −4: 716, −3: 50, −2: 34, −1: 1, 0: 1, +7: 3, +8: 2
+     - −16: 1, −9: 1, −7: 2, −6: 3, −5: 400, −4: 588, −3: 5
+   * - 1
+     - 0
+     - 22
+     - −22: 1, −21: 1, −18: 1, −17: 1, −13: 3, −12: 1, −10: 2, −9: 1, −8: 2, −7: 9, −6: 10, −5: 324, −4: 613, −3: 17, −2: 14
 
-The floating-point mode differs by one stream at −5 and −4 with one antenna. The five late windows with one antenna start 7 or 8 samples after the first path, at the 12-sample path, and the log lists their seeds.
+The rows are those of the bit-accurate mode. The floating-point mode has the same late and early counts, and its histograms move one stream (two antennas) and two streams (one antenna) to a neighbouring offset.
+
+With the earlier rule (a floor of (5 × E) >> 6 and no lags ahead of −H) the same streams gave 5 late windows with one antenna, 7 or 8 samples after the first path, in both modes. In each of them the first two paths had faded, the floor set the threshold at 0.71 to 0.95 of the peak lag power, and the best span energy over the first paths was 0.49 to 0.80 of it. One of the five had its first path at −H, and only the three extra lags ahead of the range brought its span energy back above the threshold. The lower floor costs early windows, which the earlier rule gave 0 times with two antennas and 4 times with one.
+
+``make perf-earliest`` also places the window for a single path without noise, 200 streams per antenna count drawn in the same way, with the coarse timing anywhere within the 16 lags. The window should start at the advance ahead of the path (−4).
+
+.. list-table:: One path without noise, 200 streams per row (``make perf-earliest``)
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Antennas
+     - Model
+     - Window start minus path (samples: streams)
+   * - 2
+     - bit-accurate
+     - −5: 35, −4: 165
+   * - 2
+     - floating-point
+     - −4: 200
+   * - 1
+     - bit-accurate
+     - −5: 41, −4: 159
+   * - 1
+     - floating-point
+     - −4: 200
+
+A window one sample early stays within the cyclic prefix. It comes from the bit-accurate mode only. A noiseless stream is empty ahead of the SSB, and in the streams that were examined the block that holds most of the PSS reached the ring with a low block exponent and saturated mantissas. The clipped PSS widens the peak, so the span that ends one lag ahead of the path reaches half of the peak lag power. A stream with noise does not show this, because the noise sets the exponents ahead of the SSB.
 
 RTL chain
 ---------
@@ -262,7 +288,7 @@ The measurements use Python multiprocessing, one worker per core given unless ``
    * - ``make perf-detect`` after the calibration
      - 16 minutes
    * - ``make perf-earliest``
-     - 2 minutes
+     - 2 to 3 minutes (two workers, load 12)
    * - ``make perf-rtl-exact`` after the calibration
      - 3 minutes, of which the simulation takes 138 seconds
    * - ``make test-chain``
