@@ -238,7 +238,7 @@ With the earlier rule (a floor of (5 × E) >> 6 and no lags ahead of −H) the s
      - floating-point
      - −4: 200
 
-A window one sample early stays within the cyclic prefix. It comes from the bit-accurate mode only. A noiseless stream is empty ahead of the SSB, and in the streams that were examined the block that holds most of the PSS reached the ring with a low block exponent and saturated mantissas. The clipped PSS widens the peak, so the span that ends one lag ahead of the path reaches half of the peak lag power. A stream with noise does not show this, because the noise sets the exponents ahead of the SSB.
+A window one sample early stays within the cyclic prefix. It comes from the bit-accurate mode only, where the lag powers next to the peak of a lone path differ from the floating-point ones by up to 0.15 of the peak lag power. The span that ends one lag ahead of the path lies near half of the peak lag power (0.47 in the floating-point mode), so these differences move it across the fraction in about a fifth of the streams. In a noiseless stream the ring blocks ahead of the SSB are empty. In the two streams that were examined the PSS lay in blocks with a lower exponent than the window's largest, in one of them exponent 0 with mantissas at full scale. The cause was not traced further.
 
 RTL chain
 ---------
