@@ -47,7 +47,7 @@ Results
      - 74 of 74 dispatches, no mismatch in 88,578 fields
      - ``make perf-rtl-exact``
 
-The false alarm lies below its 1% limit, not at it. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing in any of the 10,000 noise-only streams of either antenna count, so the rule below sets the three candidate thresholds to 0, and the detection figures are set by the search's dispatch threshold on a single burst. A measurement at 1% false alarm per window would need a lower dispatch threshold, which is a choice of operating point and is not made by these scripts.
+The quantization loss is measured at 1% false alarm per window. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing in any of the 10,000 noise-only streams of either antenna count, so no candidate threshold can bring the false alarm up to its limit there. The loss runs therefore program both search registers lower, as firmware may, and calibrate the candidate thresholds at that setting (see Thresholds). ``make perf-detect`` and ``make perf-rtl-exact`` keep the reset values, where the calibration gives thresholds of 0 and a false alarm of 0 in 10,000 streams.
 
 Neither the earliest-path rule nor the requirements name an antenna count, and the reduced build has one antenna, so the FFT window placement is held to the same target with one antenna and with two.
 
@@ -82,7 +82,7 @@ Every random draw of a trial is made from a seed that is fixed by the trial's me
      - reset value, headroom 1
    * - SEARCH_CFAR, SEARCH_DISPATCH
      - 0x0C00, 0x1000
-     - reset values
+     - reset values, except 0x0380, 0x0380 in the quantization-loss runs
    * - SEARCH_DOMINANCE, SEARCH_MERGE
      - 10, 15
      - reset values
@@ -103,30 +103,50 @@ Thresholds
 
 A noise-only stream is a false alarm when any of its dispatches would be reported, with any N_ID. The three thresholds (THR_PSS_QUALITY, THR_SSS and THR_DMRS) are set by one rule for each model and antenna count. Each model runs 10,000 noise-only streams with the thresholds at zero. For each stream the largest value of each metric over its dispatches is kept, or 0 when nothing was dispatched. Each threshold is then placed at the same rank of its own sorted values, so each step rejects the same share of noise on its own, and the lowest rank at which at most 1% of the streams report a candidate is taken. The bit-accurate thresholds are whole register values.
 
+The rule is applied at two settings of the search registers. At the reset values it serves ``make perf-detect`` and ``make perf-rtl-exact``. For the quantization loss, SEARCH_CFAR and SEARCH_DISPATCH are both set to 0x0380, so a peak must be 3.5 times the noise floor to be reported and dispatched. At that value noise alone dispatches in more than a third of the streams, far more than the 1% that the thresholds must leave, so the false alarm is set by the three candidate thresholds and not by the search alone. A lower value would add dispatches, and run time, to every stream. The candidate manager has no floating-point mode, so both modes use the same search registers, and each mode takes its thresholds from its own noise-only streams.
+
 .. list-table:: Calibration (``make perf-quant`` and ``make perf-detect`` run it first)
    :header-rows: 1
-   :widths: 22 12 22 22 22
+   :widths: 16 18 10 16 24 16
 
-   * - Model
+   * - SEARCH_CFAR, SEARCH_DISPATCH
+     - Model
      - Antennas
      - Streams with a dispatch
      - Thresholds
      - False alarm
-   * - bit-accurate
+   * - 0x0C00, 0x1000
+     - bit-accurate
      - 2
      - 0 of 10,000
      - 0, 0, 0
      - 0.00%
-   * - floating-point
+   * - 0x0C00, 0x1000
+     - floating-point
      - 2
      - 0 of 10,000
      - 0, 0, 0
      - 0.00%
-   * - bit-accurate
+   * - 0x0C00, 0x1000
+     - bit-accurate
      - 1
      - 0 of 10,000
      - 0, 0, 0
      - 0.00%
+   * - 0x0380, 0x0380
+     - bit-accurate
+     - 2
+     - 3,793 of 10,000
+     - 1,813, 1,745, 834
+     - 0.99%
+   * - 0x0380, 0x0380
+     - floating-point
+     - 2
+     - 3,786 of 10,000
+     - 1,810.5, 1,738.6, 833.8
+     - 1.00%
+
+The noise-only streams at 0x0380 gave 5,188 dispatches in the bit-accurate mode and 5,179 in the floating-point mode.
 
 The thresholds are written once per model version into the perf build folder and reused by ``make perf-quant``, ``make perf-detect`` and ``make perf-rtl-exact``.
 
