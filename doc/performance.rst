@@ -14,9 +14,9 @@ Results
      - Requirement
      - Measured
      - Make target
-   * - Quantization loss at 90% detection, two antennas
+   * - Quantization loss at 90% detection and 1% false alarm per window, two antennas
      - at most 0.5 dB
-     - 0.00 dB (−0.47 dB per-RE SNR in both modes), at a false alarm of 0 in 10,000 streams
+     - not yet measured at this operating point (see Quantization loss)
      - ``make perf-quant``
    * - Correct N_ID among reports at −3 dB, two antennas
      - at least 99%
@@ -153,32 +153,11 @@ The thresholds are written once per model version into the perf build folder and
 Quantization loss
 -----------------
 
-A trial is detected when one of its reports carries the N_ID that was sent. Both models run the same 2,000 streams with two antennas at each of five per-RE SNR points. For each model a probit curve (the normal distribution function of a straight line in SNR dB) is fitted to the 10,000 outcomes by maximum likelihood, and the 90% point is read from the fit. The loss is the bit-accurate 90% point minus the floating-point one. ``make perf-quant`` fails when the loss exceeds 0.5 dB or when a 90% point lies outside the measured points.
+A trial is detected when one of its reports carries the N_ID that was sent. Both models run the same 2,000 streams with two antennas at each of five per-RE SNR points, from −6 dB to −3 dB in steps of 0.75 dB, with SEARCH_CFAR and SEARCH_DISPATCH at 0x0380 and the thresholds that each mode calibrated at that setting. For each model a probit curve (the normal distribution function of a straight line in SNR dB) is fitted to the 10,000 outcomes by maximum likelihood, and the 90% point is read from the fit. The loss is the bit-accurate 90% point minus the floating-point one. ``make perf-quant`` fails when the loss exceeds 0.5 dB or when a 90% point lies outside the measured points.
 
-.. list-table:: Detection over 2,000 streams per point (``make perf-quant``)
-   :header-rows: 1
-   :widths: 30 35 35
+The points lie below those of the earlier measurement at the reset search registers (−3 dB to 0 dB), because the search now dispatches weaker peaks and the candidate thresholds decide.
 
-   * - Per-RE SNR (dB)
-     - Bit-accurate
-     - Floating-point
-   * - −3.00
-     - 53.40%
-     - 53.35%
-   * - −2.25
-     - 67.75%
-     - 67.65%
-   * - −1.50
-     - 80.40%
-     - 80.45%
-   * - −0.75
-     - 87.75%
-     - 87.75%
-   * - 0.00
-     - 92.45%
-     - 92.45%
-
-The fits put the 90% point at −0.47 dB for both models, and the loss is 0.00 dB (0.001 dB). The two models differ by at most 2 of the 2,000 streams at any point. The curve is that of the search's dispatch threshold on one burst: at −3 dB every stream that ``make perf-detect`` prints for two antennas is one in which the search dispatched nothing.
+``make perf-quant`` has not yet been run to completion at this operating point, so the loss at 1% false alarm is not given here. The earlier measurement at the reset search registers, with a false alarm of 0 in 10,000 streams, gave a loss of 0.00 dB, with detection set by the search alone.
 
 Detection accuracy and residual CFO
 -----------------------------------
@@ -302,9 +281,9 @@ The measurements use Python multiprocessing, one worker per core given unless ``
    * - Step
      - Wall time
    * - calibration, run by the first target that needs it
-     - 14 minutes (load 7 to 10) to 36 minutes (load 15 to 18)
+     - 14 minutes (load 7 to 10) to 36 minutes (load 15 to 18), and 25 minutes with two workers (load 12) for both settings of the search registers
    * - ``make perf-quant`` after the calibration
-     - 21 minutes
+     - 21 minutes at the reset search registers, not yet timed at 0x0380
    * - ``make perf-detect`` after the calibration
      - 16 minutes
    * - ``make perf-earliest``
