@@ -14,9 +14,9 @@ Results
      - Requirement
      - Measured
      - Make target
-   * - Quantization loss at 90% detection, two antennas
+   * - Quantization loss at 90% detection and 1% false alarm per window, two antennas
      - at most 0.5 dB
-     - 0.00 dB (−0.47 dB per-RE SNR in both modes), at a false alarm of 0 in 10,000 streams
+     - not yet measured at this operating point (see Quantization loss)
      - ``make perf-quant``
    * - Correct N_ID among reports at −3 dB, two antennas
      - at least 99%
@@ -40,7 +40,7 @@ Results
      - ``make perf-earliest``
    * - The same with one antenna
      - no late window in 1,000 streams
-     - 5 late, missed
+     - 0 late
      - ``make perf-earliest``
    * - RTL candidate path bit-exact on the dispatches of 100 streams of the quantization set
      - every output equal
@@ -51,9 +51,9 @@ Results
      - not measured, the reference model cannot run the cases (see RTL from the input stream)
      - ``make perf-rtl-exact``
 
-The false alarm lies below its 1% limit, not at it. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing in any of the 10,000 noise-only streams of either antenna count, so the rule below sets the three candidate thresholds to 0, and the detection figures are set by the search's dispatch threshold on a single burst. A measurement at 1% false alarm per window would need a lower dispatch threshold, which is a choice of operating point and is not made by these scripts.
+The quantization loss is measured at 1% false alarm per window. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing in any of the 10,000 noise-only streams of either antenna count, so no candidate threshold can bring the false alarm up to its limit there. The loss runs therefore program both search registers lower, as firmware may, and calibrate the candidate thresholds at that setting (see Thresholds). ``make perf-detect`` and ``make perf-rtl-exact`` keep the reset values, where the calibration gives thresholds of 0 and a false alarm of 0 in 10,000 streams.
 
-With one antenna the FFT window placement misses its target. Neither the rule nor the requirements name an antenna count, and the reduced build has one antenna, so both counts are held to the same targets.
+Neither the earliest-path rule nor the requirements name an antenna count, and the reduced build has one antenna, so the FFT window placement is held to the same target with one antenna and with two.
 
 Test streams
 ------------
@@ -86,7 +86,7 @@ Every random draw of a trial is made from a seed that is fixed by the trial's me
      - reset value, headroom 1
    * - SEARCH_CFAR, SEARCH_DISPATCH
      - 0x0C00, 0x1000
-     - reset values
+     - reset values, except 0x0380, 0x0380 in the quantization-loss runs
    * - SEARCH_DOMINANCE, SEARCH_MERGE
      - 10, 15
      - reset values
@@ -107,62 +107,61 @@ Thresholds
 
 A noise-only stream is a false alarm when any of its dispatches would be reported, with any N_ID. The three thresholds (THR_PSS_QUALITY, THR_SSS and THR_DMRS) are set by one rule for each model and antenna count. Each model runs 10,000 noise-only streams with the thresholds at zero. For each stream the largest value of each metric over its dispatches is kept, or 0 when nothing was dispatched. Each threshold is then placed at the same rank of its own sorted values, so each step rejects the same share of noise on its own, and the lowest rank at which at most 1% of the streams report a candidate is taken. The bit-accurate thresholds are whole register values.
 
+The rule is applied at two settings of the search registers. At the reset values it serves ``make perf-detect`` and ``make perf-rtl-exact``. For the quantization loss, SEARCH_CFAR and SEARCH_DISPATCH are both set to 0x0380, so a peak must be 3.5 times the noise floor to be reported and dispatched. At that value noise alone dispatches in more than a third of the streams, far more than the 1% that the thresholds must leave, so the false alarm is set by the three candidate thresholds and not by the search alone. A lower value would add dispatches, and run time, to every stream. The candidate manager has no floating-point mode, so both modes use the same search registers, and each mode takes its thresholds from its own noise-only streams.
+
 .. list-table:: Calibration (``make perf-quant`` and ``make perf-detect`` run it first)
    :header-rows: 1
-   :widths: 22 12 22 22 22
+   :widths: 16 18 10 16 24 16
 
-   * - Model
+   * - SEARCH_CFAR, SEARCH_DISPATCH
+     - Model
      - Antennas
      - Streams with a dispatch
      - Thresholds
      - False alarm
-   * - bit-accurate
+   * - 0x0C00, 0x1000
+     - bit-accurate
      - 2
      - 0 of 10,000
      - 0, 0, 0
      - 0.00%
-   * - floating-point
+   * - 0x0C00, 0x1000
+     - floating-point
      - 2
      - 0 of 10,000
      - 0, 0, 0
      - 0.00%
-   * - bit-accurate
+   * - 0x0C00, 0x1000
+     - bit-accurate
      - 1
      - 0 of 10,000
      - 0, 0, 0
      - 0.00%
+   * - 0x0380, 0x0380
+     - bit-accurate
+     - 2
+     - 3,793 of 10,000
+     - 1,813, 1,745, 834
+     - 0.99%
+   * - 0x0380, 0x0380
+     - floating-point
+     - 2
+     - 3,786 of 10,000
+     - 1,810.5, 1,738.6, 833.8
+     - 1.00%
+
+The noise-only streams at 0x0380 gave 5,188 dispatches in the bit-accurate mode and 5,179 in the floating-point mode.
 
 The thresholds are written once per model version into the perf build folder and reused by ``make perf-quant``, ``make perf-detect`` and ``make perf-rtl-exact``.
 
 Quantization loss
 -----------------
 
-A trial is detected when one of its reports carries the N_ID that was sent. Both models run the same 2,000 streams with two antennas at each of five per-RE SNR points. For each model a probit curve (the normal distribution function of a straight line in SNR dB) is fitted to the 10,000 outcomes by maximum likelihood, and the 90% point is read from the fit. The loss is the bit-accurate 90% point minus the floating-point one. ``make perf-quant`` fails when the loss exceeds 0.5 dB or when a 90% point lies outside the measured points.
+A trial is detected when one of its reports carries the N_ID that was sent. Both models run the same 2,000 streams with two antennas at each of five per-RE SNR points, from −6 dB to −3 dB in steps of 0.75 dB, with SEARCH_CFAR and SEARCH_DISPATCH at 0x0380 and the thresholds that each mode calibrated at that setting. For each model a probit curve (the normal distribution function of a straight line in SNR dB) is fitted to the 10,000 outcomes by maximum likelihood, and the 90% point is read from the fit. The loss is the bit-accurate 90% point minus the floating-point one. ``make perf-quant`` fails when the loss exceeds 0.5 dB or when a 90% point lies outside the measured points.
 
-.. list-table:: Detection over 2,000 streams per point (``make perf-quant``)
-   :header-rows: 1
-   :widths: 30 35 35
+The points lie below those of the earlier measurement at the reset search registers (−3 dB to 0 dB), because the search now dispatches weaker peaks and the candidate thresholds decide.
 
-   * - Per-RE SNR (dB)
-     - Bit-accurate
-     - Floating-point
-   * - −3.00
-     - 53.40%
-     - 53.35%
-   * - −2.25
-     - 67.75%
-     - 67.65%
-   * - −1.50
-     - 80.40%
-     - 80.45%
-   * - −0.75
-     - 87.75%
-     - 87.75%
-   * - 0.00
-     - 92.45%
-     - 92.45%
-
-The fits put the 90% point at −0.47 dB for both models, and the loss is 0.00 dB (0.001 dB). The two models differ by at most 2 of the 2,000 streams at any point. The curve is that of the search's dispatch threshold on one burst: at −3 dB every stream that ``make perf-detect`` prints for two antennas is one in which the search dispatched nothing.
+``make perf-quant`` has not yet been run to completion at this operating point, so the loss at 1% false alarm is not given here. The earlier measurement at the reset search registers, with a false alarm of 0 in 10,000 streams, gave a loss of 0.00 dB, with detection set by the search alone.
 
 Detection accuracy and residual CFO
 -----------------------------------
@@ -199,7 +198,7 @@ FFT window placement
 
 ``make perf-earliest`` checks the earliest-path rule of fine sync on 1,000 streams at 0 dB per antenna count, in both model modes. The streams are the test streams above. The coarse timing is set by a random whole lag that keeps all three paths within the 16 lags on either side that fine sync searches, and the coarse CFO is the nearest search hypothesis. The FFT window of symbol 0 starts at the fine timing minus the advance of 4 samples. A window is late when it starts after the first path's useful part, and early when it starts more than 6 samples ahead of it, where the 12-sample path reaches into the window from the cyclic prefix. The target fails on any late window, and early windows are only counted.
 
-.. list-table:: 1,000 streams per row, bit-accurate and floating-point alike (``make perf-earliest``)
+.. list-table:: 1,000 streams per row (``make perf-earliest``)
    :header-rows: 1
    :widths: 14 14 14 58
 
@@ -209,14 +208,40 @@ FFT window placement
      - Window start minus first path (samples: streams)
    * - 2
      - 0
-     - 0
-     - −5: 158, −4: 815, −3: 21, −2: 6
-   * - 1
-     - 5
      - 4
-     - −17: 1, −13: 1, −7: 2, −6: 3, −5: 186, −4: 716, −3: 50, −2: 34, −1: 1, 0: 1, +7: 3, +8: 2
+     - −16: 1, −9: 1, −7: 2, −6: 3, −5: 400, −4: 588, −3: 5
+   * - 1
+     - 0
+     - 22
+     - −22: 1, −21: 1, −18: 1, −17: 1, −13: 3, −12: 1, −10: 2, −9: 1, −8: 2, −7: 9, −6: 10, −5: 324, −4: 613, −3: 17, −2: 14
 
-The floating-point mode differs by one stream at −5 and −4 with one antenna. The five late windows with one antenna start 7 or 8 samples after the first path, at the 12-sample path, and the log lists their seeds.
+The rows are those of the bit-accurate mode. The floating-point mode has the same late and early counts, and its histograms move one stream (two antennas) and two streams (one antenna) to a neighbouring offset.
+
+With the earlier rule (a floor of (5 × E) >> 6 and no lags ahead of −H) the same streams gave 5 late windows with one antenna, 7 or 8 samples after the first path, in both modes. In each of them the first two paths had faded, the floor set the threshold at 0.71 to 0.95 of the peak lag power, and the best span energy over the first paths was 0.49 to 0.80 of it. One of the five had its first path at −H, and only the three extra lags ahead of the range brought its span energy back above the threshold. The lower floor costs early windows, which the earlier rule gave 0 times with two antennas and 4 times with one.
+
+``make perf-earliest`` also places the window for a single path without noise, 200 streams per antenna count drawn in the same way, with the coarse timing anywhere within the 16 lags. The window should start at the advance ahead of the path (−4).
+
+.. list-table:: One path without noise, 200 streams per row (``make perf-earliest``)
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Antennas
+     - Model
+     - Window start minus path (samples: streams)
+   * - 2
+     - bit-accurate
+     - −5: 35, −4: 165
+   * - 2
+     - floating-point
+     - −4: 200
+   * - 1
+     - bit-accurate
+     - −5: 41, −4: 159
+   * - 1
+     - floating-point
+     - −4: 200
+
+A window one sample early stays within the cyclic prefix. It comes from the bit-accurate mode only, where the lag powers next to the peak of a lone path differ from the floating-point ones by up to 0.15 of the peak lag power. The span that ends one lag ahead of the path lies near half of the peak lag power (0.47 in the floating-point mode), so these differences move it across the fraction in about a fifth of the streams. In a noiseless stream the ring blocks ahead of the SSB are empty. In the two streams that were examined the PSS lay in blocks with a lower exponent than the window's largest, in one of them exponent 0 with mantissas at full scale. The cause was not traced further.
 
 RTL chain
 ---------
@@ -294,13 +319,13 @@ The measurements use Python multiprocessing, one worker per core given unless ``
    * - Step
      - Wall time
    * - calibration, run by the first target that needs it
-     - 14 minutes (load 7 to 10) to 36 minutes (load 15 to 18)
+     - 14 minutes (load 7 to 10) to 36 minutes (load 15 to 18), and 25 minutes with two workers (load 12) for both settings of the search registers
    * - ``make perf-quant`` after the calibration
-     - 21 minutes
+     - 21 minutes at the reset search registers, not yet timed at 0x0380
    * - ``make perf-detect`` after the calibration
      - 16 minutes
    * - ``make perf-earliest``
-     - 2 minutes
+     - 2 to 3 minutes (two workers, load 12)
    * - ``make perf-rtl-exact`` after the calibration
      - 5 minutes with ``PERF_JOBS=2``, including a build of the top-level testbench, while no case of the comparison from the input stream could be run
    * - ``make test-chain``
