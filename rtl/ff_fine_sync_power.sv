@@ -38,9 +38,7 @@ module ff_fine_sync_power #(
   localparam int unsigned ThresholdW = PowerW + 8;
   localparam int unsigned PairW = PowerW + 1;
   localparam int unsigned SpanW = PowerW + 2;
-  localparam int unsigned ScaledEnergyW = EnergyW + 3;
-  localparam int unsigned ExcessW = EnergyW + 5;
-  localparam int unsigned FloorShift = 6;
+  localparam int unsigned FloorShift = 4;
   localparam int unsigned DrainCycles = 3;
   localparam int unsigned AheadLags = 3;
 
@@ -228,11 +226,8 @@ module ff_fine_sync_power #(
   end
 
   // threshold from the peak and the energy floor
-  logic [ScaledEnergyW-1:0] energy_scaled_q;
-  logic signed [ExcessW-1:0] excess;
-  logic signed [ExcessW-1:0] excess_q;
   logic [ThresholdW-1:0] threshold_product;
-  logic [PowerW-1:0] floor_energy;
+  logic [PowerW-1:0] floor_q;
   logic [PowerW-1:0] fraction_q;
   logic [PowerW-1:0] limit_q;
   logic [PowerW-1:0] threshold_q;
@@ -243,21 +238,16 @@ module ff_fine_sync_power #(
 
   logic unused_fraction_bits;
 
-  // 5 (E - 2 P_max) is taken as 5E - 10 P_max in PowerSplit, once the last lag
-  // power has reached the peak, so the floor is a shift of it.
-  assign excess = ExcessW'(energy_scaled_q) - (ExcessW'(peak_q) << 3) - (ExcessW'(peak_q) << 1);
-  assign floor_energy = excess_q[ExcessW-1] ? '0 : PowerW'(excess_q >>> FloorShift);
   assign threshold_product = ThresholdW'(peak_q) * ThresholdW'(fraction_i);
-  assign unused_fraction_bits = ^{threshold_product[7:0], excess_q[FloorShift-1:0]};
+  assign unused_fraction_bits = ^{threshold_product[7:0], energy_i[FloorShift-1:0]};
 
   always_ff @(posedge clk_i) begin
-    energy_scaled_q <= (ScaledEnergyW'(energy_i) << 2) + ScaledEnergyW'(energy_i);
     if (state_q == PowerSplit) begin
-      excess_q <= excess;
+      floor_q <= PowerW'(energy_i >> FloorShift);
     end
     if (state_q == PowerThreshold) begin
       fraction_q <= threshold_product[ThresholdW-1:8];
-      limit_q    <= (floor_energy < peak_q) ? floor_energy : peak_q;
+      limit_q    <= (floor_q < peak_q) ? floor_q : peak_q;
     end
     if (state_q == PowerLimit) begin
       threshold_q <= (fraction_q > limit_q) ? fraction_q : limit_q;
@@ -424,7 +414,7 @@ module ff_fine_sync_power #(
   a_peak_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(state_q == PowerSplit) || (!product_valid_q && !power_valid_q))
-  else $error("lag power still in flight when the energy floor was formed");
+  else $error("lag power still in flight when the threshold was started");
 
   a_spans_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
