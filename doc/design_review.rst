@@ -76,7 +76,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A candidate dispatched long after its peak opens a window on samples already overwritten, and, because overrun is checked only when a block is about to be overwritten, it is served newer samples.
      - serious
      - The ring checks a window's first block when it is opened and answers stale if that block has been or is being overwritten. No candidate is created, and a tracking occurrence is counted as skipped.
-     - ``test-ring`` (phases stale, including an open in the cycle of the overwrite, behind the stream, first sample after reset and index wrap). No top-level test reaches a stale open, because while the ring runs, every drop of a held window frees a slot for the oldest queued dispatch, whose window is newer
+     - ``test-ring`` (phases stale, including an open in the cycle of the overwrite, behind the stream, first sample after reset and index wrap), and ``top_search_stale``, in which a held result ring keeps every slot busy while the first block of a queued dispatch's window is overwritten. The manager queues the requests of one search block by N_ID2, so a request can wait behind others whose windows start later than its own
    * - R3
      - After the ingress has been stopped for a multiple of 16 blocks, the block number derived from the write index names an older block than the one stored at that ring position, so a held window is overwritten without a drop.
      - serious

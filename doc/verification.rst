@@ -294,6 +294,10 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - a neighbour job at 240 kHz with one cell (N_ID 902, +0.2 subcarrier, 15 dB SNR, no channel) in a window of 800 SSB-rate samples, in Icarus: the cell record, its soft bits and the completion against the model, so the PSS search, the candidate manager and the search side of the sequencer also run in a second simulator; the job completes after about 32,000 cycles, and the cycle limit is 60,000
+   * - ``top_search_stale``
+     - default
+     - test
+     - review case R2 in a neighbour job at 120 kHz: four separate cells, then seven cells whose PSS lie within 210 SSB-rate samples of one search block, the N_ID2 2 cell (N_ID 500) first. Firmware leaves a result ring of two entries full until 4,500 input samples after N_ID 500. One record fills the ring and the next three candidates wait behind it in the demodulator and the detectors, so the seven requests meet five free slots. The manager queues the requests of a block by N_ID2, so the request of N_ID 500 waits behind six whose windows start in the same block as its own or later. No held window is older, so no slot frees before its first block is overwritten, and its open must be answered stale. Every peak is dispatched once, so the block must create exactly one candidate fewer than the model's run without the hold, report the model's four records, and end every other candidate as failed or dropped, with CNT_OVERRUN equal to DROPPED. THR_PSS_QUALITY is 0, so that fine sync frees no slot early. A refusal would also create no candidate, but no refusal rule applies to this window, whose first block lies after the warm-up of the running ingress
    * - ``top_search_neighbour``
      - default
      - test
@@ -310,6 +314,10 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - top-long
      - review cases 5 and R4 over three periods of a neighbour job at 120 kHz: 16 beams of N_ID 300, then N_ID 303 6 dB stronger, so that its list is full when it arrives. Firmware leaves a result ring of two entries full until 600 input samples before the first SSB of period 1. The cells are those of the model's run without the hold, in which every cell is reported in period 0 by one candidate. Every record must be one of them and none may be reported twice. At most one cell of the full list may go unreported, which the replacement rule allows, and none whose SSB starts within 2,048 SSB-rate samples before N_ID 303. Such a cell's candidate is still in flight when the peak of N_ID 303 arrives, and in the model the last beam holds the weakest entry of the list (case R4). More cells must be reported after period 0 than can have lacked an entry there (case 5). CNT_OVERRUN must equal DROPPED
+   * - ``top_search_hold_restart``
+     - default
+     - top-long
+     - the hold case with eight more cells, N_ID 301 to 311 of N_ID2 1 and 2, in two groups of four SSBs 250 input samples apart. Their candidates are still in flight when the ring restarts for period 1, which drops every held window. The checks of ``top_search_hold`` apply, except that a cell of a list that is not full may go unreported when the model, run on the same stream with the job starting one period later, does not report it either. With RETRY 0 such a cell's entry is retired, so RETIRED must count every such cell
    * - ``top_search_queue_15k``, ``_30k``, ``_120k``, ``_240k``
      - default
      - top-long
@@ -340,6 +348,8 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - tracking of one cell at 240 kHz with one SSB per 5 ms, enables measured over one whole period as in ``top_power`` and held to 3%; the duty is four times that of the 20 ms period of the requirement
 
 The job after an abort or after ENABLE is set again has a START far enough ahead that its first period starts there whatever the time of the abort, so the model's records still apply to it.
+
+A cell of ``top_search_hold_restart`` whose period-0 candidate is dropped by the restart is dispatched again from its period-1 peak. In the model, the candidates of N_ID 304 and 305 on their period-1 peaks end as identity failures, although both cells are reported in period 0, and their entries are retired. The make target therefore also builds ``search_hold_restart_late_120k``, the same stream with the job starting at period 1, checks that its beat file equals that of the case, runs the model on it and passes its records to the test with ``+late``. In the first runs of this test, fine sync's check of a held candidate (``a_cand_hold``) fired when the restart killed the candidate that the sequencer was offering to fine sync, which withdrew the offer as the Kill rule allows. The check now exempts a candidate whose slot is killed.
 
 Long tests
 ----------
@@ -406,7 +416,7 @@ Cover points
 Not covered yet
 ---------------
 
-Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. In ``top_search_hold`` the weakest entry, the last beam, is in flight when the stronger peak arrives. Review case R2 is reached only by ``test-ring``: with the result ring held, every drop of a held window frees a slot for the oldest queued dispatch, whose window is newer, so no top-level stimulus found so far opens a stale window.
+Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. In ``top_search_hold`` the weakest entry, the last beam, is in flight when the stronger peak arrives. Review case R2 needs a queued dispatch whose window is older than every held window, because each drop of a held window frees a slot for the oldest queued dispatch. ``top_search_stale`` builds one from the order in which the manager queues the requests of one search block. A stale answer is not visible at the ports apart from the candidate that is not created, which a refusal would also leave out.
 
 Runs
 ----
@@ -414,6 +424,8 @@ Runs
 The runs below were made with ``make top-tests`` and ``make top-long`` with two jobs, on the RTL in which the PSS search and the candidate manager are instantiated in ``ff_cell_search``. Every Verilator test ran with assertions on and from random initial state. The machine was shared with other work, so the wall times are upper bounds. The first clock edge of the simulation is not checked for AXI valids in reset, because from a random initial state the reset synchronizer can read low before any reset edge reaches the flops behind it.
 
 ``make top-tests`` took 3.0 minutes of wall time once the three testbenches were built, and 5.2 minutes when the reduced and Icarus testbenches had to be built again first. A Verilator testbench takes 2 to 3 minutes to build. The longest test is ``top_search_iverilog``, at about 260 cycles per second in Icarus. ``make top-long`` took 11.7 minutes with the testbenches built. Both targets were then run again together, after a later change to the sequencer's dispatch, in 13.7 minutes, and gave the same results and figures.
+
+``top_search_hold_restart`` and ``top_search_stale`` were added later and run on their own with their make targets, on the RTL in which fine sync's check of a held candidate exempts a killed slot. Neither ``make top-tests`` nor ``make top-long`` was run again as a whole then.
 
 The wall time of a test includes the waveform generator and the model. For the long tests it is the simulation alone.
 
@@ -465,6 +477,10 @@ The wall time of a test includes the waveform generator and the model. For the l
      - passed
      - both cells, no other record
      - 4 s
+   * - ``top_search_stale``
+     - passed
+     - 16 candidates created for the 17 of the model, the model's 4 records, 12 dropped
+     - 10 s
    * - ``top_malformed_window``
      - passed
      - five malformed completions with no candidate, and the last job's record, against the model
@@ -530,6 +546,10 @@ The wall time of a test includes the waveform generator and the model. For the l
      - passed
      - 16 of 17 cells reported, 12 after period 0, 29 candidates created and 13 dropped
      - 128 s
+   * - ``top_search_hold_restart``
+     - passed
+     - 22 of 25 cells reported, 18 after period 0, 44 candidates created, 20 dropped and 2 retired, with N_ID 304 and 305 unreported as in the model's run from period 1
+     - 128 s
    * - ``top_search_queue_15k``
      - passed
      - 14 candidates created, 3 of 3 reported candidates in flight together, worst latency 6,248 cycles
@@ -563,8 +583,6 @@ The latencies of ``top_search_15k`` to ``top_search_240k`` are not those of four
 
 Open failures
 ~~~~~~~~~~~~~
-
-``top_search_hold_restart`` (``make top-long``) adds eight cells of N_ID2 1 and 2 to the hold case, in two groups 250 samples apart, and is listed in ``dv/known_failures.txt``. When the ring restarts for period 1 and drops every held window, the sequencer withdraws the candidate it offers to fine sync in the cycle of the kill, which the Kill rule of the microarchitecture specification allows, and fine sync's check of a held candidate (``a_cand_hold``) fired. The check now exempts a candidate whose slot is killed. The test then fails on its own check that every cell of a list that is not full is reported: one of the four cells of N_ID2 1 is never reported. Whether the specification allows that outcome has not been worked out yet.
 
 In the first runs above, ``top_search_abort`` and ``top_search_hold`` stopped on two checks of the demodulator. An abort kill withdrew an FFT input beat that the engine had not yet taken, because the PSS search held the engine, and the demodulator's check of a held fine-sync result fired after fine sync had withdrawn the result of a killed slot while the demodulator's clock was stopped. The demodulator now presents a waiting beat from a copy until the engine takes it and pads the rest of the frame, and its fine-sync check covers only a result of the same slot that stays offered. ``top_search_abort``, ``top_search_neighbour``, ``top_search_enable_clear``, ``top_search_iverilog``, ``top_abort_in_flight``, ``top_track_240k``, ``test-demod``, ``test-demod-rx1`` and ``test-demod-icarus`` were run again on that RTL and passed, and ``top_search_hold`` then failed only on its own case, since reworked.
 

@@ -358,6 +358,13 @@ task automatic test_result_hold();
   record_t model_completion;
   record_t model_cell;
   record_t other_cell;
+  string late_dir;
+  logic late_given;
+  logic late_found;
+  int unsigned late_cells;
+  int unsigned late_nid[MaxJobCells];
+  longint unsigned late_phase[MaxJobCells];
+  int unsigned retired_missing;
   longint unsigned start;
   longint unsigned period;
   longint unsigned distance;
@@ -376,12 +383,26 @@ task automatic test_result_hold();
   job_mode[0] = ModeRule;
   if (event_hold == 0) tb_error("the case gives no hold event");
   if (num_jobs != 1 || desc_type(job_words[0]) == JobTracking) tb_error("the case must post exactly one search job");
+  start = {job_words[0][5][15:0], job_words[0][4]};
+  period = desc_period_samples(job_words[0]);
+
+  // the model's run of the same stream with the job one period later, whose lists are empty in period 1
+  late_given = $value$plusargs("late=%s", late_dir);
+  late_cells = 0;
+  if (late_given) begin
+    load_expected(late_dir);
+    if (errors != 0) return;
+    late_cells = expected_cell_count[0];
+    if (late_cells > MaxJobCells) tb_error($sformatf("the later run of the model reports %0d cells", late_cells));
+    for (int c = 0; c < late_cells && c < MaxJobCells; c++) begin
+      late_nid[c] = rec_nid(expected_value[expected_cell_first[0]+c]);
+      late_phase[c] = rec_timing(expected_value[expected_cell_first[0]+c]) % period;
+    end
+  end
   load_expected(expect_dir);
   if (errors != 0) return;
 
   // without the hold the model reports every cell in period 0, each with one candidate
-  start = {job_words[0][5][15:0], job_words[0][4]};
-  period = desc_period_samples(job_words[0]);
   cells = expected_cell_count[0];
   model_completion = expected_value[expected_completion[0]];
   if (cells == 0 || cells > MaxJobCells) tb_error($sformatf("the model reports %0d cells", cells));
@@ -440,20 +461,47 @@ task automatic test_result_hold();
       continue;
     end
     seen[found]++;
+    tb_info($sformatf("N_ID %0d reported at timing %0d in period %0d", job_cell_nid[r], job_cell_timing[r],
+                      (job_cell_timing[r] - start) / period));
     if (seen[found] > 1) tb_error($sformatf("N_ID %0d reported twice at the phase of timing %0d", job_cell_nid[r],
                                             job_cell_timing[r]));
     if (job_cell_timing[r] >= start + period) later++;
   end
 
   // a peak that meets a full list may take the entry of a cell that is then never searched again
+  retired_missing = 0;
   for (int c = 0; c < cells && c < MaxJobCells; c++) begin
     model_cell = expected_value[expected_cell_first[0]+c];
-    if (seen[c] == 0) list_missing[rec_nid(model_cell)%NumNid2]++;
+    if (seen[c] != 0) continue;
+    list_missing[rec_nid(model_cell)%NumNid2]++;
+    if (list_cells[rec_nid(model_cell)%NumNid2] > ListEntries) continue;
+
+    // a cell whose period-0 candidate is lost is dispatched again in period 1, and may go unreported only where
+    // the model fails it there too, which retires its entry at RETRY 0
+    late_found = 0;
+    for (int d = 0; d < late_cells && d < MaxJobCells; d++) begin
+      if (late_nid[d] != rec_nid(model_cell)) continue;
+      distance = (late_phase[d] > rec_timing(model_cell) % period) ?
+          late_phase[d] - rec_timing(model_cell) % period : rec_timing(model_cell) % period - late_phase[d];
+      if (period - distance < distance) distance = period - distance;
+      if (distance <= 64 * oversample) late_found = 1;
+    end
+    if (!late_given || late_found) begin
+      tb_error($sformatf("N_ID %0d at timing %0d never reported, in a list that is not full", rec_nid(model_cell),
+                         rec_timing(model_cell)));
+    end else begin
+      retired_missing++;
+      tb_info($sformatf("N_ID %0d at timing %0d not reported, nor by the model when first dispatched in period 1",
+                        rec_nid(model_cell), rec_timing(model_cell)));
+    end
   end
   for (int n = 0; n < NumNid2; n++) begin
-    if (list_missing[n] > ((list_cells[n] > ListEntries) ? list_cells[n] - ListEntries : 0))
+    if (list_cells[n] > ListEntries && list_missing[n] > list_cells[n] - ListEntries)
       tb_error($sformatf("%0d of the %0d cells of N_ID2 %0d never reported", list_missing[n], list_cells[n], n));
   end
+  if (retired_missing > completion_record[0][4][15:0])
+    tb_error($sformatf("%0d cells of lists that are not full never reported, but RETIRED is %0d", retired_missing,
+                       completion_record[0][4][15:0]));
 
   // entries still in flight when the last peak of a full list arrives must keep their cells
   for (int c = 0; c < cells && c < MaxJobCells; c++) begin
@@ -473,8 +521,82 @@ task automatic test_result_hold();
   // dispatched again in a later period
   if (later <= overflow)
     tb_error($sformatf("%0d cells reported after period 0, no cell shown to be dispatched again", later));
-  tb_info($sformatf("%0d of %0d cells reported, %0d after period 0, created %0d, dropped %0d", reported, cells, later,
-                    rec_created(completion_record[0]), rec_dropped(completion_record[0])));
+  tb_info($sformatf("%0d of %0d cells reported, %0d after period 0, created %0d, dropped %0d, retired %0d", reported,
+                    cells, later, rec_created(completion_record[0]), rec_dropped(completion_record[0]),
+                    completion_record[0][4][15:0]));
+
+  u_apb.check(RegCntOverrun, rec_dropped(completion_record[0]), 32'hffff_ffff,
+              "CNT_OVERRUN against the dropped candidates");
+  u_apb.check(RegCntBeatDrop, 32'h0, 32'hffff_ffff, "beat drops");
+  u_apb.check(RegCntBusError, 32'h0, 32'hffff_ffff, "bus errors");
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
+endtask
+
+// firmware leaves a result ring of two entries full while the capture ring overwrites the first block of a
+// queued dispatch's window, so that its open is answered stale and creates no candidate
+task automatic test_stale_window();
+  logic [31:0] value;
+  record_t model_completion;
+  record_t model_cell;
+  int unsigned created;
+  int unsigned reported;
+  int found;
+
+  // the candidates whose windows are overwritten during the hold end as dropped
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqBusError) | (1 << IrqFatal);
+  job_mode[0] = ModeRule;
+  if (event_hold == 0) tb_error("the case gives no hold event");
+  if (num_jobs != 1 || desc_type(job_words[0]) == JobTracking) tb_error("the case must post exactly one search job");
+  if (expected_jobs != 1) tb_error($sformatf("the model wrote %0d completions", expected_jobs));
+  if (errors != 0) return;
+
+  // without the hold every dispatch of the model creates a candidate that ends in the detectors
+  model_completion = expected_value[expected_completion[0]];
+  if (rec_created(model_completion) != rec_reported(model_completion) + rec_failed(model_completion))
+    tb_error($sformatf("without the hold the model creates %0d candidates, reports %0d and fails %0d",
+                       rec_created(model_completion), rec_reported(model_completion), rec_failed(model_completion)));
+  if (rec_reported(model_completion) == 0) tb_error("the model reports no cell ahead of the hold");
+  if (errors != 0) return;
+
+  // hold
+  fw_hold = 1;
+  hard_reset(8);
+  start_session();
+  u_stream.wait_samples(event_hold);
+  fw_sync();
+  u_apb.read(RegStatus, value);
+  if (!irq_seen[IrqResultFull] || !value[StatusResultWait])
+    tb_error("the result ring was not full with a record waiting at the end of the hold");
+  tb_info($sformatf("result ring released at sample %0d", u_stream.samples_sent()));
+  fw_hold = 0;
+  finish_session(0);
+
+  // the cells ahead of the hold as the model reports them
+  reported = rec_reported(completion_record[0]);
+  if (reported != rec_reported(model_completion))
+    tb_error($sformatf("%0d cells reported, the model reports %0d", reported, rec_reported(model_completion)));
+  for (int r = 0; r < reported && r < MaxJobCells; r++) begin
+    found = -1;
+    for (int c = 0; c < expected_cell_count[0] && found < 0; c++) begin
+      model_cell = expected_value[expected_cell_first[0]+c];
+      if (rec_nid(model_cell) == job_cell_nid[r] && rec_timing(model_cell) == job_cell_timing[r]) found = c;
+    end
+    if (found < 0)
+      tb_error($sformatf("N_ID %0d at timing %0d is not a record of the model", job_cell_nid[r],
+                         job_cell_timing[r]));
+  end
+
+  // each peak is dispatched once, and exactly one dispatch finds its first block overwritten
+  created = rec_created(completion_record[0]);
+  if (created + 1 != rec_created(model_completion))
+    tb_error($sformatf("%0d candidates created, expected one fewer than the %0d of the model", created,
+                       rec_created(model_completion)));
+  if (rec_dropped(completion_record[0]) == 0) tb_error("no candidate dropped during the hold");
+  if (rec_duplicate(completion_record[0]) != 0 || rec_aborted(completion_record[0]) != 0)
+    tb_error("a candidate ended as duplicate or aborted");
+  tb_info($sformatf("created %0d of %0d dispatches, reported %0d, failed %0d, dropped %0d", created,
+                    rec_created(model_completion), reported, rec_failed(completion_record[0]),
+                    rec_dropped(completion_record[0])));
 
   u_apb.check(RegCntOverrun, rec_dropped(completion_record[0]), 32'hffff_ffff,
               "CNT_OVERRUN against the dropped candidates");
@@ -850,6 +972,8 @@ task automatic run_test(input string name);
     test_power();
   end else if (name == "top_result_hold") begin
     test_result_hold();
+  end else if (name == "top_stale_window") begin
+    test_stale_window();
   end else if (name == "top_malformed_window") begin
     test_malformed_window();
   end else if (name == "top_reset_mid_job") begin

@@ -88,6 +88,7 @@ $(eval $(call TB_TEST,top_reset_min,min,reset_min,top_reset_resume,model))
 # search jobs, timebase wrap and gating
 $(eval $(call TB_TEST,top_search_neighbour,default,search_neighbour_240k,top_program,model,+max_cycles=400000))
 $(eval $(call TB_TEST,top_search_dominance,default,search_dominance_240k,top_program,model))
+$(eval $(call TB_TEST,top_search_stale,default,search_stale_120k,top_stale_window,model))
 $(eval $(call TB_TEST,top_malformed_window,default,malformed_window_240k,top_malformed_window,model))
 $(eval $(call TB_TEST,top_search_abort,default,search_abort_240k,top_abort_in_flight,model,+max_cycles=1000000,--abort at))
 $(eval $(call TB_TEST,top_search_enable_clear,default,search_enable_240k,top_enable_clear,model,+max_cycles=1000000,--enable-clear at))
@@ -103,7 +104,19 @@ $(eval $(call TB_LONG_TEST,top_search_240k,default,search_240k,top_latency,model
 $(eval $(call TB_LONG_TEST,top_search_min_30k,min,search_min_30k,top_program,model,+max_cycles=8000000))
 $(eval $(call TB_LONG_TEST,top_search_two_cells,default,search_two_cells_30k,top_program,model,+max_cycles=4000000))
 $(eval $(call TB_LONG_TEST,top_search_hold,default,search_hold_120k,top_result_hold,model,+max_cycles=6000000))
-$(eval $(call TB_LONG_TEST,top_search_hold_restart,default,search_hold_restart_120k,top_result_hold,model,+max_cycles=6000000))
+# the model also runs the stream with the job one period later, for the outcome of a first dispatch in period 1
+TOP_LONG_TESTS += top_search_hold_restart
+.PHONY: top_search_hold_restart
+top_search_hold_restart: $(TB_OUT)/default/build.stamp
+	@rm -rf $(WAVE_OUT)/$@
+	@$(RUN_TEST) $@ $(TB_OUT)/$@.log sh -c '\
+	  $(TB_PY) -m ffwave $(TB_CASES)/search_hold_restart_120k.json --out $(WAVE_OUT)/$@ && \
+	  $(TB_PY) -m ffmodel $(WAVE_OUT)/$@/program.json --out $(WAVE_OUT)/$@/expected && \
+	  $(TB_PY) -m ffwave $(TB_CASES)/search_hold_restart_late_120k.json --out $(WAVE_OUT)/$@/late && \
+	  cmp $(WAVE_OUT)/$@/beats.hex $(WAVE_OUT)/$@/late/beats.hex && \
+	  $(TB_PY) -m ffmodel $(WAVE_OUT)/$@/late/program.json --out $(WAVE_OUT)/$@/late/expected && \
+	  $(TB_OUT)/default/Vff_tb_top +test=top_result_hold +case=$(WAVE_OUT)/$@ $(VERILATOR_RUN_FLAGS) \
+	  +max_cycles=6000000 +late=$(WAVE_OUT)/$@/late/expected'
 $(eval $(call TB_LONG_TEST,top_search_noise,default,search_noise_15k,top_program,model,+max_cycles=4000000))
 
 # search latency with four candidates queued
