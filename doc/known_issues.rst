@@ -6,7 +6,6 @@ Each line names a missing feature, a failing test, a missed or unmeasured target
 Failing tests
 -------------
 
-- ``top_search_hold`` (``make top-long``) fails on its own check after the result ring is released: N_ID 303 is reported in period 0 while the case allows it from period 1 only. A candidate dropped during the hold frees its slot, and the specification lets the next peak take it, so the case's expectation no longer holds once candidates are dropped. The case must be reworked.
 
 Checks outside CI
 -----------------
@@ -23,9 +22,8 @@ Targets
 -------
 
 - The quantization loss is measured at a false alarm of 0 in 10,000 noise-only streams, not at 1%. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing on noise, so the candidate thresholds are 0 and detection on one burst is set by the search (53.9% with two antennas and 44.35% with one at −3 dB). An operating point at exactly 1% needs a lower dispatch threshold (``make perf-quant``).
-- With one antenna at 0 dB, 5 of 1,000 FFT windows start 7 to 8 samples after the first path (``make perf-earliest``, which fails for this reason). Two antennas give none.
 - The RTL is compared with the bit-accurate model from the input stream only at the top level, on the search test cases. On the acceptance streams only the candidate path is compared (``make perf-rtl-exact``), not the ingress at DEC_STAGES 2, the PSS search or the candidate manager.
-- The latency of search jobs is measured with two cells 6,000 input samples apart, not with four candidates queued, because four cells whose SSBs overlap that closely fail in the detectors. The four-candidate figure comes from tracking jobs.
+- Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
 - At the reset SEARCH_DOMINANCE of 10 dB, a strong cell's own SSS and PBCH symbols correlate 9 to 10 dB below its PSS peak and pass the dominance mask, so a search creates many candidates that fail (67 of 69 in ``top_search_min_30k``). The search tests set 5 dB. Review case 3 (a cell 3 dB weaker with the same N_ID2) needs a ratio of about 7 dB or more, and at the top level it passes only with THR_SSS 0x0800, THR_DMRS 0x0700 and a ratio of 8 dB.
 
@@ -33,11 +31,10 @@ Design weaknesses
 -----------------
 
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
-- Fine sync's span rule gives a fine timing one sample early on some clean single paths (12 to 18% of three-path trials at 30 dB). The FFT window stays inside the cyclic prefix.
+- Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). The FFT window stays inside the cyclic prefix.
 - After an exclusion retry the record of the weaker of two same-N_ID2 cells carries the stronger cell's timing, because fine sync locks on the stronger PSS (20 samples off in a model case).
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
 - Only the last 32 reported cells of a job are kept for the duplicate check.
-- A cell record of an initial job does not say which raster point found it. Its CFO is relative to that point's shift, so firmware must find the point from the record's timing.
 - After the ingress has been stopped for more than 2^31 samples, the first window opened before the first new sample is answered stale in about half of the cases, because the ring has no live index until that sample arrives. A stop of exactly a multiple of 2^32 samples (within 4,096) cannot be seen in the 32-bit index.
 - A measurement entry last updated more than 2^30 samples earlier (17 seconds at 240 kHz) can miss its match, or rarely match a wrong entry, because only two timing bits are stored. Entries are not keyed by subcarrier spacing, so a later job with another numerology can match an old entry by chance.
 - The formal proof of the capture ring is bounded at depth 14, one step short of the gap case, which rests on the ring's unit test and testbench (``make formal``).
