@@ -443,6 +443,78 @@ task automatic case_first_period();
   end
 endtask
 
+// the first expectation exactly at the setup lead, so the first period is period 0
+task automatic case_first_period_zero();
+  job_t j;
+  // Hold the timebase while the cell is set up, so the distance to the lead is exactly zero
+  // whichever cycle the engine reads the timebase in.
+  sample_gap = 1 << 20;
+  start_phase("first period at the setup lead", 32'hf157_0002);
+  fetch_ready_pct = 100;
+  cmpl_ready_pct = 100;
+  j = tracking_job(16'ha10, 1, 2, 0, 0);
+  j.half_frame = longint'(timebase) + setup_lead(j) - (longint'(ssb_table[cell_index(0)]) << j.dec);
+  post_job(j);
+  enable_block();
+  wait_cycles(400);
+  if (!active) fail("the job at the setup lead did not start");
+
+  // release the timebase
+  @(negedge clk);
+  sample_gap = 1;
+  wait_completions(1, 40000 + 2 * period_samples(j));
+  if (model_first_period_k != 0) begin
+    fail($sformatf("first period %0d at the setup lead", model_first_period_k));
+  end
+  disable_block();
+  wait_idle(2000);
+endtask
+
+// The smallest HALF_FRAME whose first period is period 0 puts the expectation exactly at the
+// setup lead, with the timebase running at two samples per cycle. It is found by bisection
+// from four points of a ring block, so one of them leaves the least time before the open.
+task automatic case_first_period_running();
+  job_t   j;
+  longint posted_at;
+  int     low;
+  int     high;
+  int     middle;
+  int     id;
+  start_phase("first period at the setup lead, timebase running", 32'hf157_0003);
+  fetch_ready_pct = 100;
+  cmpl_ready_pct  = 100;
+  enable_block();
+  id = 16'ha20;
+  for (int block_point = 0; block_point < 256; block_point += 64) begin
+    low  = -64;
+    high = 192;
+    while (high - low > 1) begin
+      middle = (low + high) / 2;
+      j = tracking_job(id, 1, 1, 0, 0);
+      id++;
+
+      // post at the same point of a block every time
+      while ((longint'(timebase) & 255) != block_point) @(posedge clk);
+      posted_at = longint'(timebase);
+      j.half_frame = posted_at + setup_lead(j) - (longint'(ssb_table[cell_index(0)]) << j.dec) +
+          middle;
+      post_job(j);
+      wait_completions(completions + 1, 40000);
+      wait_idle(2000);
+      if (model_first_period_k == 0) begin
+        high = middle;
+      end else begin
+        low = middle;
+      end
+    end
+    if ((low == -64) || (high == 192)) begin
+      fail($sformatf(
+           "no period 0 boundary between offsets -64 and 192 at block point %0d", block_point));
+    end
+  end
+  disable_block();
+endtask
+
 // the completion record write fails
 task automatic case_fatal();
   job_t j;
@@ -757,6 +829,10 @@ initial begin
       set_defaults();
       case_first_period();
       if (!$test$plusargs("quick")) begin
+        set_defaults();
+        case_first_period_zero();
+        set_defaults();
+        case_first_period_running();
         set_defaults();
         case_track_one(1, 3, 1'b1);
         set_defaults();
