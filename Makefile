@@ -16,6 +16,15 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j 2 -Wno-fatal \
   --x-initial unique --x-assign unique -O2 -CFLAGS -O1
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
+# A unit test runs for seconds, while gcc takes minutes to optimize its model, so the unit
+# builds compile their C++ without optimization. The top-level testbench keeps -O1.
+UNIT_SIM_FLAGS = $(filter-out -CFLAGS -O1,$(VERILATOR_SIM_FLAGS)) -MAKEFLAGS OPT_FAST=-O0 \
+  -MAKEFLAGS OPT_SLOW=-O0
+
+# ccache in front of the C++ compiler of every Verilator build, when it is installed
+OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
+export OBJCACHE
+
 PKG_SRCS := $(RTL_DIR)/ff_pkg.sv
 
 UNIT_TESTS :=

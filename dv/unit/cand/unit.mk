@@ -27,7 +27,7 @@ $(CAND_BUILD)/cases_short.txt: $(CAND_PY)
 
 $(CAND_BUILD)/verilator/Vtb: $(CAND_SRCS)
 	@mkdir -p $(CAND_BUILD)/verilator
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_cand_mgr -Mdir $(CAND_BUILD)/verilator -o Vtb \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_cand_mgr -Mdir $(CAND_BUILD)/verilator -o Vtb \
 	  $(CAND_SRCS) > $(CAND_BUILD)/verilator.log 2>&1 || { tail -n 30 $(CAND_BUILD)/verilator.log; $(call CAND_FAIL,test-cand); }
 
 $(CAND_BUILD)/icarus/tb.vvp: $(CAND_SRCS)

@@ -27,7 +27,7 @@ test-common-icarus: $(COMMON_ICARUS_TESTS)
 define COMMON_TEST_RULES
 $(COMMON_BUILD)/$(1)/V$(2): $(3)
 	@mkdir -p $(COMMON_BUILD)/$(1)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(COMMON_BUILD)/$(1) -o V$(2) \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module $(2) -Mdir $(COMMON_BUILD)/$(1) -o V$(2) \
 	  $(3) > $(COMMON_BUILD)/$(1).verilator.log 2>&1 \
 	  || { tail -n 30 $(COMMON_BUILD)/$(1).verilator.log; $$(call COMMON_FAIL,test-common-$(1)); }
 

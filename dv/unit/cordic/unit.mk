@@ -18,7 +18,7 @@ $(CORDIC_BUILD)/vectors_18.txt $(CORDIC_BUILD)/vectors_12.txt: \
 
 $(CORDIC_BUILD)/obj/Vtb_cordic: $(CORDIC_SRCS)
 	@mkdir -p $(CORDIC_BUILD)/obj
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_cordic -Mdir $(CORDIC_BUILD)/obj \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_cordic -Mdir $(CORDIC_BUILD)/obj \
 	  -o Vtb_cordic $(CORDIC_SRCS) > $(CORDIC_BUILD)/verilator.log 2>&1 \
 	  || { tail -n 30 $(CORDIC_BUILD)/verilator.log; $(call CORDIC_FAIL,test-cordic); }
 

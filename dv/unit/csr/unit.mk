@@ -10,7 +10,7 @@ UNIT_TESTS += test-csr test-csr-icarus test-csr-icarus-min test-regs-header
 # the reduced build is simulated in Icarus only, which compiles in seconds
 $(CSR_BUILD)/verilator/Vtb_ff_csr: $(CSR_SRCS)
 	@mkdir -p $(CSR_BUILD)/verilator
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_csr -Mdir $(CSR_BUILD)/verilator \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_csr -Mdir $(CSR_BUILD)/verilator \
 	  -o Vtb_ff_csr $(CSR_SRCS) > $(CSR_BUILD)/verilator.log 2>&1 \
 	  || { tail -n 30 $(CSR_BUILD)/verilator.log; $(call CSR_FAIL,test-csr); }
 

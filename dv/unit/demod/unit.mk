@@ -45,12 +45,12 @@ $(DM_BUILD)/cases_short.txt: $(DM_PY)
 
 $(DM_BUILD)/rx2/Vtb: $(DM_SRCS)
 	@mkdir -p $(DM_BUILD)/rx2
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_demod -Mdir $(DM_BUILD)/rx2 -o Vtb \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_demod -Mdir $(DM_BUILD)/rx2 -o Vtb \
 	  $(DM_SRCS) > $(DM_BUILD)/rx2.log 2>&1 || { tail -n 30 $(DM_BUILD)/rx2.log; $(call DM_FAIL,test-demod); }
 
 $(DM_BUILD)/rx1/Vtb: $(DM_SRCS)
 	@mkdir -p $(DM_BUILD)/rx1
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_demod -Mdir $(DM_BUILD)/rx1 -o Vtb \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_demod -Mdir $(DM_BUILD)/rx1 -o Vtb \
 	  $(DM_SRCS) > $(DM_BUILD)/rx1.log 2>&1 || { tail -n 30 $(DM_BUILD)/rx1.log; $(call DM_FAIL,test-demod-rx1); }
 
 $(DM_BUILD)/icarus/tb.vvp: $(DM_SRCS)

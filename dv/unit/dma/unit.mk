@@ -16,7 +16,7 @@ UNIT_TESTS += $(DMA_TESTS)
 
 $(DMA_SIM): $(DMA_SRCS)
 	@mkdir -p $(DMA_BUILD)/verilator
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_dma -Mdir $(DMA_BUILD)/verilator \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_dma -Mdir $(DMA_BUILD)/verilator \
 	  -o Vtb_ff_dma $(DMA_SRCS) > $(DMA_BUILD)/verilator.log 2>&1 \
 	  || { tail -n 30 $(DMA_BUILD)/verilator.log; $(call DMA_FAIL,test-dma); }
 

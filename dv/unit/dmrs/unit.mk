@@ -38,13 +38,13 @@ $(DMRS_BUILD)/vectors_rx1.txt: $(DMRS_PY)
 
 $(DMRS_BUILD)/default/Vtb_ff_dmrs: $(DMRS_ALL_SRCS)
 	@mkdir -p $(DMRS_BUILD)/default
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_dmrs -Mdir $(DMRS_BUILD)/default \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_dmrs -Mdir $(DMRS_BUILD)/default \
 	  -o Vtb_ff_dmrs $(DMRS_ALL_SRCS) > $(DMRS_BUILD)/default.log 2>&1 \
 	  || { tail -n 30 $(DMRS_BUILD)/default.log; $(call DMRS_FAIL,test-dmrs); }
 
 $(DMRS_BUILD)/min/Vtb_ff_dmrs: $(DMRS_ALL_SRCS)
 	@mkdir -p $(DMRS_BUILD)/min
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_dmrs -Mdir $(DMRS_BUILD)/min \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_dmrs -Mdir $(DMRS_BUILD)/min \
 	  -o Vtb_ff_dmrs $(DMRS_ALL_SRCS) > $(DMRS_BUILD)/min.log 2>&1 \
 	  || { tail -n 30 $(DMRS_BUILD)/min.log; $(call DMRS_FAIL,test-dmrs-min); }
 

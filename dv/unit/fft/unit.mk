@@ -30,7 +30,7 @@ fft-vectors: $(FFT_VECTORS)/frames.txt
 
 $(FFT_BUILD)/verilator/Vtb_ff_fft: $(FFT_ALL_SRCS)
 	@mkdir -p $(FFT_BUILD)/verilator
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_fft -Mdir $(FFT_BUILD)/verilator \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_fft -Mdir $(FFT_BUILD)/verilator \
 	  -o Vtb_ff_fft $(FFT_ALL_SRCS) > $(FFT_BUILD)/verilator.log 2>&1 \
 	  || { tail -n 30 $(FFT_BUILD)/verilator.log; $(call FFT_FAIL,test-fft); }
 

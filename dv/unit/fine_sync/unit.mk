@@ -32,12 +32,12 @@ $(FS_BUILD)/cases_short.txt: $(FS_PY)
 
 $(FS_BUILD)/rx2/Vtb: $(FS_SRCS)
 	@mkdir -p $(FS_BUILD)/rx2
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_fine_sync -Mdir $(FS_BUILD)/rx2 -o Vtb \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_fine_sync -Mdir $(FS_BUILD)/rx2 -o Vtb \
 	  $(FS_SRCS) > $(FS_BUILD)/rx2.log 2>&1 || { tail -n 30 $(FS_BUILD)/rx2.log; $(call FS_FAIL,test-fine-sync); }
 
 $(FS_BUILD)/rx1/Vtb: $(FS_SRCS)
 	@mkdir -p $(FS_BUILD)/rx1
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_fine_sync -Mdir $(FS_BUILD)/rx1 -o Vtb \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_fine_sync -Mdir $(FS_BUILD)/rx1 -o Vtb \
 	  $(FS_SRCS) > $(FS_BUILD)/rx1.log 2>&1 || { tail -n 30 $(FS_BUILD)/rx1.log; $(call FS_FAIL,test-fine-sync-rx1); }
 
 $(FS_BUILD)/icarus/tb.vvp: $(FS_SRCS)

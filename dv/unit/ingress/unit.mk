@@ -34,7 +34,7 @@ $(INGRESS_STIMULI): $(INGRESS_BUILD)/stim-%/stimulus.txt: $(INGRESS_SCRIPT) \
 $(INGRESS_BUILD)/full/Vtb_ff_ingress $(INGRESS_BUILD)/min/Vtb_ff_ingress: \
   $(INGRESS_BUILD)/%/Vtb_ff_ingress: $(INGRESS_SRCS)
 	@mkdir -p $(INGRESS_BUILD)/$*
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call ingress_def,$*) --top-module tb_ff_ingress \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) $(call ingress_def,$*) --top-module tb_ff_ingress \
 	  -Mdir $(INGRESS_BUILD)/$* -o Vtb_ff_ingress $(INGRESS_SRCS) \
 	  > $(INGRESS_BUILD)/$*.verilator.log 2>&1 \
 	  || { tail -n 30 $(INGRESS_BUILD)/$*.verilator.log; $(call INGRESS_FAIL,test-ingress-$*); }

@@ -21,13 +21,13 @@ $(MEAS_BUILD)/vectors_rx1.txt: $(MEAS_PY)
 
 $(MEAS_BUILD)/default/Vtb_ff_meas: $(MEAS_ALL_SRCS)
 	@mkdir -p $(MEAS_BUILD)/default
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_meas -Mdir $(MEAS_BUILD)/default \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_meas -Mdir $(MEAS_BUILD)/default \
 	  -o Vtb_ff_meas $(MEAS_ALL_SRCS) > $(MEAS_BUILD)/default.log 2>&1 \
 	  || { tail -n 30 $(MEAS_BUILD)/default.log; $(call MEAS_FAIL,test-meas); }
 
 $(MEAS_BUILD)/min/Vtb_ff_meas: $(MEAS_ALL_SRCS)
 	@mkdir -p $(MEAS_BUILD)/min
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_meas \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_meas \
 	  -Mdir $(MEAS_BUILD)/min -o Vtb_ff_meas $(MEAS_ALL_SRCS) > $(MEAS_BUILD)/min.log 2>&1 \
 	  || { tail -n 30 $(MEAS_BUILD)/min.log; $(call MEAS_FAIL,test-meas-min); }
 

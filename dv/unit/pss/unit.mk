@@ -44,12 +44,12 @@ $(PSS_BUILD)/cases_short.txt: $(PSS_PY)
 
 $(PSS_BUILD)/rx2/Vtb: $(PSS_SRCS)
 	@mkdir -p $(PSS_BUILD)/rx2
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_pss_search -Mdir $(PSS_BUILD)/rx2 -o Vtb \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_pss_search -Mdir $(PSS_BUILD)/rx2 -o Vtb \
 	  $(PSS_SRCS) > $(PSS_BUILD)/rx2.log 2>&1 || { tail -n 30 $(PSS_BUILD)/rx2.log; $(call PSS_FAIL,test-pss); }
 
 $(PSS_BUILD)/rx1/Vtb: $(PSS_SRCS)
 	@mkdir -p $(PSS_BUILD)/rx1
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_pss_search -Mdir $(PSS_BUILD)/rx1 -o Vtb \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_pss_search -Mdir $(PSS_BUILD)/rx1 -o Vtb \
 	  $(PSS_SRCS) > $(PSS_BUILD)/rx1.log 2>&1 || { tail -n 30 $(PSS_BUILD)/rx1.log; $(call PSS_FAIL,test-pss-rx1); }
 
 $(PSS_BUILD)/icarus/tb.vvp: $(PSS_SRCS)

@@ -17,7 +17,7 @@ UNIT_TESTS += test-ring test-ring-min test-ring-icarus test-ring-icarus-min
 
 $(RING_BUILD)/full/Vtb_ff_ring $(RING_BUILD)/min/Vtb_ff_ring: $(RING_BUILD)/%/Vtb_ff_ring: $(RING_SRCS)
 	@mkdir -p $(RING_BUILD)/$*
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call ring_def,$*) --top-module tb_ff_ring \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) $(call ring_def,$*) --top-module tb_ff_ring \
 	  -Mdir $(RING_BUILD)/$* -o Vtb_ff_ring $(RING_SRCS) > $(RING_BUILD)/$*.verilator.log 2>&1 \
 	  || { tail -n 30 $(RING_BUILD)/$*.verilator.log; $(call RING_FAIL,test-ring-$*); }
 

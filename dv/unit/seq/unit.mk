@@ -22,7 +22,7 @@ UNIT_TESTS += test-seq test-seq-power test-seq-icarus test-seq-icarus-min test-s
 
 $(SEQUENCER_BUILD)/full/Vtb_ff_seq: $(SEQUENCER_DEPS)
 	@mkdir -p $(SEQUENCER_BUILD)/full
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_seq -I$(SEQUENCER_DIR) \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_seq -I$(SEQUENCER_DIR) \
 	  -Mdir $(SEQUENCER_BUILD)/full -o Vtb_ff_seq $(SEQUENCER_SRCS) \
 	  > $(SEQUENCER_BUILD)/full.verilator.log 2>&1 \
 	  || { tail -n 30 $(SEQUENCER_BUILD)/full.verilator.log; $(call SEQUENCER_FAIL,test-seq); }

@@ -10,7 +10,7 @@ UNIT_TESTS += test-sequences
 
 $(SEQ_BUILD)/verilator/Vtb_ff_sequences: $(SEQ_SRCS)
 	@mkdir -p $(SEQ_BUILD)/verilator
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_sequences -Mdir $(SEQ_BUILD)/verilator \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_sequences -Mdir $(SEQ_BUILD)/verilator \
 	  -o Vtb_ff_sequences $(SEQ_SRCS) > $(SEQ_BUILD)/verilator.log 2>&1 \
 	  || { tail -n 30 $(SEQ_BUILD)/verilator.log; $(call SEQ_FAIL,test-sequences); }
 

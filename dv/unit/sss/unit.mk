@@ -26,13 +26,13 @@ $(SSS_BUILD)/vectors_rx1.txt: $(SSS_PY)
 
 $(SSS_BUILD)/default/Vtb_ff_sss: $(SSS_ALL_SRCS)
 	@mkdir -p $(SSS_BUILD)/default
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ff_sss -Mdir $(SSS_BUILD)/default \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) --top-module tb_ff_sss -Mdir $(SSS_BUILD)/default \
 	  -o Vtb_ff_sss $(SSS_ALL_SRCS) > $(SSS_BUILD)/default.log 2>&1 \
 	  || { tail -n 30 $(SSS_BUILD)/default.log; $(call SSS_FAIL,test-sss); }
 
 $(SSS_BUILD)/min/Vtb_ff_sss: $(SSS_ALL_SRCS)
 	@mkdir -p $(SSS_BUILD)/min
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_sss -Mdir $(SSS_BUILD)/min \
+	$(VERILATOR) $(UNIT_SIM_FLAGS) -DFF_BUILD_MIN --top-module tb_ff_sss -Mdir $(SSS_BUILD)/min \
 	  -o Vtb_ff_sss $(SSS_ALL_SRCS) > $(SSS_BUILD)/min.log 2>&1 \
 	  || { tail -n 30 $(SSS_BUILD)/min.log; $(call SSS_FAIL,test-sss-min); }
 
