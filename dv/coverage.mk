@@ -1,7 +1,7 @@
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_DIR)/data
 COVERAGE_REPORT := $(COVERAGE_DIR)/report
-COVERAGE_RESULTS := $(COVERAGE_DIR)/results.txt
+COVERAGE_RESULTS ?= $(COVERAGE_DIR)/results.txt
 COVERAGE_POINTS := dv/coverage_points.sv
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_FLAGS := --coverage-line --coverage-user
@@ -27,7 +27,7 @@ COVERAGE_FILE = +verilator+coverage+file+$(abspath $(COVERAGE_DATA))/$$(if $$@,$
 COVERAGE_SIM_FLAGS = $(filter-out -CFLAGS -O1,$(VERILATOR_SIM_FLAGS)) -MAKEFLAGS OPT_FAST=-O1 \
   -MAKEFLAGS OPT_SLOW=-O0 $(COVERAGE_FLAGS)
 
-.PHONY: coverage
+.PHONY: coverage coverage-report test-coverage
 
 # the tests run through their own rules, with the build directory moved under $(COVERAGE_DIR)
 coverage:
@@ -37,9 +37,28 @@ coverage:
 	  VERILATOR_SIM_FLAGS='$(COVERAGE_SIM_FLAGS)' TB_SRCS='$(TB_SRCS) $(COVERAGE_POINTS)' \
 	  VERILATOR_RUN_FLAGS='$(VERILATOR_RUN_FLAGS) $(COVERAGE_FILE)' \
 	  $(COVERAGE_TESTS) || true
+	@$(MAKE) --no-print-directory coverage-report
+
+# make test in the coverage builds, so one run gives both the verdicts of make test and the
+# data of make coverage. Every Verilator build is instrumented, and only the data of the
+# coverage tests is merged.
+test-coverage:
+	@rm -rf $(COVERAGE_DATA) $(COVERAGE_REPORT)
+	@mkdir -p $(COVERAGE_DATA) $(COVERAGE_REPORT)
+	@$(MAKE) --no-print-directory VERILATOR_SIM_FLAGS='$(COVERAGE_SIM_FLAGS)' \
+	  TB_SRCS='$(TB_SRCS) $(COVERAGE_POINTS)' \
+	  VERILATOR_RUN_FLAGS='$(VERILATOR_RUN_FLAGS) $(COVERAGE_FILE)' test
+
+# merges the data of the passing coverage tests named in COVERAGE_RESULTS and checks the targets
+coverage-report:
+	@rm -rf $(COVERAGE_REPORT)
+	@mkdir -p $(COVERAGE_REPORT)
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_REPORT)/merged.dat --write-info $(COVERAGE_REPORT)/coverage.info \
 	  --annotate $(COVERAGE_REPORT)/annotated \
-	  $$(awk '$$1 == "PASS" || $$1 == "XPASS" {print "$(COVERAGE_DATA)/" $$2 ".dat"}' $(COVERAGE_RESULTS) 2>/dev/null | \
+	  $$(awk -v tests="$(COVERAGE_TESTS)" 'BEGIN { count = split(tests, names, " "); \
+	  for (i = 1; i <= count; i++) wanted[names[i]] = 1 } \
+	  ($$1 == "PASS" || $$1 == "XPASS") && ($$2 in wanted) {print "$(COVERAGE_DATA)/" $$2 ".dat"}' \
+	  $(COVERAGE_RESULTS) 2>/dev/null | \
 	  while read f; do [ -s "$$f" ] && echo "$$f"; done) > $(COVERAGE_REPORT)/merge.log 2>&1 \
 	  || echo "coverage data not merged, see $(COVERAGE_REPORT)/merge.log"
 	@$(PYTHON) scripts/coverage_report.py --data $(COVERAGE_REPORT)/merged.dat \
