@@ -3,6 +3,11 @@ MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_SCRIPT := scripts/mutants.py
 MUTANT_BASELINE ?= $(abspath $(MUTANT_BUILD))/baseline.txt
 MUTANT_TIMEOUT ?= 900
+MUTANT_JOBS ?= 1
+# MUTANT_FLAGS=coverage builds the copies with the flags of the coverage builds, which CI
+# uses for make test, so ccache holds the objects of the tree already. An instrumented copy
+# writes its data beside its verdict.
+MUTANT_SIM_FLAGS = $(if $(filter coverage,$(MUTANT_FLAGS)),$(COVERAGE_SIM_FLAGS),$(VERILATOR_SIM_FLAGS))
 MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1}' $(MUTANT_TABLE) 2>/dev/null)
 MUTANT_TESTS := $(sort $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$7}' $(MUTANT_TABLE) 2>/dev/null))
 MUTANT_TEST = $(shell awk -F'\t' '$$1 == "$(1)" {print $$7}' $(MUTANT_TABLE))
@@ -13,7 +18,7 @@ MUTANT_TEST = $(shell awk -F'\t' '$$1 == "$(1)" {print $$7}' $(MUTANT_TABLE))
 # first, with their results kept apart from make test. CI points MUTANT_BASELINE at the
 # results of its own make test instead, which ran the same tests on the same tree.
 mutants: $(if $(filter $(RESULTS),$(MUTANT_BASELINE)),,mutants-baseline)
-	@$(MAKE) -k --no-print-directory $(addprefix mutant-,$(MUTANT_IDS)) || true
+	@$(MAKE) -k -j$(MUTANT_JOBS) --no-print-directory $(addprefix mutant-,$(MUTANT_IDS)) || true
 	@$(PYTHON) $(MUTANT_SCRIPT) summary --table $(MUTANT_TABLE) --build $(MUTANT_BUILD) \
 	  --baseline $(MUTANT_BASELINE)
 
@@ -30,13 +35,20 @@ mutants-record:
 
 # The test runs on the copy through the judge, which stands in for the test
 # runner and records how the test ended. A build error leaves no verdict, and
-# the summary prints one line per row.
+# the summary prints one line per row. The copy is built in a work folder that
+# holds it as rtl/ beside links to the tree, so the generated sources name the
+# same paths as those of the tree and ccache reuses every object the fault leaves
+# unchanged.
+MUTANT_LINKS := Makefile dv scripts syn doc include
+
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
-	@rm -rf $(MUTANT_BUILD)/$* && mkdir -p $(MUTANT_BUILD)/$*
-	@$(PYTHON) $(MUTANT_SCRIPT) apply $* $(MUTANT_BUILD)/$*/rtl --table $(MUTANT_TABLE) \
+	@rm -rf $(MUTANT_BUILD)/$* && mkdir -p $(MUTANT_BUILD)/$*/work
+	@$(PYTHON) $(MUTANT_SCRIPT) apply $* $(MUTANT_BUILD)/$*/work/rtl --table $(MUTANT_TABLE) \
 	  --rtl $(RTL_DIR) > $(MUTANT_BUILD)/$*/apply.log 2>&1 || cat $(MUTANT_BUILD)/$*/apply.log
-	@test ! -d $(MUTANT_BUILD)/$*/rtl || $(MAKE) --no-print-directory \
-	  RTL_DIR=$(MUTANT_BUILD)/$*/rtl BUILD=$(MUTANT_BUILD)/$*/build \
+	@for entry in $(MUTANT_LINKS); do ln -s $(abspath .)/$$entry $(MUTANT_BUILD)/$*/work/$$entry; done
+	@test ! -d $(MUTANT_BUILD)/$*/work/rtl || $(MAKE) -C $(MUTANT_BUILD)/$*/work --no-print-directory \
+	  PYTHON=$(PYTHON) BUILD=build VERILATOR_SIM_FLAGS='$(MUTANT_SIM_FLAGS)' \
+	  VERILATOR_RUN_FLAGS='$(VERILATOR_RUN_FLAGS) +verilator+coverage+file+$(abspath $(MUTANT_BUILD))/$*/coverage.dat' \
 	  RUN_TEST="$(PYTHON) $(abspath $(MUTANT_SCRIPT)) judge --out $(abspath $(MUTANT_BUILD))/$*/verdict --timeout $(MUTANT_TIMEOUT)" \
 	  $(call MUTANT_TEST,$*) > $(MUTANT_BUILD)/$*/make.log 2>&1 || true
 

@@ -466,7 +466,7 @@ def verdict_of(build, row):
         with open(path) as handle:
             fields = handle.read().split(None, 1)
         return fields[1].strip() if len(fields) == 2 else "unparsed verdict"
-    if os.path.isdir(os.path.join(build, row["id"], "rtl")):
+    if os.path.isdir(os.path.join(build, row["id"], "work", "rtl")):
         return "build error"
     if os.path.exists(os.path.join(build, row["id"], "apply.log")):
         return "line is gone"
