@@ -34,7 +34,7 @@ coverage:
 	@rm -rf $(COVERAGE_DATA) $(COVERAGE_REPORT) $(COVERAGE_RESULTS)
 	@mkdir -p $(COVERAGE_DATA) $(COVERAGE_REPORT)
 	@$(MAKE) -k -j$(COVERAGE_JOBS) --no-print-directory BUILD=$(COVERAGE_DIR) \
-	  VERILATOR_SIM_FLAGS='$(COVERAGE_SIM_FLAGS)' TB_SRCS='$(TB_SRCS) $(COVERAGE_POINTS)' \
+	  VERILATOR_SIM_FLAGS='$(COVERAGE_SIM_FLAGS)' TB_BIND_SRCS='$(TB_BIND_SRCS) $(COVERAGE_POINTS)' \
 	  VERILATOR_RUN_FLAGS='$(VERILATOR_RUN_FLAGS) $(COVERAGE_FILE)' \
 	  $(COVERAGE_TESTS) || true
 	@$(MAKE) --no-print-directory coverage-report
@@ -46,7 +46,7 @@ test-coverage:
 	@rm -rf $(COVERAGE_DATA) $(COVERAGE_REPORT)
 	@mkdir -p $(COVERAGE_DATA) $(COVERAGE_REPORT)
 	@$(MAKE) --no-print-directory VERILATOR_SIM_FLAGS='$(COVERAGE_SIM_FLAGS)' \
-	  TB_SRCS='$(TB_SRCS) $(COVERAGE_POINTS)' \
+	  TB_BIND_SRCS='$(TB_BIND_SRCS) $(COVERAGE_POINTS)' \
 	  VERILATOR_RUN_FLAGS='$(VERILATOR_RUN_FLAGS) $(COVERAGE_FILE)' test
 
 # merges the data of the passing coverage tests named in COVERAGE_RESULTS and checks the targets
