@@ -53,9 +53,12 @@ results-reset:
 	@mkdir -p $(BUILD)
 	@rm -f $(RESULTS)
 
+# the longest runs start first, so that none of them is left to end the run alone
+TEST_FIRST := test-seq-power top_search_iverilog
+
 # a recipe that fails before its test runs (a build error) fails the target too
 test: results-reset
-	@$(MAKE) -k -j$(TEST_JOBS) --no-print-directory unit-tests top-tests; status=$$?; \
+	@$(MAKE) -k -j$(TEST_JOBS) --no-print-directory $(TEST_FIRST) top-tests unit-tests; status=$$?; \
 	  pass=$$(grep -c '^PASS' $(RESULTS) 2>/dev/null); \
 	  fail=$$(grep -c '^FAIL' $(RESULTS) 2>/dev/null); \
 	  xfail=$$(grep -c '^XFAIL' $(RESULTS) 2>/dev/null); \
