@@ -550,12 +550,38 @@ Mutants
 
 ``dv/mutants.tsv`` holds 30 one-line faults, deliberate test bugs that are never applied to the tree. ``scripts/mutants.py`` drew the lines with ``shuf`` across the units, each unit with a fixed share and half of them in control logic, and picked each fault from a fixed list of operators. ``make mutants`` first runs every named test on the unchanged RTL, then applies each row to a copy of ``rtl/`` and runs its test there. A fault is killed when the test fails by a check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is no kill. ``make mutant-proofs`` runs the eqy proofs of ``dv/mutants/``.
 
-In the last run of ``make mutants`` (27.9 minutes with one job) 24 rows were killed, 5 survived and m05 stood waived. Of the survivors, m30 was then killed by the ``power_up`` case of ``test-cand``, and m22 and m28 were proved equivalent with eqy. m18 is waived as equivalent but not provable with eqy, for the reason given in its row. m15 (a tracking timing difference of exactly zero in ``ff_seq_track``) survives ``test-seq`` and has no test yet.
+Each copy is built in a work folder of its own, which holds the copy as ``rtl/`` and links to the rest of the tree. The generated C++ then names the same source paths as a build of the tree, and ccache serves every object that the fault leaves unchanged. Only the make target of the row's test is built. The variables below change how the target runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Variable
+     - Default
+     - Effect
+   * - ``MUTANT_JOBS``
+     - 1
+     - copies built and run at once
+   * - ``MUTANT_FLAGS``
+     - empty
+     - ``coverage`` builds the copies with the flags of the coverage builds, as CI does, to reuse the objects of its ``make test``
+   * - ``MUTANT_BASELINE``
+     - ``build/mutants/baseline.txt``
+     - results of the unchanged tests. Pointed at the results of ``make test``, it takes them instead of running the named tests again.
+   * - ``MUTANT_TIMEOUT``
+     - 900
+     - wall-clock limit of one test in seconds
+
+In the last run, the mutants step of ``.ci/run`` on two cores, 26 rows were killed, m05 and m18 survived as waived, and m22 and m28 survived as equivalent and were proved so by ``make mutant-proofs``. m05 and m18 are the two waivers allowed, both equivalent but not provable with eqy, for the reasons given in their rows. The rows took 9.9 minutes with two jobs and the proofs 4.6 minutes.
+
+In m15 a distance of exactly zero between the first expectation of a tracked cell and the setup bound (microarchitecture specification, Sequencer, Tracking schedule) goes through the restoring division instead of straight to period 0. ``test-seq`` has two cases at that boundary. The first holds the timebase while the cell is set up, so the distance is exactly zero, and checks that period 0 is chosen. m15 survives it. The second runs the timebase at two input samples per cycle and finds by bisection over HALF_FRAME the smallest value whose first period is period 0, which puts the expectation exactly on the bound, from four points of a ring block. With m15 one of these jobs completed with its only window skipped as late (SKIPPED 1), which a correct schedule never does at that bound, and ``test-seq`` failed on the counts of the completion record.
 
 Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL together with the cover points above. It builds both top-level testbenches again under ``build/coverage`` with ``--coverage-line`` and ``--coverage-user``, and runs every top-level test that runs in Verilator with the case files and plusargs of ``make test``. It also runs the unit tests listed in ``dv/coverage.mk``, each of which reaches code that no top-level test reaches. The data of the passing tests is merged with ``verilator_coverage``, and ``build/coverage/report`` receives the summary, the merged data, an lcov file, annotated sources and the list of uncovered lines and arms.
+
+The same data can come from ``make test``. ``make test-coverage`` runs ``make test`` with every Verilator testbench built for coverage and every Verilator test writing its data to ``build/coverage/data``. ``make coverage-report`` then merges the data of the tests that ``make coverage`` runs, taking their verdicts from the results file named by ``COVERAGE_RESULTS``, and applies the same checks. CI runs the two in that order (see Continuous integration).
 
 The target fails when a test fails or writes no coverage data, when line or branch coverage is below 90%, when a module with procedural code has no coverage point, when an exclusion is malformed or covers no point, when code excluded as unreachable or elaboration-only was hit, or when a cover point is not hit.
 
@@ -622,7 +648,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` used two jobs on a shared machine and took 25.3 minutes. It measured the RTL with the PSS search and the candidate manager at the top level, with ``test-pss`` and ``test-cand`` among its unit tests, before the demodulator changes of the last runs above. Every test it ran passed apart from the listed known failure.
+The last coverage data came from the test step of ``.ci/run`` on two cores (``make test-coverage``, then ``make coverage-report``), on the RTL of the runs above with the search path at the top level. All 111 tests of ``make test`` passed, and all 49 coverage tests wrote data.
 
 .. list-table::
    :header-rows: 1
@@ -634,18 +660,18 @@ The last run of ``make coverage`` used two jobs on a shared machine and took 25.
      - Make target
    * - line coverage
      - 90%
-     - 98.9%
-     - ``make coverage``
+     - 98.9% (7,004 of 7,079)
+     - ``make coverage-report``
    * - branch coverage
      - 90%
-     - 96.9%
-     - ``make coverage``
+     - 96.9% (2,640 of 2,724)
+     - ``make coverage-report``
    * - cover points
      - every point of the test plan
-     - all but two
-     - ``make coverage``
+     - all but one
+     - ``make coverage-report``
 
-The target failed on two cover points, those of initial and neighbour jobs completing as unsupported, a status that these jobs no longer get. They were replaced by the cover point of a neighbour job with WINDOW_LENGTH zero, which no test reaches yet, and ``make coverage`` has not been run again since. The table of the lowest files below is from an earlier run, before the search path was at the top level.
+The target failed on ``c_malformed_window_length``, a neighbour job with WINDOW_LENGTH zero, which no test reaches yet. Every other cover point was hit.
 
 .. list-table:: Lowest files
    :header-rows: 1
@@ -663,6 +689,10 @@ The target failed on two cover points, those of initial and neighbour jobs compl
      - 90.7%
      - 91.7%
      - a zero denominator and a saturated metric
+   * - ``ff_meas.sv``
+     - 92.9%
+     - 86.6%
+     - the case arms of ``wrap_residue``, which end in a return, and the saturated SSB count
    * - ``ff_ingress_scale.sv``
      - 94.3%
      - 86.7%
@@ -676,7 +706,7 @@ The target failed on two cover points, those of initial and neighbour jobs compl
      - 86.2%
      - the saturation arms, which end in a return
 
-Of the 49 missed lines and 39 missed arms, 30 lines and 24 arms belong to arms that end in a return. The counts around each of them show that it ran, except that for each pair of saturation arms only one of the two is known to have run. The others are real gaps.
+Of the 75 missed lines and 84 missed arms, 44 lines and 39 arms belong to arms that end in a return. The gaps below were read from the annotated sources of an earlier run and were not read again for this one, so their line numbers can be behind the RTL.
 
 .. list-table:: Gaps
    :header-rows: 1
@@ -720,3 +750,71 @@ Of the 49 missed lines and 39 missed arms, 30 lines and 24 arms belong to arms t
      - an SSS result held because the DMRS detector is not ready, from an SSS unit case with the result ready withheld
 
 In the ring's own sample count, which includes the ingress delay, the late SSB of ``top_latency_15k`` and ``top_latency_30k`` ends in the first quarter of the next block. Only the 120 and 240 kHz latency tests end an SSB in the last quarter.
+
+Continuous integration
+----------------------
+
+``.ci/run`` checks a clean clone with an empty HOME. It looks for every tool it uses, installs gcc and ccache with apt-get when they are missing, creates a Python environment in ``build/venv`` from ``dv/requirements.txt``, and then runs the steps below in order, each with ``CI_JOBS`` jobs (2 by default). A missing tool fails the run before the first step. Every step prints its verdict and wall time, and the last line reads ``N passed, N failed`` over the six steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Step
+     - Make goals
+     - Checks
+   * - lint
+     - ``lint``
+     - Verilator and slang on both builds
+   * - elab
+     - ``elab``
+     - Yosys elaboration of both builds
+   * - test
+     - ``test-coverage``
+     - ``make test``, in the coverage builds
+   * - coverage
+     - ``coverage-report``
+     - the targets of ``make coverage``, from the data of the test step
+   * - formal
+     - ``formal``
+     - every proof and assertion testbench
+   * - mutants
+     - ``mutants mutant-proofs``
+     - every row of the mutant table and the eqy proofs, with the results of the test step as baseline
+
+The test step is ``make test`` with the build flags, sources and plusargs that ``make coverage`` adds (``make test-coverage``). Its verdicts are those of ``make test``, because the same tests run on the same case files, plusargs and known failures, and only the builds carry the coverage counters and the cover points. Every Verilator test writes its data to ``build/coverage/data``. The coverage step merges the data of exactly the tests that ``make coverage`` runs, so its figures are those of ``make coverage``. ``make test`` and ``make coverage`` remain targets of their own.
+
+Every C++ compile of a Verilator build goes through ccache when it is installed. CI keeps the cache in ``build/ccache``, so a run starts with an empty cache. The mutant copies are built with the flags of the test step, and each rebuilds only the objects that its fault changes. Unit testbenches compile their C++ at -O0, because at -O1 gcc takes minutes on models that most unit tests run for only seconds. Built by hand with the coverage flags, the testbench of ``make test-seq`` took 303 s to build at -O1 and 76 s at -O0, and ``test-seq`` ran for 11 s and 31 s. The top-level testbench keeps -O1, because its tests run longer. ``make test`` starts ``test-seq-power`` and ``top_search_iverilog`` first, because they run for minutes and would otherwise be left to end the run alone.
+
+The times below were measured with ``taskset -c 0,1 .ci/run`` on clean clones, with an empty HOME, on a machine shared with other work, so they are upper bounds. Lint, elab, test and coverage are from the last run. That run was stopped during formal, and formal and mutants are from the run before it, which differed only in the order of the test runs, in the Icarus sources of the cover points and in lint and elab running one build at a time. Before these changes, ``make test`` took about 15.7 minutes, ``make coverage`` 25.3 minutes with two jobs and ``make mutants`` 27.9 minutes with one job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Step
+     - Wall time
+     - Notes
+   * - lint
+     - 0.3 min
+     -
+   * - elab
+     - 3.7 min
+     - 5.8 min with the two builds one after the other
+   * - test
+     - 26.7 min
+     - 111 tests. The two top-level coverage builds take about 5 minutes together.
+   * - coverage
+     - 0.1 min
+     - merge and report only
+   * - formal
+     - 12.0 min
+     - the ring, slot-count and result proofs take 4 to 5 minutes each
+   * - mutants
+     - 14.5 min
+     - 9.9 min for the 30 rows with two jobs, 4.6 min for the two eqy proofs
+   * - total
+     - about 57 min
+     - against the half hour aimed at
+
+The half hour is not reached. The test step alone takes most of it, because its Verilator and Icarus builds and runs keep both cores busy for the whole step, and no test, row or cover point was dropped to shorten it.
