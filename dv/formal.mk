@@ -9,17 +9,18 @@ FORMAL_SIM_FLAGS := $(VERILATOR_SIM_FLAGS)
 FORMAL_RING_SRC := $(abspath $(FORMAL_BUILD))/ring_src
 
 # proof name, sby file, task
+# the longest proofs come first, so that they do not start last in a parallel run
 FORMAL_PROOF_TABLE := \
+  ring:ring/ff_ring.sby: \
+  slots-counts:slots/ff_seq_slots.sby:counts \
+  results:results/ff_dma_results.sby: \
+  axi:axi/ff_axi_mgr.sby: \
+  slots-order:slots/ff_seq_slots.sby:order \
+  slots-kill:slots/ff_seq_slots.sby:kill \
   fifo-depth2:fifo/ff_fifo.sby:depth2 \
   fifo-depth3:fifo/ff_fifo.sby:depth3 \
   fifo-depth4:fifo/ff_fifo.sby:depth4 \
-  skid:skid/ff_skid.sby: \
-  slots-order:slots/ff_seq_slots.sby:order \
-  slots-counts:slots/ff_seq_slots.sby:counts \
-  slots-kill:slots/ff_seq_slots.sby:kill \
-  results:results/ff_dma_results.sby: \
-  axi:axi/ff_axi_mgr.sby: \
-  ring:ring/ff_ring.sby:
+  skid:skid/ff_skid.sby:
 
 FORMAL_PROOFS := $(foreach p,$(FORMAL_PROOF_TABLE),formal-$(word 1,$(subst :, ,$(p))))
 FORMAL_SIMS := fifo skid slots results axi ring
