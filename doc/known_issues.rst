@@ -10,11 +10,11 @@ Failing tests
 Checks outside CI
 -----------------
 
-- CI runs ``make lint``, ``make elab``, ``make test`` and ``make formal``. ``make coverage`` and ``make mutants`` are run by their own targets and not by CI, because with them the flow took about 94 minutes on a shared 8-core machine with two jobs, against the half hour aimed at.
-- ``make mutants``: of the 30 rows, m15 (a tracking timing difference of exactly zero in ``ff_seq_track``) survives ``test-seq`` and has no test yet. m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``).
-- ``make coverage`` reaches 98.9% of lines and 96.9% of branches. Two malformed reasons of neighbour jobs (WINDOW_LENGTH zero, and a window past the burst period) are reached by no test, so their cover points are not hit.
-- ``make test`` took 15.7 minutes with two jobs on a shared machine, above the ten minutes aimed at. Most of the time goes to the Verilator builds of the unit testbenches and of the three top-level builds.
-- The initial-search tests at every numerology, review cases 3, 5, R2 and R4 at the top level, the drift test and the power tests need whole burst periods and run in ``make top-long`` (about 12 minutes), not in ``make test``. ``make test`` runs neighbour, dominance, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
+- CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants. On two cores of a shared machine it took about 57 minutes, against the half hour aimed at. The test step alone took 27 minutes there.
+- ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
+- ``make coverage`` reached 98.9% of lines and 96.9% of branches before ``top_malformed_window`` was added, which is the only test that reaches the cover point of a neighbour job with WINDOW_LENGTH zero.
+- ``make test`` took 15.7 minutes with two jobs on a shared machine before the unit testbenches were compiled at -O0 and ccache was put in front of the builds, above the ten minutes aimed at. It has not been timed alone since. Most of the time goes to the Verilator builds of the unit testbenches and of the three top-level builds.
+- The initial-search tests at every numerology, review cases 3, 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - ``make synth`` stops on the whole block, because ``ff_fine_sync_power`` holds its span powers (128 × 34 bits) in a register array outside a RAM wrapper, above the 4,096 bits the flow accepts. The array must move into eight ``ff_ram_1r1w`` banks. So the whole block has no cell count, area or slack yet. The PSS search and the candidate manager meet the clock at the slow corner on their own, and the DMRS, SSS, demodulator and DMA units were not synthesized in this round.
 - Small arrays below 4,096 bits are built from flops by the RAM wrappers, and they dominate the area (the PSS search's spectrum banks take about 1,500 µm² each against 234 µm² for a ``fakeregfile_64x64``).
 

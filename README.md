@@ -37,7 +37,7 @@ The tools are Verilator 5.052, Icarus Verilog 13, slang, Yosys 0.69 with read_sl
 .ci/run
 ```
 
-runs the CI flow on a clean clone: it installs the Python packages into `build/venv`, then runs `make lint`, `make elab`, `make test` and `make formal`, and ends with a line of the form `N passed, N failed`. The targets can also be run one by one:
+runs the CI flow on a clean clone: it installs gcc and ccache when they are missing and the Python packages into `build/venv`, then runs lint, elab, the tests in the coverage builds (`make test-coverage`), the coverage report of that run (`make coverage-report`), formal and the mutants, and ends with a line of the form `N passed, N failed`. The targets can also be run one by one:
 
 | Target | What it does |
 | --- | --- |
@@ -48,6 +48,8 @@ runs the CI flow on a clean clone: it installs the Python packages into `build/v
 | `make top-long` | top-level tests over whole burst periods: initial search at every numerology, drift, power |
 | `make latency` | the four latency tests, with the worst record latency per numerology |
 | `make coverage` | line, branch and cover-point coverage of the top-level and unit tests |
+| `make test-coverage` | `make test` in the coverage builds, writing the coverage data of every test |
+| `make coverage-report` | the coverage report from the data of the last `make test-coverage` |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each run against its test on a copy of the RTL |
 | `make perf` | the quantization loss, N_ID accuracy, residual CFO, FFT window placement and RTL bit-exactness measurements (about an hour) |
 | `make synth` | synthesis with the OpenROAD flow on ASAP7 and timing at both corners |
