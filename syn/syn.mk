@@ -25,7 +25,7 @@ GATE_CELLS = $(filter-out %/dff.v,$(wildcard $(FLOW_HOME)/platforms/asap7/verilo
 GATE_MACROS := $(sort $(wildcard $(RTL_DIR)/macros/*.sv))
 GATE_NETLIST ?= $(SYN_BUILD)/ff_$*/results/asap7/ff_$*/base/1_2_yosys.v
 
-.PHONY: synth sta pnr
+.PHONY: synth synth-units sta pnr
 
 SYN_REPORT = $(PYTHON) scripts/syn_report.py
 
@@ -60,6 +60,13 @@ synth:
 
 synth-%:
 	$(call SYN_RUN,ff_$*,$(SYN_BUILD)/ff_$*)
+
+# The units of the top level one by one. ABC maps the kept units of a run in
+# turn, so the whole block in one run spends hours in mapping, while separate
+# unit runs can share the machine (make -j2 -k synth-units).
+SYN_UNITS := $(filter-out cordic,$(PNR_UNITS))
+
+synth-units: $(addprefix synth-,$(SYN_UNITS))
 
 sta:
 	$(call SYN_TIME,ff_cell_search,$(SYN_BUILD)/ff_cell_search)
