@@ -90,6 +90,8 @@ Targets
      - synthesizes ``ff_cell_search``, times the netlist and writes the report. It fails on an error of the flow, a lost clock gate, negative setup slack, or a line of the statistics or timing records that the report script cannot parse.
    * - ``make synth-UNIT``
      - the same for the module ``ff_UNIT`` alone (for example ``synth-pss_search``), with the module's own submodules kept
+   * - ``make synth-units``
+     - runs ``synth-UNIT`` for every unit of the top level. The runs are independent, so ``make -j2 -k synth-units`` runs two at a time and finishes the others when one fails.
    * - ``make sta``, ``make sta-UNIT``
      - times a netlist already synthesized and writes its report again, for example after a change of the constraints
    * - ``make pnr``
@@ -122,10 +124,12 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` does not complete yet. The block elaborates and passes the coarse passes of Yosys in about 50 minutes with a peak of 2.6 GB, which fits the machine, but the flow then refuses ``ff_fine_sync_power``. Its span energies (``lag_span_q``, 128 by 34 bits, 4,352 bits) are a register array above the 4,096-bit limit outside a RAM wrapper. The canonicalization step now stops on such an array in the first minutes of a run. Until the array moves behind ``ff_ram_1r1w``, the whole block has no cell count, area or slack from this flow, and the units below are the only ones synthesized from this tree.
+``make synth`` has not been run to the end. The block passes the canonicalization step, so no register array above 4,096 bits is left outside a RAM wrapper. That run was stopped after 36 minutes in the coarse optimization of Yosys, with a peak of 2.5 GB. A whole-block run cannot finish in a working session, because ABC maps the kept units one after another and takes most of the time of every unit run (1,760 s of CPU time for the FFT engine, 1,595 s for the demodulator and 1,036 s for the ingress). Added to about 50 minutes of coarse passes, the whole block would need several hours. It therefore has no cell count, area or slack, and the units are measured one at a time with ``make synth-units``. In that form the logic of the top level itself is not timed, and a path from one unit to another is timed only against the port budgets of the constraints.
 
 Units
 ~~~~~
+
+A unit run uses the default parameters of the module, which are those the top level passes.
 
 .. list-table:: Synthesis of single units (``make synth-UNIT``)
    :header-rows: 1
@@ -137,6 +141,36 @@ Units
      - Macro area (µm²)
      - Setup slack (ps)
      - Hold slack (ps)
+   * - ``ff_stream_in``
+     - 844
+     - 136.8
+     - 0
+     - 1,583.0
+     - 51.3
+   * - ``ff_csr``
+     - 12,951
+     - 1,690.6
+     - 0
+     - 1,214.6
+     - 34.5
+   * - ``ff_ingress``
+     - 218,573
+     - 29,224.2
+     - 0
+     - 887.8
+     - 19.8
+   * - ``ff_ring``
+     - 32,979
+     - 11,059.6
+     - 6,879.7
+     - 459.4
+     - 16.3
+   * - ``ff_fft``
+     - 370,354
+     - 50,013.0
+     - 0
+     - 966.9
+     - 29.8
    * - ``ff_pss_search``
      - 222,133
      - 32,088.4
@@ -149,26 +183,111 @@ Units
      - 0
      - 732.3
      - 34.5
+   * - ``ff_demod``
+     - 217,390
+     - 27,021.0
+     - 0
+     - 752.3
+     - 5.9
+   * - ``ff_rebuf``
+     - 4,567
+     - 9,040.4
+     - 8,260.0
+     - 1,873.1
+     - 10.1
+   * - ``ff_sss``
+     - 99,172
+     - 12,865.3
+     - 0
+     - 845.4
+     - 51.6
 
-No setup path fails in these units. The worst setup path of the PSS search runs from the FFT output beat (``fft_out_beat_i``) into the squares of ``ff_pss_lag``, and that of the candidate manager from ``period_i`` into the block phase of ``ff_cand_lag``.
+.. list-table:: RAM macros of single units (``make synth-UNIT``)
+   :header-rows: 1
+   :widths: 22 30 16 16
+
+   * - Module
+     - Macro
+     - Count
+     - Area (µm²)
+   * - ``ff_ring``
+     - ``fakeram7_256x32``
+     - 20
+     - 6,879.7
+   * - ``ff_rebuf``
+     - ``fakeram7_256x256``
+     - 3
+     - 8,260.0
+
+.. list-table:: Worst setup path of each unit (``make synth-UNIT``)
+   :header-rows: 1
+   :widths: 16 14 12 29 29
+
+   * - Module
+     - Group
+     - Slack (ps)
+     - Start point
+     - End point
+   * - ``ff_stream_in``
+     - ``outputs``
+     - 1,583.0
+     - ``rst_ni``
+     - ``s_axis_rsp_o``
+   * - ``ff_csr``
+     - ``outputs``
+     - 1,214.6
+     - ``ssb_index_i[0]``
+     - ``ssb_offset_o[0]``
+   * - ``ff_ingress``
+     - ``u_nco``
+     - 887.8
+     - ``job_i[25]``
+     - ``u_nco/phase_low_q[14]$_DFF_P_/D``
+   * - ``ff_ring``
+     - ``u_windows``
+     - 459.4
+     - ``win_open_i[40]``
+     - ``u_windows/bad_q[0]$_DFFE_PN0P_/D``
+   * - ``ff_fft``
+     - ``ff_fft``
+     - 966.9
+     - ``g_stage[0].u_stage.g_twiddle.u_twiddle.g_lane[7].g_mult.twiddle_q[5]$_DFF_P_/Q``
+     - ``g_stage[0].u_stage.g_twiddle.u_twiddle.g_lane[7].g_mult.rr_q[31]$_DFF_P_/D``
+   * - ``ff_demod``
+     - ``u_extract``
+     - 752.3
+     - ``u_extract/shift3_q[1]$_DFF_P_/Q``
+     - ``u_extract/r_im_q[0][12]$_SDFF_PP0_/D``
+   * - ``ff_rebuf``
+     - ``ff_rebuf``
+     - 1,873.1
+     - ``wr_valid_i``
+     - ``g_buffer[0].u_ram.g_macros.g_row[0].g_col[0].g_256x256.u_macro/addr_in[7]``
+   * - ``ff_sss``
+     - ``u_prod``
+     - 845.4
+     - ``u_prod/cur_pair_q[1]$_DFFE_PN0P_/QN``
+     - ``u_prod/prod_q[0][31]$_DFF_P_/D``
+
+No setup path fails in the units measured. The figures of the PSS search and the candidate manager are from earlier runs of their targets, which were not repeated in this round. The worst setup path of the PSS search runs from the FFT output beat (``fft_out_beat_i``) into the squares of ``ff_pss_lag``, and that of the candidate manager from ``period_i`` into the block phase of ``ff_cand_lag``. The least slack of the units measured here is that of the window bookkeeping of the capture ring (``ff_ring_windows``), from the window-open port to the flags of bad windows.
 
 Area
 ~~~~
 
-Small arrays in flops take most of the area. ``ff_ram_1r1w`` builds every array of at most 4,096 bits from flops. In ``ff_pss_search`` the eight spectrum banks (``g_spectrum``, 64 by 32 bits each) hold 16,640 of the unit's flops, and with their write enables and read multiplexers they make up most of the 12,141.6 µm² of its top level, about 1,500 µm² per bank. A ``fakeregfile_64x64`` macro holds the same bank in a footprint of 234 µm². The FFT engine has 16 banks of the same shape in its input and output frame buffers.
+Small arrays in flops take most of the area. ``ff_ram_1r1w`` builds every array of at most 4,096 bits from flops. In ``ff_pss_search`` the eight spectrum banks (``g_spectrum``, 64 by 32 bits each) hold 16,640 of the unit's flops, and with their write enables and read multiplexers they make up most of the 12,141.6 µm² of its top level, about 1,500 µm² per bank. A ``fakeregfile_64x64`` macro holds the same bank in a footprint of 234 µm². The FFT engine has 16 banks of the same shape, eight in its input frame buffer (``ff_fft_in``, 13,195.8 µm²) and eight in its output frame buffer (``ff_fft_out``, 13,315.4 µm²).
 
-The wrapper should choose by footprint rather than by a fixed bit count. A macro should be taken when its area is below that of the flop array, which for ``ff_ram_1r1w`` is the case from about 512 bits (a ``fakeregfile_32x46`` holds 1,472 bits in 102 µm²). From the figures above, moving the eight spectrum banks and the 16 FFT frame buffer banks to ``fakeregfile_64x64`` would save an estimated 10,000 µm² in the PSS search and 20,000 µm² in the FFT engine. The FFT figure assumes that its banks cost what the spectrum banks cost, since the FFT engine has not been synthesized from this tree. The macros keep the wrapper's read timing, so no unit changes. The cost is 24 more macros to place, each with its halo, and the macro read path (clock to output of the register file) must be timed against the unit logic behind it.
+The wrapper should choose by footprint rather than by a fixed bit count. A macro should be taken when its area is below that of the flop array, which for ``ff_ram_1r1w`` is the case from about 512 bits (a ``fakeregfile_32x46`` holds 1,472 bits in 102 µm²). From the figures above, moving the eight spectrum banks and the 16 FFT frame buffer banks to ``fakeregfile_64x64`` would save an estimated 10,000 µm² in the PSS search and 20,000 µm² in the FFT engine. The macros keep the wrapper's read timing, so no unit changes. The cost is 24 more macros to place, each with its halo, and the macro read path (clock to output of the register file) must be timed against the unit logic behind it.
 
 The candidate list (``ff_cand_list``, 75,171 cells) holds its sorted entries as one wide register that every operation rewrites, and the check pass of Yosys takes about three minutes on it.
 
 Layout
 ------
 
-The whole block is far past 40,000 cells, the size to which a layout run is held here, so ``make pnr`` lays it out unit by unit from the same configuration and constraints. ``pnr-UNIT`` refuses a unit above 40,000 cells after synthesis. Of the units measured, the PSS search and the candidate manager are both above that size, so they must be split further (each of their kept submodules can be the top of a layout run) or shrink first, for example through the macro change above. The reduced build (define ``FF_BUILD_MIN``), which drops the second antenna, FR2 and tracking, runs through the same configuration with ``FF_FLIST=rtl/ff_cell_search_min.f`` on the make command line, and its units have not been measured yet.
+The whole block is far past 40,000 cells, the size to which a layout run is held here, so ``make pnr`` lays it out unit by unit from the same configuration and constraints. ``pnr-UNIT`` refuses a unit above 40,000 cells after synthesis. Of the units measured, the stream interface, the register file, the capture ring and the RE buffer are below that size. The ingress, the FFT engine, the PSS search, the candidate manager, the demodulator and the SSS detector are above it, so they must be split further (each of their kept submodules can be the top of a layout run) or shrink first, for example through the macro change above. The reduced build (define ``FF_BUILD_MIN``), which drops the second antenna, FR2 and tracking, runs through the same configuration with ``FF_FLIST=rtl/ff_cell_search_min.f`` on the make command line, and its units have not been measured yet.
 
 Not run
 -------
 
-- ``make synth`` to completion, because of the register array in ``ff_fine_sync_power`` described above.
-- ``make synth-UNIT`` for the units of the top level other than those in the table. A unit run takes 15 minutes or more on a shared machine, and the whole block is meant to be measured by ``make synth``.
+- ``make synth`` and ``make sta`` to completion, for the reason given under the whole block above.
+- ``make synth-seq``, ``make synth-dmrs``, ``make synth-meas`` and ``make synth-dma``, which were still running or queued when these figures were taken. A unit run takes from under a minute to about an hour on a shared machine.
 - ``make pnr`` and ``make gate-UNIT``. No layout has been run, and no synthesized netlist has been simulated. The three gate-level testbenches (``dv/gate``) pass against the RTL in Icarus.
