@@ -422,6 +422,10 @@ module ff_dmrs #(
   logic [4:0] drift_shift;
   logic cordic_valid;
   logic cordic_vector;
+  logic signed [CordicInW-1:0] vector_x;
+  logic signed [CordicInW-1:0] vector_y;
+  logic signed [CordicInW-1:0] vector_x_q;
+  logic signed [CordicInW-1:0] vector_y_q;
   logic signed [CordicInW-1:0] cordic_x;
   logic signed [CordicInW-1:0] cordic_y;
   ff_pkg::ff_phase_t cordic_phase;
@@ -460,9 +464,19 @@ module ff_dmrs #(
       || (state_q == StRotate && wait_q < 5'd2)) && !kill_cand;
   assign cordic_tag_in = wait_q[0];
   assign cordic_vector = state_q == StVector;
-  assign cordic_x      = (state_q == StVector) ? CordicInW'(drift_re >>> drift_shift)
-      : CordicInW'(RotUnit);
-  assign cordic_y = (state_q == StVector) ? CordicInW'(drift_im >>> drift_shift) : '0;
+  assign vector_x = CordicInW'(drift_re >>> drift_shift);
+  assign vector_y = CordicInW'(drift_im >>> drift_shift);
+
+  // The drift and the best hypothesis settle before the ratio state, which
+  // always precedes the vector state, so the vector input is registered a cycle
+  // early to take the hypothesis mux and the width search off the CORDIC path.
+  always_ff @(posedge clk_i) begin
+    vector_x_q <= vector_x;
+    vector_y_q <= vector_y;
+  end
+
+  assign cordic_x = (state_q == StVector) ? vector_x_q : CordicInW'(RotUnit);
+  assign cordic_y = (state_q == StVector) ? vector_y_q : '0;
   assign cordic_phase = (wait_q == '0) ? ff_pkg::ff_phase_t'($signed(angle_q) >>> 1) : angle_q;
 
   ff_cordic #(
@@ -813,5 +827,10 @@ module ff_dmrs #(
   a_ready_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !in_ready_o || state_q == StIdle)
   else $error("input ready while a candidate is held");
+
+  a_vector_input_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(cordic_valid && cordic_vector) || (vector_x_q == vector_x && vector_y_q == vector_y))
+  else $error("vector input of the CORDIC changed after the ratio state");
 
 endmodule
