@@ -124,7 +124,7 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` has not been run to the end. The block passes the canonicalization step, so no register array above 4,096 bits is left outside a RAM wrapper. That run was stopped after 36 minutes in the coarse optimization of Yosys, with a peak of 2.5 GB. A whole-block run cannot finish in a working session, because ABC maps the kept units one after another and takes most of the time of every unit run (1,760 s of CPU time for the FFT engine, 1,595 s for the demodulator and 1,036 s for the ingress). Added to about 50 minutes of coarse passes, the whole block would need several hours. It therefore has no cell count, area or slack, and the units are measured one at a time with ``make synth-units``. In that form the logic of the top level itself is not timed, and a path from one unit to another is timed only against the port budgets of the constraints.
+``make synth`` has not been run to the end. The block passes the canonicalization step, so no register array above 4,096 bits is left outside a RAM wrapper. That run was stopped after 36 minutes in the coarse optimization of Yosys, with a peak of 2.5 GB. A whole-block run cannot finish within 100 minutes on this machine, because ABC maps the kept units one after another. In the unit runs below ABC took 7,602 s of CPU time together (1,990 s for the DMRS detector, 1,760 s for the FFT engine, 1,595 s for the demodulator and 1,036 s for the ingress), without the PSS search, the candidate manager and fine sync. With about 50 minutes of coarse passes before it, a whole-block run is estimated at three hours or more. It therefore has no cell count, area or slack, and the units are measured one at a time with ``make synth-units``. In that form the logic of the top level itself is not timed, and a path from one unit to another is timed only against the port budgets of the constraints.
 
 Units
 ~~~~~
@@ -153,6 +153,12 @@ A unit run uses the default parameters of the module, which are those the top le
      - 0
      - 1,214.6
      - 34.5
+   * - ``ff_seq``
+     - 60,477
+     - 8,477.3
+     - 0
+     - 1,083.1
+     - 5.3
    * - ``ff_ingress``
      - 218,573
      - 29,224.2
@@ -201,6 +207,24 @@ A unit run uses the default parameters of the module, which are those the top le
      - 0
      - 845.4
      - 51.6
+   * - ``ff_dmrs``
+     - 292,286
+     - 37,622.1
+     - 0
+     - −526.5
+     - 51.6
+   * - ``ff_meas``
+     - 61,710
+     - 7,891.2
+     - 0
+     - 1,037.1
+     - 30.8
+   * - ``ff_dma``
+     - 15,944
+     - 2,276.5
+     - 0
+     - 1,107.3
+     - 21.2
 
 .. list-table:: RAM macros of single units (``make synth-UNIT``)
    :header-rows: 1
@@ -238,6 +262,11 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,214.6
      - ``ssb_index_i[0]``
      - ``ssb_offset_o[0]``
+   * - ``ff_seq``
+     - ``ff_seq``
+     - 1,083.1
+     - ``timebase_i[0]``
+     - ``g_track.u_track.time_low_q[4][32]$_DFFE_PP_/D``
    * - ``ff_ingress``
      - ``u_nco``
      - 887.8
@@ -268,8 +297,48 @@ A unit run uses the default parameters of the module, which are those the top le
      - 845.4
      - ``u_prod/cur_pair_q[1]$_DFFE_PN0P_/QN``
      - ``u_prod/prod_q[0][31]$_DFF_P_/D``
+   * - ``ff_dmrs``
+     - ``u_cordic``
+     - −526.5
+     - ``best_hyp_q[1]$_DFFE_PN0P_/QN``
+     - ``u_cordic/x_q[0][24]$_DFF_P_/D``
+   * - ``ff_meas``
+     - ``ff_meas``
+     - 1,037.1
+     - ``job_i[56]``
+     - ``high_q[14]$_DFF_P_/D``
+   * - ``ff_dma``
+     - ``outputs``
+     - 1,107.3
+     - ``kill_i[0]``
+     - ``end_o[5]``
 
-No setup path fails in the units measured. The figures of the PSS search and the candidate manager are from earlier runs of their targets, which were not repeated in this round. The worst setup path of the PSS search runs from the FFT output beat (``fft_out_beat_i``) into the squares of ``ff_pss_lag``, and that of the candidate manager from ``period_i`` into the block phase of ``ff_cand_lag``. The least slack of the units measured here is that of the window bookkeeping of the capture ring (``ff_ring_windows``), from the window-open port to the flags of bad windows.
+The DMRS detector (``ff_dmrs``) fails the clock at the slow corner, with a total negative slack of −10,850.0 ps, on the three paths below. The other units measured meet it.
+
+.. list-table:: Failing setup paths of the DMRS detector (``make synth-dmrs``)
+   :header-rows: 1
+   :widths: 14 12 37 37
+
+   * - Group
+     - Slack (ps)
+     - Start point
+     - End point
+   * - ``u_cordic``
+     - −526.5
+     - ``best_hyp_q[1]``
+     - ``u_cordic/x_q[0][24]``
+   * - ``ff_dmrs``
+     - −101.2
+     - ``u_pilot/corr_im_q[0][9]``
+     - ``corr_shift_q[2]``
+   * - ``u_chan``
+     - −71.0
+     - ``best_hyp_q[1]``
+     - ``u_chan/s1_op_q[0][16]``
+
+The first path runs from the best hypothesis through the drift mux, the drift sum, the width search and the shift into the first CORDIC stage. Its vector input is now registered in the cycle before the vector state, which leaves the latency unchanged, but ``make synth-dmrs`` has not been repeated on that version, so the figures above are those of the unregistered path. The second path runs from the pilot correlations through the width search of all hypotheses into the detection shift, and the third from the best hypothesis through the Gold sequence mux into the first channel estimate stage. Both are still open.
+
+The figures of the PSS search and the candidate manager are from earlier runs of their targets, which were not repeated in this round. The worst setup path of the PSS search runs from the FFT output beat (``fft_out_beat_i``) into the squares of ``ff_pss_lag``, and that of the candidate manager from ``period_i`` into the block phase of ``ff_cand_lag``. Of the units that meet the clock, the capture ring has the least slack, in its window bookkeeping (``ff_ring_windows``) from the window-open port to the flags of bad windows.
 
 Area
 ~~~~
@@ -283,11 +352,12 @@ The candidate list (``ff_cand_list``, 75,171 cells) holds its sorted entries as 
 Layout
 ------
 
-The whole block is far past 40,000 cells, the size to which a layout run is held here, so ``make pnr`` lays it out unit by unit from the same configuration and constraints. ``pnr-UNIT`` refuses a unit above 40,000 cells after synthesis. Of the units measured, the stream interface, the register file, the capture ring and the RE buffer are below that size. The ingress, the FFT engine, the PSS search, the candidate manager, the demodulator and the SSS detector are above it, so they must be split further (each of their kept submodules can be the top of a layout run) or shrink first, for example through the macro change above. The reduced build (define ``FF_BUILD_MIN``), which drops the second antenna, FR2 and tracking, runs through the same configuration with ``FF_FLIST=rtl/ff_cell_search_min.f`` on the make command line, and its units have not been measured yet.
+The whole block is far past 40,000 cells, the size to which a layout run is held here, so ``make pnr`` lays it out unit by unit from the same configuration and constraints. ``pnr-UNIT`` refuses a unit above 40,000 cells after synthesis. Of the units measured, the stream interface, the register file, the capture ring, the RE buffer and the result DMA are below that size. The sequencer, the ingress, the FFT engine, the PSS search, the candidate manager, the demodulator, the SSS detector, the DMRS detector and the measurement unit are above it, so they must be split further (each of their kept submodules can be the top of a layout run) or shrink first, for example through the macro change above. The reduced build (define ``FF_BUILD_MIN``), which drops the second antenna, FR2 and tracking, runs through the same configuration with ``FF_FLIST=rtl/ff_cell_search_min.f`` on the make command line, and its units have not been measured yet.
 
 Not run
 -------
 
 - ``make synth`` and ``make sta`` to completion, for the reason given under the whole block above.
-- ``make synth-seq``, ``make synth-dmrs``, ``make synth-meas`` and ``make synth-dma``, which were still running or queued when these figures were taken. A unit run takes from under a minute to about an hour on a shared machine.
+- ``make synth-fine_sync``, because its register array was moved into RAM wrappers only while these figures were taken.
+- ``make synth-dmrs`` on the version with the registered CORDIC vector input.
 - ``make pnr`` and ``make gate-UNIT``. No layout has been run, and no synthesized netlist has been simulated. The three gate-level testbenches (``dv/gate``) pass against the RTL in Icarus.
