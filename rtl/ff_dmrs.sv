@@ -830,7 +830,8 @@ module ff_dmrs #(
 
   a_vector_input_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(cordic_valid && cordic_vector) || (vector_x_q == vector_x && vector_y_q == vector_y))
+                   !(cordic_valid && cordic_vector)
+                   || (vector_x_q == vector_x && vector_y_q == vector_y))
   else $error("vector input of the CORDIC changed after the ratio state");
 
 endmodule
