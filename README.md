@@ -52,7 +52,8 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make coverage-report` | the coverage report from the data of the last `make test-coverage` |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each run against its test on a copy of the RTL |
 | `make perf` | the quantization loss, N_ID accuracy, residual CFO, FFT window placement and RTL bit-exactness measurements (about an hour) |
-| `make synth` | synthesis with the OpenROAD flow on ASAP7 and timing at both corners |
+| `make synth` | synthesis of the whole block with the OpenROAD flow on ASAP7 and timing at the slow corner |
+| `make synth-units` | the same for every unit of the top level, each in its own run (`make -j2 -k synth-units`) |
 
 ## Measured results
 
@@ -73,9 +74,9 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | FFT window never after the first path, 1,000 streams at 0 dB, two antennas | no late window | 0 late | `make perf-earliest` |
 | the same with one antenna | no late window | 5 late, missed | `make perf-earliest` |
 | RTL candidate path bit-exact against the bit-accurate model | dispatches of 100 streams | 74 of 74 dispatches, no mismatch | `make perf-rtl-exact` |
-| setup slack after synthesis, slow corner, PSS search alone | 0 ps | +728.5 ps (222,133 cells, 32,088 µm²) | `make synth-pss_search` |
-| the same for the candidate manager alone | 0 ps | +732.3 ps (117,122 cells, 14,468 µm²) | `make synth-cand_mgr` |
-| the same for the whole block | 0 ps | not measured, synthesis stops at a register array of fine sync | `make synth` |
+| setup slack after synthesis, slow corner, each unit alone, 13 of the 14 units of the top level | 0 ps | every unit but the DMRS detector +459.4 ps or more; DMRS detector −526.5 ps, missed | `make synth-UNIT` |
+| cells and area of those 13 units | — | 1,726,502 cells, 243,874 µm² | `make synth-UNIT` |
+| setup slack of the whole block | 0 ps | not measured, the run was stopped in coarse optimization after 36 minutes | `make synth` |
 The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The search latency figures come from initial jobs with two cells 6,000 input samples apart, because four cells whose SSBs overlap closely enough to be queued together fail in the detectors. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatched a candidate, so the candidate thresholds are 0 and detection is set by the search's dispatch threshold on a single burst. The RTL comparison covers the candidate path only. The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`), and no layout has been run.
 
 ## Known issues
