@@ -41,7 +41,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - With retries the completion counts do not add up, and retries pending at the job end are in no count.
      - serious
      - Counts are per candidate, every failure end is counted, and pending retries are counted with the retired entries.
-     - the top-level scoreboard checks created = reported + failed + duplicate + dropped + aborted on every completion; ``test-seq`` and its SymbiYosys proof ``test-seq-formal``
+     - the top-level scoreboard checks created = reported + failed + duplicate + dropped + aborted on every completion; ``test-seq``, and the unbounded proof of the count balance ``formal-slots-counts`` in ``make formal``
    * - 7
      - A CFAR threshold over the noise floor alone lets a strong cell's sidelobes and leakage into the other N_ID2 lists fill all three lists, so a weak neighbour is never admitted and a sidelobe is reported with wrong timing.
      - serious

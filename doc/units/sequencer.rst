@@ -422,8 +422,8 @@ Verification
    * - ``test-seq-icarus-min``
      - Icarus, reduced build: the rejection, early end and failure cases
    * - ``test-seq-formal``
-     - SymbiYosys on ``ff_seq_slots``: k-induction of the slot assertions and BMC of all assertions to depth 8
+     - SymbiYosys on ``ff_seq_slots``: the order and kill tasks of the formal suite's slot harness, proved without a bound by PDR
 
 With stand-in units that stay busy for about 5,000 cycles per candidate, the datapath enables were active in 1.94% of the cycles of the power case, against the tracking power budget of 3%. The figure for the whole block is measured at the top level.
 
-The proof reads ``ff_seq_slots`` with its own assertions, which is why their stability checks are written with ``$past``. The ring and the units may end any slot in any cycle, and the remaining checks of their side of the interfaces become assumptions. k-induction at depth 3 proves, without a bound, that a slot ends only while it holds a candidate, is created only while it holds none, is killed only while it holds one, and that the slot flags and the issue register agree, together with a per-slot count of creations minus ends in the harness that must equal the live flag. The count balance of the completion record is checked by BMC to a depth of 8 cycles only, because the induction solver does not finish on it.
+The proof uses the slot harness of ``make formal`` (formal verification specification), whose counts task also proves the count balance of the completion record without a bound. The unit test runs the two tasks that need no induction, which take under a minute together.

@@ -51,14 +51,15 @@ test-seq-icarus: $(SEQUENCER_BUILD)/icarus-full.vvp
 test-seq-icarus-min: $(SEQUENCER_BUILD)/icarus-min.vvp
 	@$(RUN_TEST) test-seq-icarus-min $(SEQUENCER_BUILD)/test-seq-icarus-min.log vvp -n $<
 
-# k-induction of the slot states and BMC of the counts to depth 8
-SEQUENCER_SBY := $(SEQUENCER_DIR)/formal/ff_seq_slots.sby
+# the slot properties of the formal suite that need no induction, run with the unit tests
+SEQUENCER_SBY := dv/formal/slots/ff_seq_slots.sby
 
-test-seq-formal: $(SEQUENCER_SBY) $(SEQUENCER_DIR)/formal/formal_ff_seq_slots.sv \
+test-seq-formal: $(SEQUENCER_SBY) dv/formal/slots/formal_ff_seq_slots.sv \
   $(PKG_SRCS) $(RTL_DIR)/ff_seq_pkg.sv $(RTL_DIR)/ff_seq_slots.sv
 	@rm -rf $(SEQUENCER_BUILD)/formal
 	@mkdir -p $(SEQUENCER_BUILD)/formal
 	@$(RUN_TEST) test-seq-formal $(SEQUENCER_BUILD)/test-seq-formal.log sh -c \
-	  'sby -f -d $(SEQUENCER_BUILD)/formal/prove $(SEQUENCER_SBY) prove && \
-	  sby -f -d $(SEQUENCER_BUILD)/formal/bmc $(SEQUENCER_SBY) bmc && \
+	  'export FF_RTL=$(abspath $(RTL_DIR)); \
+	  sby -f -d $(SEQUENCER_BUILD)/formal/order $(SEQUENCER_SBY) order && \
+	  sby -f -d $(SEQUENCER_BUILD)/formal/kill $(SEQUENCER_SBY) kill && \
 	  echo "TEST PASSED" || { echo "TEST FAILED proof"; exit 1; }'
