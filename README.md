@@ -64,6 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | the same at 120 kHz | 20,000 cycles | 9,045 cycles | `make latency` |
 | the same at 240 kHz | 20,000 cycles | 8,905 cycles | `make latency` |
 | record latency in initial search, two cells, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 6,832 / 5,594 / 4,902 / 5,124 cycles | `make top-long` |
+| record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 6,248 / 4,906 / 5,502 / 12,196 cycles | `make top-long` |
 | tracking datapath enables, one SSB per 20 ms, two periods, 15 kHz | 3% of cycles | 2.21% | `make top-long` |
 | the same at 240 kHz | 3% of cycles | 0.17% | `make top-long` |
 | quantization loss at 90% detection, two antennas, 2,000 streams per point from the input stream | 0.5 dB | 0.00 dB, at a false alarm of 0 in 10,000 noise-only streams | `make perf-quant` |
@@ -72,12 +73,12 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | residual CFO RMS at 0 dB, two antennas | 2% of the subcarrier spacing | 0.468% | `make perf-detect` |
 | the same with one antenna | 2% of the subcarrier spacing | 0.642% | `make perf-detect` |
 | FFT window never after the first path, 1,000 streams at 0 dB, two antennas | no late window | 0 late | `make perf-earliest` |
-| the same with one antenna | no late window | 5 late, missed | `make perf-earliest` |
+| the same with one antenna | no late window | 0 late | `make perf-earliest` |
 | RTL candidate path bit-exact against the bit-accurate model | dispatches of 100 streams | 74 of 74 dispatches, no mismatch | `make perf-rtl-exact` |
 | setup slack after synthesis, slow corner, each unit alone, 13 of the 14 units of the top level | 0 ps | every unit but the DMRS detector +459.4 ps or more; DMRS detector −526.5 ps, missed | `make synth-UNIT` |
 | cells and area of those 13 units | — | 1,726,502 cells, 243,874 µm² | `make synth-UNIT` |
 | setup slack of the whole block | 0 ps | not measured, the run was stopped in coarse optimization after 36 minutes | `make synth` |
-The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The search latency figures come from initial jobs with two cells 6,000 input samples apart, because four cells whose SSBs overlap closely enough to be queued together fail in the detectors. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatched a candidate, so the candidate thresholds are 0 and detection is set by the search's dispatch threshold on a single burst. The RTL comparison covers the candidate path only. The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`), and no layout has been run.
+The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatched a candidate, so the candidate thresholds are 0 and detection is set by the search's dispatch threshold on a single burst. The RTL comparison covers the candidate path only. The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`), and no layout has been run.
 
 ## Known issues
 
