@@ -96,11 +96,13 @@ module ff_dmrs #(
     return len;
   endfunction
 
-  function automatic logic [4:0] magnitude_width(corr_t value);
-    logic [CorrW-2:0] bits;
+  function automatic logic [CorrW-2:0] magnitude_bits(corr_t value);
+    return value[CorrW-2:0] ^ {(CorrW - 1) {value[CorrW-1]}};
+  endfunction
+
+  function automatic logic [4:0] bitlen_magnitude(logic [CorrW-2:0] bits);
     logic [4:0] len;
-    bits = value[CorrW-2:0] ^ {(CorrW - 1) {value[CorrW-1]}};
-    len  = '0;
+    len = '0;
     for (int unsigned b = 0; b < CorrW - 1; b++) begin
       if (bits[b]) begin
         len = 5'(b + 1);
@@ -207,6 +209,8 @@ module ff_dmrs #(
   logic gen_step_sym1;
   logic gen_step_sym2;
   logic gen_step_sym3;
+  logic [GoldW-1:0] gen_x2_sym1[NumHyp];
+  logic [GoldW-1:0] gen_x2_sym3[NumHyp];
   logic [NumHyp-1:0][3:0] gen_sym1;
   logic [NumHyp-1:0][3:0] gen_sym3;
   logic [3:0] gen_sym2;
@@ -239,13 +243,26 @@ module ff_dmrs #(
   assign gen_step_sym2 = nw_valid_q && !gen_load && nw_sweep_q == SweepChan && nw_part_q == 2'd1
       && nw_slot_q == 2'd1;
 
+  // the channel sweep runs the selected hypothesis on generator 0, so no
+  // hypothesis mux sits between the generators and u_chan
+  always_comb begin
+    for (int h = 0; h < NumHyp; h++) begin
+      gen_x2_sym1[h] = x2_sym1_q[h];
+      gen_x2_sym3[h] = x2_sym3_q[h];
+    end
+    if (state_q == StRotate) begin
+      gen_x2_sym1[0] = x2_sym1_q[best_hyp_q];
+      gen_x2_sym3[0] = x2_sym3_q[best_hyp_q];
+    end
+  end
+
   for (genvar h = 0; h < NumHyp; h++) begin : g_gen
     ff_dmrs_gold u_sym1 (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .load_i(gen_load),
         .x1_i  (ff_dmrs_gold_pkg::GoldX1At1600),
-        .x2_i  (x2_sym1_q[h]),
+        .x2_i  (gen_x2_sym1[h]),
         .step_i(gen_step_sym1),
         .bits_o(gen_sym1[h])
     );
@@ -255,7 +272,7 @@ module ff_dmrs #(
         .rst_ni(rst_ni),
         .load_i(gen_load),
         .x1_i  (ff_dmrs_gold_pkg::GoldX1At1768),
-        .x2_i  (x2_sym3_q[h]),
+        .x2_i  (gen_x2_sym3[h]),
         .step_i(gen_step_sym3),
         .bits_o(gen_sym3[h])
     );
@@ -297,9 +314,11 @@ module ff_dmrs #(
 
   // detection, one hypothesis per cycle
   logic [4:0] corr_width;
-  logic [4:0] hyp_re_w[NumHyp];
-  logic [4:0] hyp_im_w[NumHyp];
+  logic [CorrW-2:0] hyp_bits[NumHyp];
+  logic [CorrW-2:0] corr_bits;
+  logic [CorrW-2:0] corr_bits_q;
   logic [4:0] corr_shift_q;
+  logic pilot_drain_last;
   logic det_valid_q;
   logic [2:0] det_hyp_q;
   logic signed [KW-1:0] det_re_q;
@@ -317,25 +336,29 @@ module ff_dmrs #(
   corr_t sel_re;
   corr_t sel_im;
 
+  // widest correlation, merged magnitudes then leading one
   for (genvar h = 0; h < NumHyp; h++) begin : g_width
     logic [1:0][CorrW-1:0] value;
 
     assign value       = corr[h];
-    assign hyp_re_w[h] = magnitude_width($signed(value[0]));
-    assign hyp_im_w[h] = magnitude_width($signed(value[1]));
+    assign hyp_bits[h] = magnitude_bits($signed(value[0])) | magnitude_bits($signed(value[1]));
   end
 
   always_comb begin
-    corr_width = '0;
+    corr_bits = '0;
     for (int h = 0; h < NumHyp; h++) begin
-      if (hyp_re_w[h] > corr_width) begin
-        corr_width = hyp_re_w[h];
-      end
-      if (hyp_im_w[h] > corr_width) begin
-        corr_width = hyp_im_w[h];
-      end
+      corr_bits = corr_bits | hyp_bits[h];
     end
   end
+
+  // the shift lags the correlations by a cycle, which holds because they settle
+  // several cycles before the last drain cycle (a_corr_settled)
+  always_ff @(posedge clk_i) begin
+    corr_bits_q <= corr_bits;
+  end
+
+  assign corr_width = bitlen_magnitude(corr_bits_q);
+  assign pilot_drain_last = state_q == StPilotDrain && wait_q == 5'(DrainCycles - 1);
 
   always_comb begin
     allowed = '1;
@@ -356,7 +379,7 @@ module ff_dmrs #(
   assign sq_power = (HypPowerW + 1)'(sq_re_q) + (HypPowerW + 1)'(sq_im_q);
 
   always_ff @(posedge clk_i) begin
-    if (state_q == StPilotDrain) begin
+    if (pilot_drain_last) begin
       corr_shift_q <= (corr_width > 5'd16) ? corr_width - 5'd16 : '0;
     end
     det_re_q  <= KW'(sel_re >>> corr_shift_q);
@@ -545,9 +568,9 @@ module ff_dmrs #(
       .in_pos_i    (nw_pos_q),
       .in_last_i   (nw_last_q),
       .in_word_i   (nw_word_q),
-      .gen_sym1_i  (gen_sym1[best_hyp_q]),
+      .gen_sym1_i  (gen_sym1[0]),
       .gen_sym2_i  (gen_sym2),
-      .gen_sym3_i  (gen_sym3[best_hyp_q]),
+      .gen_sym3_i  (gen_sym3[0]),
       .sum_valid_o (group_valid),
       .sum_pos_o   (group_pos),
       .sum_o       (group_sum),
@@ -827,6 +850,10 @@ module ff_dmrs #(
   a_ready_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !in_ready_o || state_q == StIdle)
   else $error("input ready while a candidate is held");
+
+  a_corr_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pilot_drain_last || corr == $past(corr))
+  else $error("pilot correlations changed in the last drain cycle");
 
   a_vector_input_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
