@@ -740,7 +740,8 @@ module tb_ff_dma;
       cand.job = ji;
       cand.slot = ff_slot_t'(s);
       cand.meas = random_meas(cand.serial, cand.slot, par);
-      cand.point = cand.meas.dmrs.sss.demod.sync.cand.tracking ? '0 : 16'($urandom);
+      // the point is a hash of the serial, so the random sequence of the other fields is kept
+      cand.point = cand.meas.dmrs.sss.demod.sync.cand.tracking ? '0 : 16'(32'(cand.serial) * 32'd40503 >> 8);
       slot_points[s] = cand.point;
       cand.soft_first = $urandom_range(1);
       cand.meas_done = 0;
