@@ -22,7 +22,6 @@ Checks outside CI
 Targets
 -------
 
-- The quantization loss is measured at a false alarm of 0 in 10,000 noise-only streams, not at 1%. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing on noise, so the candidate thresholds are 0 and detection on one burst is set by the search (53.9% with two antennas and 44.35% with one at −3 dB). An operating point at exactly 1% needs a lower dispatch threshold (``make perf-quant``).
 - The RTL is compared with the bit-accurate model from the input stream only at the top level, on the search test cases. On the acceptance streams only the candidate path is compared (``make perf-rtl-exact``), not the ingress at DEC_STAGES 2, the PSS search or the candidate manager.
 - Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.

@@ -16,7 +16,7 @@ Results
      - Make target
    * - Quantization loss at 90% detection and 1% false alarm per window, two antennas
      - at most 0.5 dB
-     - not yet measured at this operating point (see Quantization loss)
+     - 0.01 dB (90% points at −4.81 dB and −4.82 dB, false alarm 0.99% and 1.00%)
      - ``make perf-quant``
    * - Correct N_ID among reports at −3 dB, two antennas
      - at least 99%
@@ -161,7 +161,38 @@ A trial is detected when one of its reports carries the N_ID that was sent. Both
 
 The points lie below those of the earlier measurement at the reset search registers (−3 dB to 0 dB), because the search now dispatches weaker peaks and the candidate thresholds decide.
 
-``make perf-quant`` has not yet been run to completion at this operating point, so the loss at 1% false alarm is not given here. The earlier measurement at the reset search registers, with a false alarm of 0 in 10,000 streams, gave a loss of 0.00 dB, with detection set by the search alone.
+The last run of ``make perf-quant`` took 37 minutes on three workers, after a calibration of 17 minutes.
+
+.. list-table:: Detection at 1% false alarm per window, two antennas, 2,000 streams per point (``make perf-quant``)
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Per-RE SNR
+     - Bit-accurate
+     - Floating-point
+     - Difference
+   * - −6.00 dB
+     - 66.70%
+     - 66.75%
+     - −0.05%
+   * - −5.25 dB
+     - 83.05%
+     - 83.25%
+     - −0.20%
+   * - −4.50 dB
+     - 93.45%
+     - 93.60%
+     - −0.15%
+   * - −3.75 dB
+     - 97.65%
+     - 97.75%
+     - −0.10%
+   * - −3.00 dB
+     - 99.70%
+     - 99.70%
+     - 0.00%
+
+The fitted 90% points are −4.81 dB in the bit-accurate mode and −4.82 dB in the floating-point mode, a loss of 0.01 dB. The bit-accurate thresholds (PSS quality, SSS, DMRS) are 1813, 1745 and 834, with a false alarm of 0.99% per window, and noise alone dispatches in 37.93% of the windows.
 
 Detection accuracy and residual CFO
 -----------------------------------

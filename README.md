@@ -67,7 +67,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 6,248 / 4,906 / 5,502 / 12,196 cycles | `make top-long` |
 | tracking datapath enables, one SSB per 20 ms, two periods, 15 kHz | 3% of cycles | 2.21% | `make top-long` |
 | the same at 240 kHz | 3% of cycles | 0.17% | `make top-long` |
-| quantization loss at 90% detection, two antennas, 2,000 streams per point from the input stream | 0.5 dB | 0.00 dB, at a false alarm of 0 in 10,000 noise-only streams | `make perf-quant` |
+| quantization loss at 90% detection and 1% false alarm per window, two antennas, 2,000 streams per point from the input stream | 0.5 dB | 0.01 dB, with SEARCH_CFAR and SEARCH_DISPATCH at 0x0380 | `make perf-quant` |
 | correct N_ID among reports at −3 dB, three-path channel, offsets across ±1.25 subcarriers, two antennas | 99% | 100.00% | `make perf-detect` |
 | the same with one antenna | 99% | 99.33% | `make perf-detect` |
 | residual CFO RMS at 0 dB, two antennas | 2% of the subcarrier spacing | 0.468% | `make perf-detect` |
@@ -78,7 +78,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | setup slack after synthesis, slow corner, each unit alone, 13 of the 14 units of the top level | 0 ps | every unit but the DMRS detector +459.4 ps or more; DMRS detector −526.5 ps, missed | `make synth-UNIT` |
 | cells and area of those 13 units | — | 1,726,502 cells, 243,874 µm² | `make synth-UNIT` |
 | setup slack of the whole block | 0 ps | not measured, the run was stopped in coarse optimization after 36 minutes | `make synth` |
-The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatched a candidate, so the candidate thresholds are 0 and detection is set by the search's dispatch threshold on a single burst. The RTL comparison covers the candidate path only. The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`), and no layout has been run.
+The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. The RTL comparison covers the candidate path only. The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`), and no layout has been run.
 
 ## Known issues
 
