@@ -48,7 +48,7 @@ Results
      - ``make perf-rtl-exact``
    * - RTL bit-exact from the input stream on 100 streams of the quantization set
      - every record field, soft bit and completion count equal
-     - not measured, the reference model cannot run the cases (see RTL from the input stream)
+     - 100 of 100 streams, no mismatch in 174 records and 63,936 soft bits
      - ``make perf-rtl-exact``
 
 The quantization loss is measured at 1% false alarm per window. At the reset values of SEARCH_CFAR and SEARCH_DISPATCH the search dispatches nothing in any of the 10,000 noise-only streams of either antenna count, so no candidate threshold can bring the false alarm up to its limit there. The loss runs therefore program both search registers lower, as firmware may, and calibrate the candidate thresholds at that setting (see Thresholds). ``make perf-detect`` and ``make perf-rtl-exact`` keep the reset values, where the calibration gives thresholds of 0 and a false alarm of 0 in 10,000 streams.
@@ -334,9 +334,9 @@ RTL from the input stream
 
 With these values the search interval runs from input sample 486 to 9,193, and under every timing bound of the model the PSS search processes blocks 3 to 7 and the candidate manager is flushed after block 7, as in the acceptance flow. The ingress output after its warm-up depends only on the samples and their timebase index, so the job reproduces the acceptance flow exactly. The script checks this for every trial: each dispatch of the acceptance run must lie in the timing window, and the model's reports of the job must equal the acceptance run's reports in N_ID, fine timing, PSS quality, SSS and DMRS metrics and CFO. A trial that fails either check, that the model cannot run, or whose simulation ends without a verdict counts as failed.
 
-The testbench compares every cell record with the model's record under the model's mask, all 864 soft-bit bytes of each cell record, the completion record (status, JOB_ID, the eight counts and JOB_INDEX), and the final registers. It also applies its own checks of the record order, RES_PI, the result ring and the duplicate rule, and matches each cell record to the trial's SSB. Two fields are not compared with the model: END_TIME, which the model masks because it depends on cycle timing, and RASTER_POINT, because the testbench masks word 9 and checks RESULT_INDEX against the ring entry instead. The script prints, for every trial, the records and soft bits compared and the mismatches, and a final line with the totals. A failed trial is printed with its seed, SNR, N_ID, beat file and the testbench's first error, decoded to the first differing field with its expected and seen values. The testbench ends the test at its first error, so later mismatches of the same trial are not counted.
+The testbench compares every cell record with the model's record under the model's mask, all 864 soft-bit bytes of each cell record, the completion record (status, JOB_ID, the eight counts and JOB_INDEX), and the final registers. It also applies its own checks of the record order, RES_PI, the result ring and the duplicate rule, and matches each cell record to the trial's SSB. One field is not compared with the model: END_TIME, which the model masks because it depends on cycle timing. RESULT_INDEX is checked against the ring entry instead. The script prints, for every trial, the records and soft bits compared and the mismatches, and a final line with the totals. A failed trial is printed with its seed, SNR, N_ID, beat file and the testbench's first error, decoded to the first differing field with its expected and seen values. The testbench ends the test at its first error, so later mismatches of the same trial are not counted.
 
-``make perf-rtl-exact`` runs trials 0 to 99 of the quantization set, trial n at SNR point n mod 5, with the bit-accurate two-antenna thresholds. With the current reference model no case can be compared, and every trial counts as failed. The model computes the ingress output of a search job's block from a run that starts two blocks and the warm-up (3,194 input samples) ahead of the block, so for block 3 of a stream that starts at timebase 0 it stops with the error that the block is too close to the stream start. Moving the trial later in the timebase is not a substitute, because the NCO phase follows the timebase index, and with the stream moved by two blocks the model's reports differ from the acceptance run's in 75 of the 100 trials.
+``make perf-rtl-exact`` runs trials 0 to 99 of the quantization set, trial n at SNR point n mod 5, with the bit-accurate two-antenna thresholds at the reset search registers. The model runs a search whose first block starts at sample 0 of the stream, because the ingress presents block 2 onward whole from the first sample (microarchitecture specification, Ingress, Group delay and warm-up). In the last run every trial reproduced the acceptance run, and the RTL matched the model in all 100 trials: 74 cell records and 100 completions, and 63,936 soft bits, with no mismatch. The 26 trials without a dispatch compare their completion only.
 
 Run times
 ---------
@@ -352,13 +352,13 @@ The measurements use Python multiprocessing, one worker per core given unless ``
    * - calibration, run by the first target that needs it
      - 14 minutes (load 7 to 10) to 36 minutes (load 15 to 18), and 25 minutes with two workers (load 12) for both settings of the search registers
    * - ``make perf-quant`` after the calibration
-     - 21 minutes at the reset search registers, not yet timed at 0x0380
+     - 37 minutes at 0x0380 with three workers
    * - ``make perf-detect`` after the calibration
      - 16 minutes
    * - ``make perf-earliest``
      - 2 to 3 minutes (two workers, load 12)
    * - ``make perf-rtl-exact`` after the calibration
-     - 5 minutes with ``PERF_JOBS=2``, including a build of the top-level testbench, while no case of the comparison from the input stream could be run
+     - about 9 minutes with ``PERF_JOBS=2``, including the builds of the chain and top-level testbenches
    * - ``make test-chain``
      - 7 seconds of simulation after the testbench build
    * - ``make test-chain-icarus``
@@ -369,6 +369,5 @@ Limits
 
 - One burst per trial, so the merging of list entries across bursts, retries and the retry with an excluded N_ID1 are not exercised.
 - The candidate manager has no floating-point mode, so its own arithmetic is the same in both modes and is not part of the quantization loss.
-- The ingress at DEC_STAGES 2, the PSS search and the candidate manager are not compared with the model on these streams while the comparison from the input stream cannot run.
 - The one-antenna figures come from the model alone.
 - All trials use 30 kHz with DEC_STAGES 2.
