@@ -12,7 +12,6 @@ Checks outside CI
 
 - CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants. On two cores of a shared machine it took about 57 minutes, against the half hour aimed at. The test step alone took 27 minutes there.
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
-- ``make coverage`` reached 98.9% of lines and 96.9% of branches before ``top_malformed_window`` was added, which is the only test that reaches the cover point of a neighbour job with WINDOW_LENGTH zero.
 - ``make test`` took 15.7 minutes with two jobs on a shared machine before the unit testbenches were compiled at -O0 and ccache was put in front of the builds, above the ten minutes aimed at. It has not been timed alone since. Most of the time goes to the Verilator builds of the unit testbenches and of the three top-level builds.
 - The initial-search tests at every numerology, review cases 3, 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - ``make synth`` did not finish on the whole block. Canonicalization passes, so no array above 4,096 bits is left outside a RAM wrapper, but the run was stopped in Yosys's coarse optimization after 36 minutes at 2.5 GB, and its ABC mapping of 1.7 million cells is estimated at three hours or more. So the whole block has no slack figure and the paths between units are not timed. Every unit was synthesized and timed alone instead (``make synth-units``), except fine sync since its span energies moved into RAM-wrapper banks. A top-level run with the units as black boxes and a timing run over the stitched netlists are not built yet.

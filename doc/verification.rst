@@ -694,7 +694,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
 Results
 ~~~~~~~
 
-The last coverage data came from the test step of ``.ci/run`` on two cores (``make test-coverage``, then ``make coverage-report``), on the RTL of the runs above with the search path at the top level. All 111 tests of ``make test`` passed, and all 49 coverage tests wrote data.
+The last coverage data came from the test step of ``.ci/run`` with four jobs on a shared machine (``make test-coverage``, then ``make coverage-report``). All 113 tests of ``make test`` passed, and all 51 coverage tests wrote data.
 
 .. list-table::
    :header-rows: 1
@@ -706,18 +706,18 @@ The last coverage data came from the test step of ``.ci/run`` on two cores (``ma
      - Make target
    * - line coverage
      - 90%
-     - 98.9% (7,004 of 7,079)
+     - 98.9% (7,021 of 7,096)
      - ``make coverage-report``
    * - branch coverage
      - 90%
-     - 96.9% (2,640 of 2,724)
+     - 97.0% (2,643 of 2,726)
      - ``make coverage-report``
    * - cover points
      - every point of the test plan
-     - all but one
+     - every point
      - ``make coverage-report``
 
-The target failed on ``c_malformed_window_length``, a neighbour job with WINDOW_LENGTH zero, which no test reaches yet. Every other cover point was hit.
+The target passed. ``c_malformed_window_length``, a neighbour job with WINDOW_LENGTH zero, is reached by ``top_malformed_window``.
 
 .. list-table:: Lowest files
    :header-rows: 1
