@@ -24,15 +24,15 @@ Results
      - ``make perf-detect``
    * - Correct N_ID among reports at −3 dB, one antenna
      - at least 99%
-     - 99.33% (887 of 893)
+     - 99.10% (885 of 893)
      - ``make perf-detect``
    * - Residual CFO RMS at 0 dB, two antennas
      - at most 2% of the subcarrier spacing
-     - 0.468%
+     - 0.469%
      - ``make perf-detect``
    * - Residual CFO RMS at 0 dB, one antenna
      - at most 2% of the subcarrier spacing
-     - 0.642%
+     - 1.329%
      - ``make perf-detect``
    * - FFT window never after the first path at 0 dB, two antennas
      - no late window in 1,000 streams
@@ -213,16 +213,16 @@ Detection accuracy and residual CFO
      - 1,078 of 1,078 (100.00%)
      - 922 without a dispatch
      - 53.90%
-     - 0.468% (1,826 reports)
+     - 0.469% (1,826 reports)
      - 1.72%
    * - 1
-     - 887 of 893 (99.33%)
-     - 1,107 without a dispatch, 6 wrong N_ID
-     - 44.35%
-     - 0.642% (1,631 reports)
-     - 2.23%
+     - 885 of 893 (99.10%)
+     - 1,107 without a dispatch, 8 wrong N_ID
+     - 44.25%
+     - 1.329% (1,631 reports)
+     - 46.96%
 
-The 6 wrong reports with one antenna each come from the only dispatch of their stream, with the right N_ID2 and a fine timing within the channel's 12 samples of the first path, and carry a wrong N_ID1 decision of the SSS detector that the zero thresholds let through. In two of them fine sync took the 12-sample path.
+These figures are from the last run of ``make perf-detect``, after fine sync took the earliest-path rule with three extra lags and the floor E >> 4. With one antenna, 8 reports carry a wrong N_ID (trials 202, 1173, 1213, 1539, 1548, 1631, 1926 and 1949 at −3 dB), against 6 with the earlier rule, and the largest CFO error at 0 dB rose from 2.23% to 46.96% of the subcarrier spacing, which raises the RMS from 0.642% to 1.329%. The lower floor lets fine sync place some one-antenna windows on noise ahead of the paths, and the reports of those streams carry a wrong fine CFO. The streams behind the largest errors have not been traced yet.
 
 FFT window placement
 --------------------
