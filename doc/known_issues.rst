@@ -29,7 +29,7 @@ Design weaknesses
 -----------------
 
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
-- With one antenna at 0 dB the residual CFO of a few reports is far off (largest 46.96% of the subcarrier spacing, RMS 1.329% against 0.642% with the earlier floor), and 8 of 893 reports at −3 dB carry a wrong N_ID (99.10%, against the 99% target). The floor E >> 4 lets some windows start on noise ahead of the paths (``make perf-detect``, ``make perf-earliest``).
+- With one antenna at 0 dB the residual CFO of a few reports is far off (largest 46.96% of the subcarrier spacing, RMS 1.329% against 0.642% with the earlier floor), and 8 of 893 reports at −3 dB carry a wrong N_ID (99.10%, against the 99% target). Both figures got worse with the floor E >> 4, which also gives more early windows with one antenna, and the streams behind the largest errors have not been traced (``make perf-detect``).
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). The FFT window stays inside the cyclic prefix.
 - After an exclusion retry the record of the weaker of two same-N_ID2 cells carries the stronger cell's timing, because fine sync locks on the stronger PSS (20 samples off in a model case).
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.

@@ -222,7 +222,7 @@ Detection accuracy and residual CFO
      - 1.329% (1,631 reports)
      - 46.96%
 
-These figures are from the last run of ``make perf-detect``, after fine sync took the earliest-path rule with three extra lags and the floor E >> 4. With one antenna, 8 reports carry a wrong N_ID (trials 202, 1173, 1213, 1539, 1548, 1631, 1926 and 1949 at −3 dB), against 6 with the earlier rule, and the largest CFO error at 0 dB rose from 2.23% to 46.96% of the subcarrier spacing, which raises the RMS from 0.642% to 1.329%. The lower floor lets fine sync place some one-antenna windows on noise ahead of the paths, and the reports of those streams carry a wrong fine CFO. The streams behind the largest errors have not been traced yet.
+These figures are from the last run of ``make perf-detect``, after fine sync took the earliest-path rule with three extra lags and the floor E >> 4. With one antenna, 8 reports carry a wrong N_ID (trials 202, 1173, 1213, 1539, 1548, 1631, 1926 and 1949 at −3 dB), against 6 with the earlier rule, and the largest CFO error at 0 dB rose from 2.23% to 46.96% of the subcarrier spacing, which raises the RMS from 0.642% to 1.329%. The lower floor also gives more early windows with one antenna (``make perf-earliest``: 22 of 1,000 against 4 with the earlier rule). The streams behind the largest CFO errors have not been traced, so their cause is not known.
 
 FFT window placement
 --------------------
