@@ -336,7 +336,13 @@ The DMRS detector (``ff_dmrs``) fails the clock at the slow corner, with a total
      - ``best_hyp_q[1]``
      - ``u_chan/s1_op_q[0][16]``
 
-The first path runs from the best hypothesis through the drift mux, the drift sum, the width search and the shift into the first CORDIC stage. Its vector input is now registered in the cycle before the vector state, which leaves the latency unchanged, but ``make synth-dmrs`` has not been repeated on that version, so the figures above are those of the unregistered path. The second path runs from the pilot correlations through the width search of all hypotheses into the detection shift, and the third from the best hypothesis through the Gold sequence mux into the first channel estimate stage. Both are still open.
+The first path runs from the best hypothesis through the drift mux, the drift sum, the width search and the shift into the first CORDIC stage. The second runs from the pilot correlations through the width search of all hypotheses into the detection shift, and the third from the best hypothesis through the Gold sequence mux into the first channel estimate stage. All three have since been changed in the RTL, and ``make synth-dmrs`` has not been repeated to the end on the changed version, so the figures above are those of the earlier paths.
+
+- The CORDIC vector input is registered in the cycle before the vector state.
+- The magnitudes of the 16 correlation components are merged with an OR into one register, and the detection shift is formed from its leading one in the last pilot drain cycle. The correlations are final several cycles before that cycle, which the assertion ``a_corr_settled`` checks.
+- The channel sweep loads the x2 states of the selected hypothesis into the first pair of Gold generators, so the channel estimate takes its sequence bits without a hypothesis mux.
+
+None of these changes moves the latency of the unit.
 
 The figures of the PSS search and the candidate manager are from earlier runs of their targets, which were not repeated in this round. The worst setup path of the PSS search runs from the FFT output beat (``fft_out_beat_i``) into the squares of ``ff_pss_lag``, and that of the candidate manager from ``period_i`` into the block phase of ``ff_cand_lag``. Of the units that meet the clock, the capture ring has the least slack, in its window bookkeeping (``ff_ring_windows``) from the window-open port to the flags of bad windows.
 
@@ -358,6 +364,6 @@ Not run
 -------
 
 - ``make synth`` and ``make sta`` to completion, for the reason given under the whole block above.
-- ``make synth-fine_sync``, because its register array was moved into RAM wrappers only while these figures were taken.
-- ``make synth-dmrs`` on the version with the registered CORDIC vector input.
+- ``make synth-fine_sync`` on the version with the span energies in RAM-wrapper banks and the energy floor E >> 4. Its first run on that version stopped in the ABC mapping step when the build disk ran full.
+- ``make synth-dmrs`` on the version with the three changes above. Its first run stopped in the same way.
 - ``make pnr`` and ``make gate-UNIT``. No layout has been run, and no synthesized netlist has been simulated. The three gate-level testbenches (``dv/gate``) pass against the RTL in Icarus.
