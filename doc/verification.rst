@@ -864,3 +864,5 @@ The times below were measured with ``taskset -c 0,1 .ci/run`` on clean clones, w
      - against the half hour aimed at
 
 The half hour is not reached. The test step alone takes most of it, because its Verilator and Icarus builds and runs keep both cores busy for the whole step, and no test, row or cover point was dropped to shorten it.
+
+The last complete run of ``.ci/run`` used ``CI_JOBS=4`` on a clean clone, on the same shared machine, and passed all six steps in 32.2 minutes: lint 0.3, elab 3.1, test 13.5 (113 tests), coverage 0.1, formal 6.3 (the longest proofs now start first) and mutants 8.9 minutes. It has not been timed on two cores since the last changes.
