@@ -1,3 +1,30 @@
+# units synthesized in runs of their own
+# Slang refuses a black box with type parameters, so the units are elaborated
+# in full and emptied here. Each is then named after its own module, because
+# that is the top module name of its unit run.
+set top $::env(DESIGN_NAME)
+if {[info exists ::env(FF_BLACKBOX_UNITS)]} {
+  set modules [tee -q -s result.string select -list-mod *]
+  foreach unit $::env(FF_BLACKBOX_UNITS) {
+    set prefix "$unit\$$top."
+    set derived {}
+    foreach module $modules {
+      set instance [string range $module [string length $prefix] end]
+      if {[string first $prefix $module] == 0 && [string first . $instance] < 0} {
+        lappend derived $module
+      }
+    }
+    if {[llength $derived] != 1} {
+      error "$top instantiates $unit [llength $derived] times, a black box needs exactly one instance"
+    }
+    set derived [lindex $derived 0]
+    blackbox $derived
+    yosys rename $derived $unit
+    chtype -set $unit $top/t:$derived
+  }
+  hierarchy -top $top
+}
+
 # Constant tables arrive as read-only memories. Map them to logic here, so
 # that the flow's memory size check applies to writable arrays only.
 memory_collect
@@ -38,7 +65,6 @@ if {[llength $large_memories] > 0} {
 # Keep every module instantiated by the top as its own module, so that cells,
 # area and paths are reported per unit. The clock gate and reset wrappers are
 # flattened into the top.
-set top $::env(DESIGN_NAME)
 foreach module [tee -q -s result.string select -list-mod *] {
   if {[regexp "^\[a-z0-9_\]+\\\$[string map {. \\.} $top]\\.\[^.\]+\$" $module]
       && ![string match {ff_clock_gate$*} $module] && ![string match {ff_reset_sync$*} $module]} {
