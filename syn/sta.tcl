@@ -6,8 +6,20 @@ set path_count 10
 foreach lib $::env(FF_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(FF_NETLIST)
-link_design $top
+foreach netlist $::env(FF_NETLIST) {
+  read_verilog $netlist
+}
+
+# A module missing at link, or a port that differs between a unit and the
+# instance of it, leaves only a warning in OpenSTA, so any message fails here.
+sta::redirect_string_begin
+set failed [catch {link_design -no_black_boxes $top} linked]
+set link_messages [string trim [sta::redirect_string_end]]
+if {$failed || $linked != 1 || $link_messages ne ""} {
+  puts "ERROR: $top does not link from its netlists"
+  puts $link_messages
+  exit 1
+}
 read_sdc $::env(FF_SDC)
 
 # Only data pins are timed here. The reset net has no buffer tree before
@@ -56,6 +68,27 @@ foreach group $groups {
     }
     foreach path $paths {
       lappend lines [path_line $kind $group $path]
+    }
+  }
+}
+
+# paths through the ports of first-level instances
+set boundary {}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} {
+    lappend lines "unit [get_full_name $cell] [get_property $cell ref_name]"
+    lappend boundary {*}[get_pins -of_objects $cell]
+  }
+}
+if {[llength $boundary] > 0} {
+  foreach delay {max min} kind {setup hold} count [list $path_count 1] {
+    set paths [find_timing_paths -through $boundary -path_delay $delay \
+      -group_path_count $count -endpoint_path_count 1]
+    if {[llength $paths] == 0} {
+      lappend lines "none $kind crossing"
+    }
+    foreach path $paths {
+      lappend lines [path_line crossing $kind $path]
     }
   }
 }
