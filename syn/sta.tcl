@@ -26,6 +26,36 @@ read_sdc $::env(FF_SDC)
 # placement, so its recovery and removal checks are left to the layout.
 set sta_recovery_removal_checks_enabled 0
 
+set units {}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} {
+    lappend units $cell
+  }
+}
+
+# In a run of one unit the reset is a port with the transition of a buffered
+# net. Linked with the top, it is one net from the reset synchronizer to every
+# unit, tens of thousands of pins on one cell. Its driver is given no delay and
+# the transition that the constraints give rst_ni, because the layout builds
+# its buffer tree.
+set reset_transition 50
+set reset_drivers {}
+foreach cell $units {
+  foreach pin [get_pins -quiet [get_full_name $cell]/rst_ni] {
+    foreach driver [get_pins -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
+      if {![get_property [get_cells -of_objects $driver] is_hierarchical]
+          && [lsearch -exact $reset_drivers $driver] < 0} {
+        lappend reset_drivers $driver
+      }
+    }
+  }
+}
+foreach driver $reset_drivers {
+  set inputs [get_pins -of_objects [get_cells -of_objects $driver] -filter "direction == input"]
+  set_assigned_delay -cell -from $inputs -to $driver 0
+  set_assigned_transition $reset_transition $driver
+}
+
 # one path group per first-level instance, flops of the top itself in their own
 set unit_cells [dict create]
 foreach cell [all_registers -cells] {
@@ -74,11 +104,12 @@ foreach group $groups {
 
 # paths through the ports of first-level instances
 set boundary {}
-foreach cell [get_cells *] {
-  if {[get_property $cell is_hierarchical]} {
-    lappend lines "unit [get_full_name $cell] [get_property $cell ref_name]"
-    lappend boundary {*}[get_pins -of_objects $cell]
-  }
+foreach cell $units {
+  lappend lines "unit [get_full_name $cell] [get_property $cell ref_name]"
+  lappend boundary {*}[get_pins -of_objects $cell]
+}
+foreach driver $reset_drivers {
+  lappend lines "reset [get_full_name $driver]"
 }
 if {[llength $boundary] > 0} {
   foreach delay {max min} kind {setup hold} count [list $path_count 1] {
