@@ -25,7 +25,7 @@ GATE_CELLS = $(filter-out %/dff.v,$(wildcard $(FLOW_HOME)/platforms/asap7/verilo
 GATE_MACROS := $(sort $(wildcard $(RTL_DIR)/macros/*.sv))
 GATE_NETLIST ?= $(SYN_BUILD)/ff_$*/results/asap7/ff_$*/base/1_2_yosys.v
 
-.PHONY: synth synth-units sta pnr
+.PHONY: synth synth-units synth-top sta pnr
 
 SYN_REPORT = $(PYTHON) scripts/syn_report.py
 
@@ -55,21 +55,66 @@ define SYN_TIME
 	@$(SYN_REPORT) --top $(1) --out $(2)/report.txt $(2)
 endef
 
-synth:
-	$(call SYN_RUN,ff_cell_search,$(SYN_BUILD)/ff_cell_search)
+# The units of the top level one by one. ABC maps the kept units of a run in
+# turn, so the whole block in one run spends hours in mapping, while separate
+# unit runs can share the machine (make -j2 -k synth-units). The longest runs
+# are listed first, so that two jobs end at about the same time.
+SYN_LONG_UNITS := dmrs fft demod pss_search fine_sync ingress cand_mgr sss
+SYN_UNITS := $(SYN_LONG_UNITS) $(filter-out cordic $(SYN_LONG_UNITS),$(PNR_UNITS))
+
+# whole block from the unit runs
+SYN_TOP_BUILD := $(SYN_BUILD)/ff_cell_search
+SYN_TOP_NETLIST := $(SYN_TOP_BUILD)/results/asap7/ff_cell_search/base/1_2_yosys.v
+SYN_UNIT_NETLISTS := $(foreach unit,$(SYN_UNITS),$(SYN_BUILD)/ff_$(unit)/results/asap7/ff_$(unit)/base/1_2_yosys.v)
+
+synth: synth-top $(addprefix synth-,$(SYN_UNITS))
+	$(SYN_STITCH)
+
+synth-units: $(addprefix synth-,$(SYN_UNITS))
+
+# The top level with every unit as a black box. The flow's own step after
+# synthesis would load the netlist into OpenROAD, which refuses the black
+# boxes, so only the netlist is made.
+synth-top:
+	@$(SYN_NEED_FLOW)
+	@rm -rf $(SYN_TOP_BUILD) && mkdir -p $(SYN_TOP_BUILD)/sta
+	@echo "$@: synthesizing ff_cell_search with its units as black boxes"
+	@$(SYN_ORFS) WORK_HOME=$(abspath $(SYN_TOP_BUILD)) FF_TOP=ff_cell_search \
+	  FF_BLACKBOX_UNITS="$(addprefix ff_,$(SYN_UNITS))" $(abspath $(SYN_TOP_NETLIST)) \
+	  > $(SYN_TOP_BUILD)/orfs.log 2>&1 \
+	  || { tail -n 30 $(SYN_TOP_BUILD)/orfs.log; echo "$@: synthesis of ff_cell_search failed"; exit 1; }
+	@icg_rtl=$$(grep -c '^  cell \\ff_clock_gate[$$ ]' \
+	    $(SYN_TOP_BUILD)/results/asap7/ff_cell_search/base/1_1_yosys_canonicalize.rtlil); \
+	  icg_gates=$$(grep -c '^ *ICGx1_ASAP7_75t_R ' $(SYN_TOP_NETLIST)); \
+	  echo "clock gates: $$icg_rtl in RTL, $$icg_gates ICGx1_ASAP7_75t_R in the netlist" \
+	    > $(SYN_TOP_BUILD)/sta/clock_gates.txt
 
 synth-%:
 	$(call SYN_RUN,ff_$*,$(SYN_BUILD)/ff_$*)
 
-# The units of the top level one by one. ABC maps the kept units of a run in
-# turn, so the whole block in one run spends hours in mapping, while separate
-# unit runs can share the machine (make -j2 -k synth-units).
-SYN_UNITS := $(filter-out cordic,$(PNR_UNITS))
-
-synth-units: $(addprefix synth-,$(SYN_UNITS))
+# The top's netlist and those of the units are linked as one design. A module
+# defined twice would silently replace the other in OpenSTA, so that is
+# refused before the link.
+define SYN_STITCH
+	@$(SYN_NEED_FLOW)
+	@for netlist in $(SYN_TOP_NETLIST) $(SYN_UNIT_NETLISTS); do \
+	  test -f $$netlist || { echo "$@: no netlist $$netlist"; exit 1; }; \
+	done
+	@twice=$$(grep -h '^module ' $(SYN_TOP_NETLIST) $(SYN_UNIT_NETLISTS) \
+	    | sed 's/^module \\\{0,1\}\([^ (]*\).*/\1/' | sort | uniq -d); \
+	  [ -z "$$twice" ] || { echo "$@: modules defined in more than one netlist: $$twice"; exit 1; }
+	@rm -f $(SYN_TOP_BUILD)/sta/paths.txt $(SYN_TOP_BUILD)/report.txt
+	@echo "$@: timing ff_cell_search from the netlists of the top and $(words $(SYN_UNITS)) units"
+	@FF_TOP=ff_cell_search FF_SDC=syn/constraint.sdc FF_REPORT_DIR=$(SYN_TOP_BUILD)/sta \
+	  FF_NETLIST="$(SYN_TOP_NETLIST) $(SYN_UNIT_NETLISTS)" FF_LIBS="$(call SYN_LIBS,WC)" \
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_TOP_BUILD)/sta/sta.log 2>&1 \
+	  || { tail -n 20 $(SYN_TOP_BUILD)/sta/sta.log; echo "$@: timing of ff_cell_search failed"; exit 1; }
+	@$(SYN_REPORT) --top ff_cell_search --out $(SYN_TOP_BUILD)/report.txt \
+	  $(foreach unit,$(SYN_UNITS),--unit $(SYN_BUILD)/ff_$(unit)) $(SYN_TOP_BUILD)
+endef
 
 sta:
-	$(call SYN_TIME,ff_cell_search,$(SYN_BUILD)/ff_cell_search)
+	$(SYN_STITCH)
 
 sta-%:
 	$(call SYN_TIME,ff_$*,$(SYN_BUILD)/ff_$*)
