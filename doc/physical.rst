@@ -77,6 +77,23 @@ Timing after synthesis
 
 OpenSTA times the synthesized netlist at the slow corner (``WC``) with an ideal clock and no wires, so its slack is an upper bound. Only data pins are checked. The reset net has no buffer tree before placement, so the recovery and removal checks of the asynchronous resets are left to the layout. Each first-level instance is a path group of its own (the flops of its unit), the flops of the top form one group, and the outputs another. A synthesis run fails on negative setup slack. Hold slack is reported but does not fail the run, because hold is repaired after clock tree synthesis.
 
+Whole-block synthesis
+---------------------
+
+The whole block is not synthesized in one run, because ABC maps the kept units of a run one after another and a single run of ``ff_cell_search`` would spend hours in mapping. ``make synth`` builds it from runs that can share the machine:
+
+1. every unit of the top level in a run of its own (``synth-UNIT``), each with its own report,
+2. the top level with every unit as a black box (``synth-top``), which leaves the clock gates, the reset synchronizer and the wiring of the top,
+3. one OpenSTA run that reads the netlist of the top and those of the units, links them as ``ff_cell_search`` and times the whole block with ``syn/constraint.sdc`` at the slow corner.
+
+Every run uses the same configuration and constraints. In the top-level run, ``syn/canonicalize.tcl`` elaborates the whole design and then turns every unit named in ``FF_BLACKBOX_UNITS`` into an empty black box. The black box is renamed from the name slang derives from the instance path (``ff_fft$ff_cell_search.u_fft``) to the unit's own module name (``ff_fft``), which is the top module of the unit run. The flow's ``SYNTH_BLACKBOXES`` is not used, because slang refuses a black box with type parameters. A black-box unit must be instantiated exactly once, and the top must pass it its default parameters, since the unit run elaborates those. This holds for every unit today. The top-level run stops at the netlist, because the flow's next step loads it into OpenROAD, which refuses the black boxes.
+
+The timing run refuses a module defined in two netlists, since OpenSTA would keep the later one without a message. It then links with black boxes disabled and fails on any message of the link, such as a missing module, a port of the top that a unit netlist lacks, or a port of another width. A unit netlist older than the top is caught this way. The paths between units are timed as they run, so the port budgets of the constraints apply only at the ports of the block.
+
+In a unit run the reset is a port with the 50 ps transition of a buffered net. Linked with the top, it becomes one net from the reset synchronizer to the ``rst_ni`` pin of every unit, on the order of ten thousand flop pins on one inverter, which gives a delay of tens of nanoseconds (−82 ns of slack from ``test_mode_i`` through the reset into the stream interface's ``s_axis_rsp_o``). ``syn/sta.tcl`` therefore gives the cell driving the ``rst_ni`` pins of the units no delay and a transition of 50 ps, as the constraints give ``rst_ni``, and the report names that cell. The paths up to the cell's input are timed as usual. The buffer tree of the net is built in layout. A path through a port of any unit is a crossing path, and the report lists the worst of them with the unit at either end.
+
+``make synth`` fails when a unit run fails (a unit fails on its own negative setup slack, as in ``synth-UNIT``), when the top-level run fails, when a module is missing or differs at link, when a line of a unit's or the block's records cannot be parsed, and on negative setup slack of the whole block. It is meant to be run as ``make -j2 synth``. The unit runs are started longest first (``SYN_LONG_UNITS`` in ``syn/syn.mk``), so that the two jobs end close together.
+
 Targets
 -------
 
@@ -87,13 +104,15 @@ Targets
    * - Target
      - What it does
    * - ``make synth``
-     - synthesizes ``ff_cell_search``, times the netlist and writes the report. It fails on an error of the flow, a lost clock gate, negative setup slack, or a line of the statistics or timing records that the report script cannot parse.
+     - synthesizes the whole block from the unit runs and the top-level run, times it as one design and writes the report (see the whole block above). It fails on an error of the flow, a lost clock gate, a module missing at link, negative setup slack, or a line of the statistics or timing records that the report script cannot parse.
+   * - ``make synth-top``
+     - synthesizes ``ff_cell_search`` with every unit of the top level as a black box
    * - ``make synth-UNIT``
      - the same for the module ``ff_UNIT`` alone (for example ``synth-pss_search``), with the module's own submodules kept
    * - ``make synth-units``
      - runs ``synth-UNIT`` for every unit of the top level. The runs are independent, so ``make -j2 -k synth-units`` runs two at a time and finishes the others when one fails.
    * - ``make sta``, ``make sta-UNIT``
-     - times a netlist already synthesized and writes its report again, for example after a change of the constraints
+     - times netlists already synthesized and writes the report again, for example after a change of the constraints. ``make sta`` links the netlists of the top-level run and of every unit as ``make synth`` does.
    * - ``make pnr``
      - runs ``pnr-UNIT`` for every unit in ``PNR_UNITS`` (``syn/syn.mk``), one after another
    * - ``make pnr-UNIT``
@@ -101,7 +120,7 @@ Targets
    * - ``make gate-UNIT``
      - simulates the synthesized netlist of ``ff_UNIT`` in Icarus with the platform cell models and the macro models. Every register starts unknown and data inputs stay unknown, and the test fails if a control output is unknown in any cycle after reset or if no transfer completes. The testbench is ``dv/gate/tb_gate_UNIT.sv``.
 
-Each synthesis run writes its work folder to ``build/syn/ff_UNIT`` and its report to ``report.txt`` in that folder. ``scripts/syn_report.py`` writes the report from the flow's cell statistics, the Yosys logs and the timing records of ``syn/sta.tcl``. The full path reports are ``sta/setup.rpt`` and ``sta/hold.rpt``.
+Each synthesis run writes its work folder to ``build/syn/ff_UNIT`` and its report to ``report.txt`` in that folder. The top-level run and the report of the whole block are in ``build/syn/ff_cell_search``. ``scripts/syn_report.py`` writes the report from the flow's cell statistics, the Yosys logs and the timing records of ``syn/sta.tcl``. The full path reports are ``sta/setup.rpt`` and ``sta/hold.rpt``.
 
 .. list-table:: Report sections
    :header-rows: 1
@@ -110,11 +129,13 @@ Each synthesis run writes its work folder to ``build/syn/ff_UNIT`` and its repor
    * - Section
      - Content
    * - cells and area per unit
-     - for every kept module and the top's own logic: cells, area, share of the area in flops, macro area, and the worst setup and hold slack of its flops. The last row holds the design totals and the worst slack of the whole netlist. The lines below give the output slack, the clock gate count and the run time and peak memory of Yosys.
+     - for every kept module and the top's own logic: cells, area, share of the area in flops, macro area, and the worst setup and hold slack of its flops. The last row holds the design totals and the worst slack of the whole netlist. The lines below give the output slack, the clock gate count and the run time and peak memory of Yosys. In the report of the whole block, a unit's row holds its whole unit run, the top level row holds the top's own cells without the black boxes, and the run time is the sum over all runs.
    * - RAM macros
      - every macro by unit, with its count and area
    * - worst setup paths
      - the ten paths of least setup slack, at most one per endpoint, with start and end points
+   * - worst paths through unit ports
+     - whole block only. The ten crossing paths of least setup slack and the one of least hold slack, each with the instance it starts and ends in (``port`` for a port of the block, ``top level`` for a flop of the top), and the worst of them that runs from one unit to another. The timing run lists the ten worst per path group, so a path between units can be missing from the table only if ten crossing paths into the same group are worse.
 
 Results
 -------
@@ -124,7 +145,7 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` has not been run to the end. The block passes the canonicalization step, so no register array above 4,096 bits is left outside a RAM wrapper. That run was stopped after 36 minutes in the coarse optimization of Yosys, with a peak of 2.5 GB. A whole-block run cannot finish within 100 minutes on this machine, because ABC maps the kept units one after another. In the unit runs below ABC took 7,602 s of CPU time together (1,990 s for the DMRS detector, 1,760 s for the FFT engine, 1,595 s for the demodulator and 1,036 s for the ingress), without the PSS search, the candidate manager and fine sync. With about 50 minutes of coarse passes before it, a whole-block run is estimated at three hours or more. It therefore has no cell count, area or slack, and the units are measured one at a time with ``make synth-units``. In that form the logic of the top level itself is not timed, and a path from one unit to another is timed only against the port budgets of the constraints.
+``make synth`` has not been run from start to end, and ``make sta`` has not yet linked the netlists of all 15 units. ``make synth-top`` takes 25 s, and the top level keeps 90 cells of its own (12.0 µm²), which are the 11 clock gates, 8 flops and their logic. The unit runs take the time of their Yosys figures, about 14,000 s for all units but fine sync and about 50 minutes for fine sync. ``make -j2 synth`` is therefore estimated at two and a half hours on this machine, most of it in ABC. The two longest runs, the DMRS detector and the FFT engine, take about 50 minutes each.
 
 Units
 ~~~~~
@@ -357,7 +378,7 @@ The whole block is far past 40,000 cells, the size to which a layout run is held
 Not run
 -------
 
-- ``make synth`` and ``make sta`` to completion, for the reason given under the whole block above.
+- ``make synth`` from start to end, and ``make sta`` on netlists of the current sources of every unit.
 - ``make synth-fine_sync``, because its register array was moved into RAM wrappers only while these figures were taken.
 - ``make synth-dmrs`` on the version with the registered CORDIC vector input.
 - ``make pnr`` and ``make gate-UNIT``. No layout has been run, and no synthesized netlist has been simulated. The three gate-level testbenches (``dv/gate``) pass against the RTL in Icarus.
