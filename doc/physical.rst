@@ -88,9 +88,9 @@ The whole block is not synthesized in one run, because ABC maps the kept units o
 
 Every run uses the same configuration and constraints. In the top-level run, ``syn/canonicalize.tcl`` elaborates the whole design and then turns every unit named in ``FF_BLACKBOX_UNITS`` into an empty black box. The black box is renamed from the name slang derives from the instance path (``ff_fft$ff_cell_search.u_fft``) to the unit's own module name (``ff_fft``), which is the top module of the unit run. The flow's ``SYNTH_BLACKBOXES`` is not used, because slang refuses a black box with type parameters. A black-box unit must be instantiated exactly once, and the top must pass it its default parameters, since the unit run elaborates those. This holds for every unit today. The top-level run stops at the netlist, because the flow's next step loads it into OpenROAD, which refuses the black boxes.
 
-The timing run refuses a module defined in two netlists, since OpenSTA would keep the later one without a message. It then links with black boxes disabled and fails on any message of the link, such as a missing module, a port of the top that a unit netlist lacks, or a port of another width. A unit netlist older than the top is caught this way. The paths between units are timed as they run, so the port budgets of the constraints apply only at the ports of the block.
+The timing run refuses a module defined in two netlists, since OpenSTA would keep the later one without a message. It then links with black boxes disabled and fails on any message of the link, such as a missing module, a port of the top that a unit netlist lacks, or a port of another width. A unit netlist older than the top is caught this way. A path between units is timed from flop to flop through both units and the wiring of the top, so the port budgets of the constraints apply only at the ports of the block. A path through a port of any unit is a crossing path, and the report lists the worst of them with the unit at either end.
 
-In a unit run the reset is a port with the 50 ps transition of a buffered net. Linked with the top, it becomes one net from the reset synchronizer to the ``rst_ni`` pin of every unit, on the order of ten thousand flop pins on one inverter, which gives a delay of tens of nanoseconds (−82 ns of slack from ``test_mode_i`` through the reset into the stream interface's ``s_axis_rsp_o``). ``syn/sta.tcl`` therefore gives the cell driving the ``rst_ni`` pins of the units no delay and a transition of 50 ps, as the constraints give ``rst_ni``, and the report names that cell. The paths up to the cell's input are timed as usual. The buffer tree of the net is built in layout. A path through a port of any unit is a crossing path, and the report lists the worst of them with the unit at either end.
+In a unit run the reset is a port with the 50 ps transition of a buffered net. Linked with the top, it becomes one net from the reset synchronizer to the ``rst_ni`` pin of every unit, on the order of ten thousand flop pins on one inverter, which gives a delay of tens of nanoseconds (−82 ns of slack from ``test_mode_i`` through the reset into the stream interface's ``s_axis_rsp_o``). ``syn/sta.tcl`` therefore gives the cell driving the ``rst_ni`` pins of the units no delay and a transition of 50 ps, as the constraints give ``rst_ni``, and the report names that cell. The paths up to the cell's input are timed as usual. The buffer tree of the net is built in layout.
 
 ``make synth`` fails when a unit run fails (a unit fails on its own negative setup slack, as in ``synth-UNIT``), when the top-level run fails, when a module is missing or differs at link, when a line of a unit's or the block's records cannot be parsed, and on negative setup slack of the whole block. It is meant to be run as ``make -j2 synth``. The unit runs are started longest first (``SYN_LONG_UNITS`` in ``syn/syn.mk``), so that the two jobs end close together.
 
