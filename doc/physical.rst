@@ -145,7 +145,30 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` has not been run from start to end, and ``make sta`` has not yet linked the netlists of all 15 units. ``make synth-top`` takes 25 s, and the top level keeps 90 cells of its own (12.0 µm²), which are the 11 clock gates, 8 flops and their logic. The unit runs take the time of their Yosys figures, about 14,000 s for all units but fine sync and about 50 minutes for fine sync. ``make -j2 synth`` is therefore estimated at two and a half hours on this machine, most of it in ABC. The two longest runs, the DMRS detector and the FFT engine, take about 50 minutes each.
+``make sta`` has linked the netlists of the top and all 15 units without a message and timed the whole block. The netlists of the top, fine sync, the PSS search, the candidate manager, the sequencer, the result DMA, the register file, the stream interface, the RE buffer, the capture ring and the measurement unit come from ``synth-top`` and ``synth-UNIT`` runs on the current sources. Those of the FFT engine, the demodulator, the ingress, the SSS detector and the DMRS detector are from earlier ``synth-UNIT`` runs, and the DMRS netlist is the one without the registered CORDIC vector input. ``make synth`` has not been run from start to end.
+
+.. list-table:: Whole block (``make sta``)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - cells
+     - 2,087,303 (90 of them in the top level)
+   * - area
+     - 288,605.1 µm², of which 17,432.9 µm² in macros
+   * - worst setup slack
+     - −526.5 ps, total −10,850.0 ps, all in the DMRS detector (see the units below)
+   * - worst hold slack
+     - 34.8 ps, from ``apb_req_i[36]`` into the register file
+   * - worst setup path between two units
+     - 899.8 ps, from ``u_seq/u_slots/win_open_o[41]`` to ``u_ring/u_windows/bad_q[0]``
+   * - worst hold path between two units
+     - 61.3 ps, from the demodulator into the RE buffer
+   * - clock gates
+     - 25 in RTL, 25 in the netlists
+
+The timing run took 8.5 minutes. ``make synth-top`` takes 25 s. The Yosys time of all runs is 17,369 s, the longest being fine sync (3,177 s), the DMRS detector and the FFT engine (about 3,100 s each), so ``make -j2 synth`` is estimated at two and a half hours on this machine, most of it in ABC. Fine sync alone (``make synth-fine_sync``) has 359,116 cells, 44,529.7 µm² and 305.0 ps of setup slack, in its correlator.
 
 Units
 ~~~~~
@@ -379,6 +402,5 @@ Not run
 -------
 
 - ``make synth`` from start to end, and ``make sta`` on netlists of the current sources of every unit.
-- ``make synth-fine_sync``, because its register array was moved into RAM wrappers only while these figures were taken.
 - ``make synth-dmrs`` on the version with the registered CORDIC vector input.
 - ``make pnr`` and ``make gate-UNIT``. No layout has been run, and no synthesized netlist has been simulated. The three gate-level testbenches (``dv/gate``) pass against the RTL in Icarus.
