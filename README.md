@@ -52,7 +52,8 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make coverage-report` | the coverage report from the data of the last `make test-coverage` |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each run against its test on a copy of the RTL |
 | `make perf` | the quantization loss, N_ID accuracy, residual CFO, FFT window placement and RTL bit-exactness measurements (about an hour) |
-| `make synth` | synthesis of the whole block with the OpenROAD flow on ASAP7 and timing at the slow corner |
+| `make synth` | synthesis of the whole block with the OpenROAD flow on ASAP7, built from one run per unit, a run of the top with its units as black boxes and one timing run of the linked netlists at the slow corner (`make -j2 synth`) |
+| `make sta` | the timing run of the linked netlists alone |
 | `make synth-units` | the same for every unit of the top level, each in its own run (`make -j2 -k synth-units`) |
 
 ## Measured results
@@ -75,11 +76,11 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | FFT window never after the first path, 1,000 streams at 0 dB, two antennas | no late window | 0 late | `make perf-earliest` |
 | the same with one antenna | no late window | 0 late | `make perf-earliest` |
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
-| setup slack after synthesis, slow corner, each unit alone, 14 of the 15 units of the top level (fine sync not yet) | 0 ps | every unit but the DMRS detector +459.4 ps or more; DMRS detector −526.5 ps, missed | `make synth-UNIT` |
-| cells and area of those 14 units | — | 1,726,502 cells, 243,874 µm² | `make synth-UNIT` |
-| setup slack of the whole block | 0 ps | not measured, the run was stopped in coarse optimization after 36 minutes | `make synth` |
+| setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit but the DMRS detector +305.0 ps or more; DMRS detector −526.5 ps, missed | `make synth-UNIT` |
+| setup slack of the whole block, linked netlists, slow corner | 0 ps | −526.5 ps, in the DMRS detector only; +899.8 ps on the worst path between units | `make sta` |
+| cells and area of the whole block | — | 2,087,303 cells, 288,605 µm² (17,433 µm² of macros) | `make sta` |
 
-The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`), and no layout has been run.
+The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. The whole-block timing links netlists of the current sources for ten units and the top, and earlier netlists for the FFT engine, the demodulator, the ingress, the SSS detector and the DMRS detector, whose three failing paths have been changed in the RTL since and not timed again. `make synth` has not run from start to end (estimated at two and a half hours with two jobs). The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`), and no layout has been run.
 
 ## Known issues
 
