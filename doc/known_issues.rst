@@ -6,6 +6,7 @@ Each line names a missing feature, a failing test, a missed or unmeasured target
 Failing tests
 -------------
 
+No test is listed as a known failure.
 
 Checks outside CI
 -----------------
