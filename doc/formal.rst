@@ -8,7 +8,7 @@ Every property is also written as a concurrent assertion in a Verilator testbenc
 Running
 -------
 
-``make formal`` runs every proof and every testbench and prints one line for each. A proof line gives PASS, the kind of proof (unbounded with abc pdr, unbounded by k-induction with its depth, or bounded with its depth), the solver and the run time. Any result other than PASS from SymbiYosys is a FAIL, including an error, a time-out and an undecided induction. The target fails on any FAIL or on a missing line. Work directories and logs are written to ``build/formal``.
+``make formal`` runs every proof and every testbench and prints one line for each. A proof line gives PASS, the kind of proof (unbounded with abc pdr, unbounded by k-induction with its depth, or bounded with its depth), the solver and the run time. Any result other than PASS from SymbiYosys is a FAIL, including an error, a time-out and an undecided induction. The target fails on any FAIL or on a missing line. With more than one job, the longest proofs start first. Work directories and logs are written to ``build/formal``.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -48,7 +48,7 @@ Running
      - AW, AR and W in command order, W data from its own client, response routing, outstanding limits, 4 KB pages
    * - ``ring``
      - ``ff_ring``, one antenna, 4 blocks of 16 samples, 2 windows, 10-bit sample index
-     - bounded, depth 14
+     - unbounded, k-induction depth 3
      - a window's written words stay in the ring while it is open, completion only after its last sample, and the module's own assertions
 
 FIFO and skid buffer
@@ -170,9 +170,11 @@ The manager is proved with ``MaxReads`` and ``MaxWrites`` at 2. The block uses 4
 Capture ring
 ------------
 
-The ring is proved with a package derived from ``ff_pkg`` at build time: 16-sample blocks, 4 blocks, 2 windows and a 10-bit sample index. The derivation fails when a replaced line is not found. ``ff_ring_read`` is read from a copy in which ``$stable(x)`` is written ``x == $past(x)``. The testbench uses the same derived package. One window slot and one ring word address are chosen freely. The harness reads the window state and the word writes inside the ring, and records the absolute word last written at that address.
+The ring is proved with a package derived from ``ff_pkg`` at build time: 16-sample blocks, 4 blocks, 2 windows and a 10-bit sample index. The derivation fails when a replaced line is not found. ``ff_ring_read`` is read from a copy in which ``$stable(x)`` is written ``x == $past(x)``. The testbench uses the same derived package. One window slot and one ring word address are chosen freely. The harness reads the window state and the word writes inside the ring, and records the absolute word last written at that address. The proof is unbounded, by k-induction of depth 3 with the invariants of the second table, so it holds in every state reachable from reset under the assumptions below, across any number of gaps, restarts and wraps of the 10-bit index.
 
-Samples arrive at most every second cycle, and indices only go forward, by less than 200 at a time, so a jump can pass the ring length of 64 samples and restart the ring. Windows span less than the ring and open within 128 samples of the stream, ahead of it or behind it, from the first cycle after reset. Reads go to held windows and stay inside them. Nothing else restricts where a window opens, so the proof includes windows that start behind the first sample after reset and windows that start between the write index and the last received sample after a gap. A ring that judges opens by the write index and has no restart lets both kinds complete although their samples were never written. Run at depth 26 against such a ring with jumps below 16, the harness fails ``window_intact`` at step 4 on the first kind, and at step 14 on the second when the first kind is assumed away. Step 14 lies one beyond the depth of ``formal-ring``, and the same harness at depth 16 passes on the shipped ring in 717 s, a run that is not part of the target.
+Samples arrive at most every second cycle, and indices only go forward, by less than 200 at a time, so a jump can pass the ring length of 64 samples and restart the ring. Windows span less than the ring and open within 128 samples of the stream, ahead of it or behind it, from the first cycle after reset. Nothing else restricts where a window opens, so the proof includes windows that start behind the first sample after reset and windows opened after a gap over samples that the gap skipped, including those between the write index and the received index. The stream runs at most 256 samples past the last sample of an open window. This stands in for the 2^31 samples within which the 32-bit index compares keep their meaning, because a window held while gaps skip its blocks would otherwise see the 10-bit compares turn around.
+
+Reads go to held windows and stay inside them, with the length of a request counted without wrapping the index. A request that waits for the read engine is presented unchanged until it is taken, and its slot is not opened again meanwhile, because a slot is opened again only after its candidate has ended, when no unit requests reads for it. A harness that compared the end of a request in the wrapped index let a request of 128 beats or more pass the write index, which ``a_read_behind_write_index`` reports. The bounded proof of depth 14 never reached a held window, and an abc pdr run found the case at step 21.
 
 .. list-table::
    :header-rows: 1
@@ -185,16 +187,55 @@ Samples arrive at most every second cycle, and indices only go forward, by less 
    * - ``complete_written``
      - a window completes only after its last sample is below the write index
    * - ``no_beat_after_end``
-     - (testbench) no read beat for the chosen slot a cycle after its window ended
+     - a cycle after the chosen window ended, and while it stays closed, no read beat for its slot
+
+The invariants are immediate assertions in the harness and are proved with the properties. They read the ring's flops, including those of its read engine and output FIFO.
+
+.. list-table:: Invariants of the ring proof
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``inv_stream``
+     - the harness's last index and sample register agree with the ring's input stage and expected index, and a registered sample obeys the stream rules
+   * - ``inv_received``
+     - the received index, the expected index and the current block agree once the event stage is empty, and every stored exponent is zero
+   * - ``inv_write_index``
+     - the write index is the received index rounded down to a word
+   * - ``inv_slots``
+     - no slot is valid before the first sample, every valid slot holds a block of its own low bits, and the latest received block is stored
+   * - ``inv_stored_word``
+     - the watched address holds the word of the block stored in its slot when that block is valid and not bad, and the word lies below the write index or the block is not the latest
+   * - ``inv_window_shape``
+     - an open window ends at or after its first sample, spans less than the ring, keeps its span register, and is completed only after a sample was received
+   * - ``inv_window_near``
+     - the last sample of an open window lies from 256 samples behind the write index to 447 ahead of it, and before the first sample is received, the window's first sample lies from 128 before index 0 to 255 after it
+   * - ``inv_window_blocks``
+     - every block of an open window that is neither completed nor bad, up to the latest received block, is stored and not bad
+   * - ``inv_held_blocks``
+     - every block of a held window is stored, and its last sample is below the write index
+   * - ``inv_reader``
+     - a request in progress has beats left, and while its slot is open, the window is held and the rest of the request lies inside it
+   * - ``inv_requests``
+     - a waiting request for an open slot names a held window and lies inside it
+   * - ``inv_fifo``
+     - the output FIFO's count is at most 4 and its pointers differ by its count
+   * - ``inv_beats``
+     - every beat in the read pipeline and the output FIFO belongs to the request in progress, and a beat is held for a closed slot only in the cycle its end cancels the request
 
 The module's own assertions are part of the proof, among them that no read is issued beyond the write index or for a window that is not open. A completed window is marked bad by a later bad sample anywhere in a block it covers. This has no effect, because a completed window is not evaluated again, so the intact check applies to completed windows whether marked or not.
+
+Each proved statement is also a concurrent assertion of the testbench, invariants included. The testbench releases a window before the stream would run more than 256 samples past it, holds back opens on the slot of a waiting request, and fails when no window is opened after a gap between the write index and the received index. In the last run it completed 91 windows, dropped 276, read 374 beats and opened 3 windows in that place.
+
+The proof was also run against two copies of the ring, each with one fault that lets a window over skipped samples complete: one without the marking of open windows that a gap meets, and one without the marking of a block whose last samples a gap skips. Both failed the induction. A bounded run of depth 12 without the invariants found ``window_intact`` failing at step 6 on each, so both faults are reachable. These runs are not part of the target.
 
 Results
 -------
 
-Every proof and testbench passed in the last run of ``make formal``, which ran them one at a time in 19.6 minutes of wall time on a machine shared with other jobs. The proof times below are from that run.
+Every proof and testbench passed in the last run of ``make -j2 formal``, the job count of CI, in 6.5 minutes of wall time on a machine shared with other jobs. The proof times below are from that run. On the same machine and at the same job count, the run before the ring proof became unbounded took 7.3 minutes, with the bounded ring proof at 197 s.
 
-.. list-table:: Results of ``make formal``
+.. list-table:: Results of ``make -j2 formal``
    :header-rows: 1
    :widths: 22 12 66
 
@@ -203,25 +244,25 @@ Every proof and testbench passed in the last run of ``make formal``, which ran t
      - Kind and time
    * - ``fifo-depth2/3/4``, ``skid``
      - PASS
-     - unbounded, 3 to 14 s each
+     - unbounded, 1 to 5 s each
    * - ``slots-order``
      - PASS
-     - unbounded, 96 s
+     - unbounded, 38 s
    * - ``slots-counts``
      - PASS
-     - unbounded, k-induction depth 3, 194 s
+     - unbounded, k-induction depth 3, 242 s
    * - ``slots-kill``
      - PASS
      - unbounded, 6 s
    * - ``results``
      - PASS
-     - bounded, depth 18, 191 s
+     - bounded, depth 18, 178 s
    * - ``axi``
      - PASS
-     - bounded, depth 12, 127 s
+     - bounded, depth 12, 96 s
    * - ``ring``
      - PASS
-     - bounded, depth 14, 379 s
+     - unbounded, k-induction depth 3, 189 s
    * - the six testbenches
      - PASS
      -
@@ -229,7 +270,8 @@ Every proof and testbench passed in the last run of ``make formal``, which ran t
 What is not covered
 -------------------
 
-- The bounded proofs hold only for the stated number of cycles from reset. For the result DMA this reaches one cell record from its measurement result to RES_PI (at cycle 15 in a cover run), completions and kills around it, but not two cell records in flight. For the ring, a word of a good window is first written after 8 contiguous samples, about 20 cycles, so the depth of 14 covers opens, stale answers, restarts and bad marking but not a written or completed good window, nor a window opened between the write index and the received index after a gap. ``window_intact`` and ``complete_written`` rest on the testbench there, which completes and drops a few hundred windows at the same size, and on the ring's unit test. An unbounded pdr run of the ring takes more than 10 minutes and is not part of the target.
+- The bounded proofs hold only for the stated number of cycles from reset. For the result DMA this reaches one cell record from its measurement result to RES_PI (at cycle 15 in a cover run), completions and kills around it, but not two cell records in flight.
+- The ring proof keeps the watched word modulo the 10-bit index, so it cannot tell a block from the block 2^10 samples later. A slot whose block is skipped by a gap in every lap of the ring keeps its old block, and a window opened after such a gap on the block of the same number is served the old samples. In the block this needs the same slot to be skipped in 2^20 laps in a row, and it is listed among the known issues.
 - The result DMA proof abstracts the soft-bit writer and the manager. ``ff_dma_soft``, ``ff_dma_build`` and ``ff_dma_fetch`` are not proved, and the result DMA's own assertions are checked only in its testbench.
 - The manager proof does not check the data of bursts longer than 4 beats or limits of 4 outstanding.
 - The ring proof checks the identity of written words, not their sample lanes, and does not cover two antennas.

@@ -37,7 +37,7 @@ Design weaknesses
 - Only the last 32 reported cells of a job are kept for the duplicate check.
 - After the ingress has been stopped for more than 2^31 samples, the first window opened before the first new sample is answered stale in about half of the cases, because the ring has no live index until that sample arrives. A stop of exactly a multiple of 2^32 samples (within 4,096) cannot be seen in the 32-bit index.
 - A measurement entry last updated more than 2^30 samples earlier (17 seconds at 240 kHz) can miss its match, or rarely match a wrong entry, because only two timing bits are stored. Entries are not keyed by subcarrier spacing, so a later job with another numerology can match an old entry by chance.
-- The formal proof of the capture ring is bounded at depth 14, one step short of the gap case, which rests on the ring's unit test and testbench (``make formal``).
+- A capture ring slot keeps its block while gaps skip that block, and only a restart empties the slot table. If gaps skipped the same slot in 2^20 laps of the ring in a row, a window opened after such a gap on the block 2^24 blocks later would be served the old samples. The ring's formal proof keeps its watched word modulo its 10-bit index, so it cannot show this case.
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.
 - The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).

@@ -43,8 +43,12 @@ formal-reset:
 	@rm -f $(FORMAL_RESULTS)
 
 # $(1) proof name, $(2) sby file, $(3) task
+# The ring's derived sources are made inside its recipe. As prerequisites they would take the job
+# slots first, and the proofs after the ring in the table would start before it.
 define FORMAL_PROOF_RULE
-formal-$(1): $(if $(filter ring,$(1)),$(FORMAL_RING_SRC)/ff_pkg.sv $(FORMAL_RING_SRC)/ff_ring_read.sv)
+formal-$(1):
+	$(if $(filter ring,$(1)),@$$(MAKE) -f $$(firstword $$(MAKEFILE_LIST)) --no-print-directory \
+	  $(FORMAL_RING_SRC)/ff_pkg.sv $(FORMAL_RING_SRC)/ff_ring_read.sv)
 	@FF_RTL=$(abspath $(RTL_DIR)) FF_FORMAL_SRC=$(FORMAL_RING_SRC) SBY=$(SBY) $(FORMAL_RUN) formal-$(1) \
 	  $(FORMAL_BUILD)/$(1) $(FORMAL_DIR)/$(2) $(3)
 endef
@@ -63,20 +67,23 @@ FORMAL_RING_EDITS := \
   's/localparam int unsigned RingWordsW = 9;/localparam int unsigned RingWordsW = 3;/' \
   's/localparam int unsigned SampleIndexW = 32;/localparam int unsigned SampleIndexW = 10;/'
 
+# The proof and the testbench build can make these files at the same time, so each writes its own
+# temporary copy and renames it.
 $(FORMAL_RING_SRC)/ff_pkg.sv: $(RTL_DIR)/ff_pkg.sv $(FORMAL_DIR)/../formal.mk
 	@mkdir -p $(@D)
-	@cp $< $@.tmp
-	@for edit in $(FORMAL_RING_EDITS); do \
-	  before=$$(md5sum < $@.tmp); sed -i "$$edit" $@.tmp; \
-	  [ "$$(md5sum < $@.tmp)" != "$$before" ] || { echo "FAIL formal-ring (package line not found: $$edit)" | tee -a $(FORMAL_RESULTS); exit 1; }; \
-	done
-	@mv $@.tmp $@
+	@tmp=$@.$$$$; cp $< $$tmp; \
+	for edit in $(FORMAL_RING_EDITS); do \
+	  before=$$(md5sum < $$tmp); sed -i "$$edit" $$tmp; \
+	  [ "$$(md5sum < $$tmp)" != "$$before" ] || { rm -f $$tmp; echo "FAIL formal-ring (package line not found: $$edit)" | tee -a $(FORMAL_RESULTS); exit 1; }; \
+	done; \
+	mv $$tmp $@
 
 # read_slang cannot lower $stable, so the copy states it with $past
 $(FORMAL_RING_SRC)/ff_ring_read.sv: $(RTL_DIR)/ff_ring_read.sv
 	@mkdir -p $(@D)
-	@perl -0pe 's/\$$stable\(\s*([\w.]+)\s*\)/($$1 == \$$past($$1))/g' $< > $@
-	@! grep -q '\$$stable' $@ || { echo "FAIL formal-ring (\$$stable left in ff_ring_read)" | tee -a $(FORMAL_RESULTS); exit 1; }
+	@tmp=$@.$$$$; perl -0pe 's/\$$stable\(\s*([\w.]+)\s*\)/($$1 == \$$past($$1))/g' $< > $$tmp; \
+	! grep -q '\$$stable' $$tmp || { rm -f $$tmp; echo "FAIL formal-ring (\$$stable left in ff_ring_read)" | tee -a $(FORMAL_RESULTS); exit 1; }; \
+	mv $$tmp $@
 
 # assertion testbenches, one binary each
 FORMAL_SIM_SRCS_fifo := $(RTL_DIR)/ff_fifo.sv $(FORMAL_DIR)/fifo/formal_ff_fifo.sv \

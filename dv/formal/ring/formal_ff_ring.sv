@@ -22,12 +22,26 @@ module formal_ff_ring (
   import ff_ring_pkg::*;
 
   localparam int unsigned WordW = SampleIndexW - 3;
+  localparam int unsigned BlockWordsW = BlockLenW - 3;
+
+  // output queue of the read engine
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned FifoPtrW = 2;
+  localparam int unsigned FifoCountW = 3;
 
   // the proof runs with a 10-bit sample index, so jumps and open distances stay well below half
   // its range, where the wrapped index compares would change their meaning, but a jump can still
   // pass the ring and restart it
   localparam ff_pkg::ff_sidx_t JumpMax = 200;
   localparam ff_pkg::ff_sidx_t OpenReach = 128;
+
+  // an open window is released before the stream runs more than this past its last sample, which
+  // stands in for the 2^31 samples of the 32-bit index
+  localparam ff_pkg::ff_sidx_t HoldReach = 256;
+
+  // an open window's last sample lies from HoldReach behind the write index to
+  // LastSpread - HoldReach ahead of it
+  localparam ff_pkg::ff_sidx_t LastSpread = 704;
 
   typedef logic [WordW-1:0] word_t;
 
@@ -98,11 +112,13 @@ module formal_ff_ring (
   ff_ring_rd_req_t [1:0] req_q;
   logic [NumSlots-1:0] open;
   logic [NumSlots-1:0] held;
+  logic [NumSlots-1:0] done;
   ff_sidx_t [NumSlots-1:0] first;
   ff_sidx_t [NumSlots-1:0] last;
 
   assign open = dut.u_windows.open_q;
-  assign held = dut.u_windows.open_q & dut.u_windows.done_q;
+  assign done = dut.u_windows.done_q;
+  assign held = open & done;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -110,6 +126,20 @@ module formal_ff_ring (
       last[s]  = dut.u_windows.last_q[s];
     end
   end
+
+  // a request lies inside the window of its slot, counted without wrapping the index
+  function automatic logic inside_window(ff_sidx_t start, logic [7:0] words, ff_sidx_t window_first,
+                                         ff_sidx_t window_last);
+    return 12'(ff_sidx_t'(start - window_first)) + {1'b0, words, 3'b000} <=
+        12'(ff_sidx_t'(window_last - window_first)) + 12'd1;
+  endfunction
+
+  // a comes before b, by the sign of the wrapped block difference
+  function automatic logic block_before(ff_block_t a, ff_block_t b);
+    ff_block_t difference;
+    difference = a - b;
+    return difference[BlockW-1];
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,6 +171,10 @@ module formal_ff_ring (
       assume (!(sample_valid_i && have_prev_q) || (!index_before(sample_index_i, next_index_q) &&
                                                    ff_sidx_t'(sample_index_i - next_index_q) < JumpMax));
       assume (!(sample_valid_i && !have_prev_q) || sample_index_i < OpenReach);
+      for (int k = 0; k < NumSlots; k++) begin
+        assume (!(sample_valid_i && open[k]) || index_before(sample_index_i, last[k]) ||
+                ff_sidx_t'(sample_index_i - last[k]) < HoldReach);
+      end
 
       // opens on a closed slot, at most the ring long, not closed in the same cycle
       if (win_open_valid_i) begin
@@ -154,16 +188,18 @@ module formal_ff_ring (
       end
       assume (!release_valid_i || open[release_slot_i]);
 
-      // reads of held windows, inside the window, held until taken
+      // reads of held windows, inside the window, held until taken, and no new window on the
+      // slot of a waiting request
       for (int c = 0; c < 2; c++) begin
         if (req_stall_q[c]) begin
           assume (rd_req_valid_i[c] && rd_req_i[c] == req_q[c]);
+          assume (!(win_open_valid_i && win_open_i.slot == req_q[c].slot));
         end
         if (rd_req_valid_i[c] && !req_stall_q[c]) begin
           assume (held[rd_req_i[c].slot] && rd_req_i[c].words != '0);
           assume (!index_before(rd_req_i[c].start, first[rd_req_i[c].slot]));
-          assume (!index_before(last[rd_req_i[c].slot], rd_req_i[c].start +
-                                ff_sidx_t'({rd_req_i[c].words, 3'b000}) - 1'b1));
+          assume (inside_window(rd_req_i[c].start, rd_req_i[c].words, first[rd_req_i[c].slot],
+                                last[rd_req_i[c].slot]));
         end
       end
     end
@@ -217,6 +253,182 @@ module formal_ff_ring (
           index_before(last[watch_slot_q], write_index));
       no_beat_after_end : assert (!(rd_valid != '0 && rd_beat.slot == watch_slot_q &&
           ended_q && !open[watch_slot_q]));
+    end
+  end
+
+  // invariants for the induction
+  ff_block_t received_block;
+  logic [RingBlocksW-1:0] received_slot;
+  logic [RingBlocksW-1:0] watched_slot;
+  ff_block_t watched_block;
+  word_t stored_word;
+  logic stream_matches;
+  logic received_matches;
+  logic write_index_matches;
+  logic slots_match;
+  logic stored_word_written;
+  logic [NumSlots-1:0] window_shape;
+  logic [NumSlots-1:0] window_near;
+  logic [NumSlots-1:0] window_blocks_good;
+  logic [NumSlots-1:0] held_blocks_stored;
+  logic reader_inside;
+  logic [1:0] request_inside;
+  logic fifo_matches;
+  logic beats_of_reader;
+
+  assign received_block = block_of(dut.received_index_q - 1'b1);
+  assign received_slot = received_block[RingBlocksW-1:0];
+  assign watched_slot = watch_address_q[RingWordsW-1:BlockWordsW];
+  assign watched_block = dut.slot_block_q[watched_slot];
+  assign stored_word = {watched_block, watch_address_q[BlockWordsW-1:0]};
+
+  // the harness stream against the input and event stages
+  always_comb begin
+    stream_matches = sample_q == dut.in_valid_q && (have_prev_q || next_index_q == '0);
+    if (dut.in_valid_q) begin
+      stream_matches &= have_prev_q && next_index_q == dut.in_q.index + 1'b1 &&
+          dut.in_q.exp == '0;
+      if (dut.have_prev_q) begin
+        stream_matches &= !index_before(dut.in_q.index, dut.expected_q) &&
+            ff_sidx_t'(dut.in_q.index - dut.expected_q) < JumpMax;
+      end else begin
+        stream_matches &= dut.in_q.index < OpenReach;
+      end
+    end else begin
+      stream_matches &= have_prev_q == dut.have_prev_q &&
+          (!have_prev_q || next_index_q == dut.expected_q);
+    end
+  end
+
+  // the received index against the event stage
+  always_comb begin
+    received_matches = dut.slot_exp_q == '0;
+    if (dut.ev_valid_q) begin
+      received_matches &= dut.have_prev_q && dut.expected_q == dut.ev_index_q + 1'b1 &&
+          dut.current_block_q == block_of(dut.ev_index_q) && dut.ev_exp_q == '0 &&
+          !dut.in_valid_q;
+    end else begin
+      received_matches &= dut.received_q == dut.have_prev_q &&
+          (!dut.received_q || (dut.received_index_q == dut.expected_q &&
+                               dut.current_block_q == received_block));
+    end
+  end
+
+  assign write_index_matches = !dut.received_q ||
+      write_index == {dut.received_index_q[SampleIndexW-1:3], 3'b000};
+
+  // each stored block sits in the slot of its low bits, and the latest received one is stored
+  always_comb begin
+    slots_match = dut.received_q || dut.slot_valid_q == '0;
+    for (int s = 0; s < RingBlocks; s++) begin
+      slots_match &= !dut.slot_valid_q[s] ||
+          dut.slot_block_q[s][RingBlocksW-1:0] == RingBlocksW'(s);
+    end
+    if (dut.received_q) begin
+      slots_match &= dut.slot_valid_q[received_slot] &&
+          dut.slot_block_q[received_slot] == received_block;
+    end
+  end
+
+  // a good stored block is written up to the write index, all of it when it is not the latest
+  assign stored_word_written = !(dut.received_q && dut.slot_valid_q[watched_slot] &&
+      !dut.slot_bad_q[watched_slot] && (watched_block != received_block ||
+      index_before(ff_sidx_t'({stored_word, 3'b000}), write_index))) ||
+      (tag_valid_q && tag_q == stored_word);
+
+  for (genvar k = 0; k < NumSlots; k++) begin : g_window
+    ff_block_t first_block;
+    ff_block_t last_block;
+    ff_block_t span;
+
+    assign first_block = block_of(first[k]);
+    assign last_block = block_of(last[k]);
+    assign span = last_block - first_block;
+
+    assign window_shape[k] = !open[k] || (!index_before(last[k], first[k]) &&
+        span < ff_block_t'(RingBlocks) && dut.u_windows.span_q[k] == RingBlocksW'(span) &&
+        (!done[k] || dut.received_q));
+
+    // an open window ends within a few samples after the write index passes it, and the stream
+    // stays within reach of it, so every compare of its indices keeps its meaning
+    assign window_near[k] = !open[k] || (dut.received_q ?
+        ff_sidx_t'(last[k] - write_index + HoldReach) < LastSpread :
+        ff_sidx_t'(first[k] + OpenReach) < ff_sidx_t'(3 * OpenReach));
+
+    always_comb begin
+      window_blocks_good[k] = 1'b1;
+      held_blocks_stored[k] = 1'b1;
+      for (int c = 0; c < RingBlocks; c++) begin
+        ff_block_t block;
+        logic [RingBlocksW-1:0] slot;
+        logic stored;
+        block = first_block + ff_block_t'(c);
+        slot = block[RingBlocksW-1:0];
+        stored = dut.slot_valid_q[slot] && dut.slot_block_q[slot] == block;
+        if (ff_block_t'(c) <= span) begin
+          if (open[k] && !done[k] && !dut.u_windows.bad_q[k] && dut.received_q &&
+              !block_before(received_block, block)) begin
+            window_blocks_good[k] &= stored && !dut.slot_bad_q[slot];
+          end
+          if (open[k] && done[k]) begin
+            held_blocks_stored[k] &= stored && index_before(last[k], write_index);
+          end
+        end
+      end
+    end
+  end
+
+  // the read engine serves a held window inside its bounds, and a waiting request stays inside
+  always_comb begin
+    reader_inside = !dut.u_read.active_q || (dut.u_read.left_q != '0 &&
+        (!open[dut.u_read.slot_q] || (done[dut.u_read.slot_q] &&
+        !index_before(dut.u_read.next_q, first[dut.u_read.slot_q]) &&
+        inside_window(dut.u_read.next_q, dut.u_read.left_q, first[dut.u_read.slot_q],
+                      last[dut.u_read.slot_q]))));
+    for (int c = 0; c < 2; c++) begin
+      request_inside[c] = !req_stall_q[c] || !open[req_q[c].slot] || (done[req_q[c].slot] &&
+          req_q[c].words != '0 && !index_before(req_q[c].start, first[req_q[c].slot]) &&
+          inside_window(req_q[c].start, req_q[c].words, first[req_q[c].slot],
+                        last[req_q[c].slot]));
+    end
+  end
+
+  // the output queue holds beats of the request in progress only, and none of an ended window
+  always_comb begin
+    logic [FifoPtrW-1:0] entry;
+    fifo_matches = dut.u_read.u_fifo.count_q <= FifoCountW'(FifoDepth) &&
+        dut.u_read.u_fifo.write_ptr_q ==
+        dut.u_read.u_fifo.read_ptr_q + FifoPtrW'(dut.u_read.u_fifo.count_q);
+    beats_of_reader = !dut.u_read.r1_valid_q || (dut.u_read.r1_slot_q == dut.u_read.slot_q &&
+        dut.u_read.r1_client_q == dut.u_read.client_q);
+    for (int i = 0; i < FifoDepth; i++) begin
+      entry = dut.u_read.u_fifo.read_ptr_q + FifoPtrW'(i);
+      if (FifoCountW'(i) < dut.u_read.u_fifo.count_q) begin
+        beats_of_reader &= dut.u_read.u_fifo.entry_q[entry].beat.slot == dut.u_read.slot_q &&
+            dut.u_read.u_fifo.entry_q[entry].client == dut.u_read.client_q;
+      end
+    end
+    if ((dut.u_read.u_fifo.count_q != '0 || dut.u_read.r1_valid_q) &&
+        !open[dut.u_read.slot_q]) begin
+      beats_of_reader &= dut.end_q[dut.u_read.slot_q];
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && started_q) begin
+      inv_stream : assert (stream_matches);
+      inv_received : assert (received_matches);
+      inv_write_index : assert (write_index_matches);
+      inv_slots : assert (slots_match);
+      inv_stored_word : assert (stored_word_written);
+      inv_window_shape : assert (window_shape == '1);
+      inv_window_near : assert (window_near == '1);
+      inv_window_blocks : assert (window_blocks_good == '1);
+      inv_held_blocks : assert (held_blocks_stored == '1);
+      inv_reader : assert (reader_inside);
+      inv_requests : assert (request_inside == '1);
+      inv_fifo : assert (fifo_matches);
+      inv_beats : assert (beats_of_reader);
     end
   end
 

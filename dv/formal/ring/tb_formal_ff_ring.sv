@@ -13,7 +13,20 @@ module formal_ff_ring_sva (
     input ff_pkg::ff_sidx_t       watched_last,
     input ff_pkg::ff_sidx_t       write_index,
     input logic [1:0]             rd_valid,
-    input ff_pkg::ff_ring_rd_beat_t rd_beat
+    input ff_pkg::ff_ring_rd_beat_t rd_beat,
+    input logic                   stream_matches,
+    input logic                   received_matches,
+    input logic                   write_index_matches,
+    input logic                   slots_match,
+    input logic                   stored_word_written,
+    input logic [ff_pkg::NumSlots-1:0] window_shape,
+    input logic [ff_pkg::NumSlots-1:0] window_near,
+    input logic [ff_pkg::NumSlots-1:0] window_blocks_good,
+    input logic [ff_pkg::NumSlots-1:0] held_blocks_stored,
+    input logic                   reader_inside,
+    input logic [1:0]             request_inside,
+    input logic                   fifo_matches,
+    input logic                   beats_of_reader
 );
 
   import ff_ring_pkg::*;
@@ -32,6 +45,46 @@ module formal_ff_ring_sva (
       !open[watch_slot_q] ##1 !open[watch_slot_q] |->
       !(rd_valid != '0 && rd_beat.slot == watch_slot_q));
 
+  // invariants of the induction
+  inv_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stream_matches);
+
+  inv_received :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) received_matches);
+
+  inv_write_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_index_matches);
+
+  inv_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slots_match);
+
+  inv_stored_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stored_word_written);
+
+  inv_window_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_shape == '1);
+
+  inv_window_near :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_near == '1);
+
+  inv_window_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_blocks_good == '1);
+
+  inv_held_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_blocks_stored == '1);
+
+  inv_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reader_inside);
+
+  inv_requests :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_inside == '1);
+
+  inv_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_matches);
+
+  inv_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beats_of_reader);
+
 endmodule
 
 module tb_formal_ff_ring;
@@ -40,6 +93,7 @@ module tb_formal_ff_ring;
   import ff_ring_pkg::*;
 
   localparam int unsigned Cycles = 20000;
+  localparam ff_sidx_t HoldReach = 256;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -127,14 +181,29 @@ module tb_formal_ff_ring;
     ff_sidx_t next;
     ff_sidx_t ahead;
     ff_slot_t slot;
+    logic far_valid;
+    ff_slot_t far_slot;
     next = u_formal.have_prev_q ? u_formal.next_index_q : '0;
     sample_valid = rst_n && !u_formal.sample_q && pick[1:0] != '0;
     sample_index = next + (sample_gap ? step : '0);
 
+    // a window that the stream would leave too far behind is released, and the stream waits
+    far_valid = 1'b0;
+    far_slot = '0;
+    for (int k = 0; k < NumSlots; k++) begin
+      if (u_formal.open[k] && !index_before(sample_index, u_formal.last[k]) &&
+          ff_sidx_t'(sample_index - u_formal.last[k]) >= HoldReach) begin
+        far_valid = 1'b1;
+        far_slot = ff_slot_t'(k);
+      end
+    end
+    sample_valid = sample_valid && !far_valid;
+
     // windows ahead of the stream, or behind it down to stale ones, also before the first sample
     slot = slot_pick;
     ahead = next + ((sample_valid && step < 16) ? step + 1'b1 : '0) + reach;
-    open_valid = rst_n && pick[4:2] == '0 && !u_formal.open[slot];
+    open_valid = rst_n && pick[4:2] == '0 && !u_formal.open[slot] &&
+        !(req_hold_q[0] && req_q[0].slot == slot) && !(req_hold_q[1] && req_q[1].slot == slot);
     open_request.slot = slot;
     open_request.first = pick[5] ? next - (reach >> {pick[6], 1'b0}) - 1'b1 : ahead;
     open_request.last = open_request.first + span;
@@ -146,6 +215,10 @@ module tb_formal_ff_ring;
     release_valid = rst_n && release_pick && u_formal.open[ff_slot_t'(pick[13])] &&
         !(open_valid && ff_slot_t'(pick[13]) == slot);
     release_slot = ff_slot_t'(pick[13]);
+    if (rst_n && far_valid) begin
+      release_valid = 1'b1;
+      release_slot  = far_slot;
+    end
 
     // reads of held windows, kept until taken
     for (int c = 0; c < 2; c++) begin
@@ -169,12 +242,29 @@ module tb_formal_ff_ring;
   int completed = 0;
   int dropped = 0;
   int beats = 0;
+  int gap_opens = 0;
+
+  // opens that start between the write index and the received index after a gap
+  logic gap_seen = 1'b0;
+  logic gap_open;
+
+  assign gap_open = open_valid && gap_seen && u_formal.dut.received_q &&
+      !index_before(open_request.first, u_formal.write_index) &&
+      index_before(open_request.first, u_formal.dut.received_index_q);
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
       completed <= completed + $countones(u_formal.win_complete);
       dropped <= dropped + $countones(u_formal.win_drop);
       beats <= beats + $countones(u_formal.rd_valid & rd_ready);
+      gap_opens <= gap_opens + int'(gap_open);
+      if (u_formal.dut.ev_valid_q && u_formal.dut.ev_gap_q) begin
+        gap_seen <= 1'b1;
+      end else if (u_formal.dut.ev_write_q) begin
+        gap_seen <= 1'b0;
+      end
+    end else begin
+      gap_seen <= 1'b0;
     end
   end
 
@@ -192,9 +282,10 @@ module tb_formal_ff_ring;
         rst_n <= 1'b1;
       end
     end
-    $display("windows: %0d completed, %0d dropped, %0d beats read", completed, dropped, beats);
-    if (completed == 0 || dropped == 0 || beats == 0) begin
-      $display("TEST FAILED: the stimulus did not complete, drop and read windows");
+    $display("windows: %0d completed, %0d dropped, %0d beats read, %0d opened after a gap",
+             completed, dropped, beats, gap_opens);
+    if (completed == 0 || dropped == 0 || beats == 0 || gap_opens == 0) begin
+      $display("TEST FAILED: the stimulus did not complete, drop or read windows or open after a gap");
     end else begin
       $display("TEST PASSED");
     end
