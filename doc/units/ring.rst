@@ -102,7 +102,7 @@ Writing
 
 A sample is registered on entry. The block of a sample is taken over (claimed) when the first received sample of that block arrives, which happens at least 7 samples before the first word of the block is written. At that point the slot's stored block number, exponent, valid flag and bad flag are replaced, and every open window that covers the block previously stored in the slot is dropped. The block about to be overwritten is therefore found from eight parallel range compares against its stored number.
 
-A sample whose index lies 4,096 samples (the ring length) or more after the expected index, or behind it, restarts the ring, and so does the first sample after reset. A restart clears the valid flag of every slot before the sample claims its own, drops every held window and every open window that starts before the sample, and keeps the windows that start at or after it. A stop of more than 2^31 samples reads as a step back, which is why a step back also restarts the ring. Because the slot table is emptied, a stored block number can never be mistaken for a block 2^24 blocks later.
+A sample whose index lies 4,096 samples (the ring length) or more after the expected index, or behind it, restarts the ring, and so does the first sample after reset. A restart clears the valid flag of every slot before the sample claims its own, drops every held window and every open window that starts before the sample, and keeps the windows that start at or after it. A stop of more than 2^31 samples reads as a step back, which is why a step back also restarts the ring. Because the slot table is emptied, a stored block number is never mistaken for a block 2^24 blocks later after a restart. A slot that gaps skip keeps its old block number, which could be mistaken only if gaps skipped that slot in 2^20 laps of the ring in a row.
 
 The samples of a word are gathered in a register and written to the bank when the sample in position 7 arrives. ``write_index_o`` then becomes the index after that word. A word that is not completed, because the ingress stopped or skipped samples, is never written. The sequencer must therefore keep the ingress running until the word that contains a window's last sample is complete. A window completes at most 4 cycles after the sample that completes its last word. A gap or a restart moves ``write_index_o`` to the start of the word of the new sample, so it never trails the received index by more than a word, and the samples it passes over lie in blocks that are bad, skipped or emptied by the restart.
 
