@@ -67,9 +67,15 @@ A search job follows the search rules of the interface specification and the sea
 
 An abort of a search job is taken at a timebase value. From then on every dispatch is refused as aborted, the PSS search keeps only the blocks whose last sample came before the abort, the manager flushes, and every live candidate ends as aborted two cycles later, whatever stage it has reached. Candidates that ended before that keep their ends, and no later point is searched. The completion has status aborted, and RETIRED is the manager's count once the point has drained, so it includes entries still waiting for a retry but not retry requests that were refused after the abort. An abort that falls before the job starts, or after the job has decided its completion, is discarded and is tested against the next job. An ENABLE clear changes no record of the job in which it falls, and it delays the start of the next job by the time firmware takes to set ENABLE again.
 
+An abort of a tracking job is applied to the job's candidates in issue order, each with the window it would have without the abort. The model times every candidate through fine sync, the demodulator, the SSS and DMRS detectors and the result DMA with the same bounds as the candidates of a search job, one candidate at a time per unit, and issues it when its window is complete. A window requested no later than the cycle after the abort creates its candidate, and a later window creates none and is in no count. A candidate that has ended two cycles after the abort keeps its end, and every other created candidate ends as aborted. The job decides its completion when its last candidate has ended, and an abort at or after that time is discarded.
+
+A failed write is given by its result ring entry. A record error fails the first record written to that entry, which is a cell record or a completion. A soft-bit error fails the first cell record written there. A failed cell record ends its candidate as aborted and stops the job like an abort taken when the write fails, which the model places at the DMRS end of the candidate and at the time its record would have become visible. The job completes with status bus error in the entry of the failed record, and CNT_BUS_ERROR counts one. A failed completion write leaves the job's cell records visible and stops the engine, so no later job runs, RES_PI stays at the completion's entry, JOB_CI stays at the job, and STATUS is expected to hold FATAL. A failed descriptor read completes its job at once with status bus error and no candidate, with JOB_ID 0 when the first beat failed, and CNT_BUS_ERROR counts every failed beat.
+
+A killed candidate may have passed its measurement to the result DMA, which updates the measurement table, before the kill. When a kill falls between the DMRS end and the time the record would have become visible under any of the bounds, the model keeps the table both with and without that update. RSRP, RSSI, SINR and MEAS_COUNT of a later record are masked where the alternatives differ. The candidate of a failed record write has always updated the table.
+
 A dropped beat takes its samples out of the ingress input as the ingress section states. The PSS search then skips every block whose frame holds a gap, so the block of the gap and the one after it are not processed, and the manager flushes at the next processed block. The search stage presents its transient after the gap with no flag, so peaks can appear there. A window over a bad block is dropped when it completes, the candidate ends as dropped and is counted in CNT_OVERRUN, and its entry waits for the next peak. Around a dropped beat the ingress is run from the start of the search run, or from the open time of a tracking window, because a gap in the warm-up moves the first presented block.
 
-The cycle timing of the block decides some of these steps, for example whether the first block of an interval is processed or when an outcome arrives. The model therefore runs a search job three times, with the earliest timing that the specification allows for each step, with the latest, and with one in between, and stops with an error when the runs give different records or counts. With an abort it runs five times: the earliest and the latest timing each with the earliest and the latest abort, and the middle timing with the abort in between. A SLOT field that differs between the runs is masked.
+The cycle timing of the block decides some of these steps, for example whether the first block of an interval is processed or when an outcome arrives. The model therefore runs a search job three times, with the earliest timing that the specification allows for each step, with the latest, and with one in between, and stops with an error when the runs give different records or counts. With an abort it runs five times: the earliest and the latest timing each with the earliest and the latest abort, and the middle timing with the abort in between. A failed cell-record write is run the same way, with the failure at the DMRS end and at the visible time of its record, and halfway under the middle timing. The candidates of an aborted tracking job, and of one that meets a failed write, are timed with the same bounds. A SLOT field that differs between the runs is masked.
 
 .. list-table:: Timing bounds of a search job, in cycles unless stated
    :header-rows: 1
@@ -126,9 +132,10 @@ The command line runs the model on a case folder:
 
 .. code-block:: text
 
-   python -m ffmodel DIR/program.json --out DIR/expected [--abort EVENT] [--enable-clear EVENT] [--verbose]
+   python -m ffmodel DIR/program.json --out DIR/expected [--abort EVENT] [--enable-clear EVENT]
+       [--bus-error KIND:INDEX[:BEATS]] [--verbose]
 
-``--abort`` and ``--enable-clear`` name the event at which firmware writes CTRL.ABORT or clears CTRL.ENABLE. EVENT is a key of the program's ``events`` or a timebase value. Besides the fields that ``ffwave`` writes, the model reads these optional fields of the program:
+``--abort`` and ``--enable-clear`` name the event at which firmware writes CTRL.ABORT or clears CTRL.ENABLE. EVENT is a key of the program's ``events`` or a timebase value. ``--bus-error`` names a response of SLVERR or DECERR: ``record`` and ``soft`` fail once on the record or the soft bits written to result ring entry INDEX, and ``descriptor`` fails the read of the descriptor at job ring index INDEX on the beats set in the mask BEATS (all eight by default). Besides the fields that ``ffwave`` writes, the model reads these optional fields of the program:
 
 .. list-table::
    :header-rows: 1
@@ -142,10 +149,12 @@ The command line runs the model on a case folder:
      - firmware actions as objects with ``action`` (``abort`` or ``enable_clear``) and ``at`` (timebase value), added to those of the options
    * - ``dropped_beats``
      - numbers of the beats, counted from 0, that the ingress input FIFO drops
+   * - ``bus_errors``
+     - failed responses as objects with ``kind`` (``record``, ``soft`` or ``descriptor``), ``index`` and, for a descriptor, ``beats``, added to those of the options
 
 It writes ``records.hex`` and ``soft.hex`` in the format of the verification section, and two further files. ``registers.hex`` holds the expected register values after the last job, one line per register with its offset, value and mask in hex. ``notes.txt`` lists the reason of every rejected job. The command exits with status 1, and writes nothing, when the program asks for something the model cannot predict, such as a search job whose result depends on cycle timing.
 
-TIMING extends the 32-bit fine timing around the SSB-rate time of the candidate's window, as the result DMA extends it around the timebase. The expected registers are JOB_CI, RES_PI, the four counters (CNT_BEAT_DROP is the number of listed dropped beats) and STATUS, which holds only IDLE once every posted job has completed.
+TIMING extends the 32-bit fine timing around the SSB-rate time of the candidate's window, as the result DMA extends it around the timebase. The expected registers are JOB_CI, RES_PI, the four counters (CNT_BEAT_DROP is the number of listed dropped beats) and STATUS, which holds only IDLE once every posted job has completed. After a failed completion write only the FATAL bit of STATUS is checked.
 
 Record fields that depend on cycle timing are masked. They are END_TIME in every completion, and CNT_SATURATION among the registers, because the ingress presents samples after a window's last one for a number of cycles that the model does not know. SLOT is the cell number in tracking jobs, as the sequencer assigns it.
 
@@ -156,8 +165,10 @@ The model predicts what the stream and the program determine. It assumes the fol
 
 - every beat that the ingress drops is listed in ``dropped_beats``, and each falls while the ingress runs,
 - no window is overwritten before its last read, which a result ring left full for long can cause,
-- no AXI response is an error,
-- an abort falls in a search job or between jobs, never in a tracking or rejected job,
+- no AXI response is an error other than those listed in ``bus_errors``, each of which fails exactly one record write or one descriptor read,
+- an abort falls in a search or tracking job or between jobs, never in a rejected job, and not in a job that also meets a failed write,
+- no tracking window is skipped in a job that is aborted or meets a failed write,
+- a record becomes visible within the bound of the timing table after the DMRS end, which a memory that delays write responses by more than about 1,400 cycles breaks, because a cell record waits for the responses of its soft bits and then of its own write,
 - ENABLE is cleared only while a job runs, and firmware sets it again within 8,192 cycles of that job's completion,
 - the first period of a tracking cell does not depend on the exact cycle in which its schedule is set up,
 - a search job ends within the stream,
@@ -174,7 +185,7 @@ Some outcomes are not fixed by the specification, and the model does not predict
 
 - Which beats a burst drops. The ingress reads at most one beat every R(D) cycles, so the drops of a burst depend on the read phase and on the FIFO level when it starts. The model takes the dropped beats from the program and does not derive them from the stream's timing.
 - Whether the ingress tail of 1,024 SSB-rate samples runs after an abort cuts an interval short. It changes only the end of the job, so the model takes both for the bounds of the next job's start.
-- An abort of a tracking job. The model has no cycle timing for tracking candidates and stops with an error.
+- An abort that falls close to the completion decision of a tracking job, or close to a window request or the end of a candidate. The model stops with an error, and ``top_track_abort_decision`` checks such aborts by rule.
 
 Self-tests
 ----------
@@ -218,6 +229,6 @@ Self-tests
    * - ``search``
      - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the dominance constant R(d), and the check that the two timing bounds agree
    * - ``search_control``
-     - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells
+     - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells; failed record and soft-bit writes of the first cell record (status bus error, CREATED and ABORTED 1, the next job's cell reported), a failed record of the second job, a failed completion write that stops the engine (FATAL, RES_PI and JOB_CI held), a soft-bit error that passes over a completion, failed descriptor reads with and without word 0, and an abort together with a failed write refused
    * - ``block``
-     - a generated case with tracking, malformed and unsupported jobs: one completion per job in ring order, the count identity, REPORTED against the cell records, CREATED + SKIPPED against cells times periods, the cell records against the waveform's truth, the final STATUS, JOB_CI and RES_PI, and the reduced build
+     - a generated case with tracking, malformed and unsupported jobs: one completion per job in ring order, the count identity, REPORTED against the cell records, CREATED + SKIPPED against cells times periods, the cell records against the waveform's truth, the final STATUS, JOB_CI and RES_PI, and the reduced build; and a tracking job of three entries at 240 kHz aborted before its first window (CREATED 0, the next job's records unchanged), with a window open and a candidate in flight, and with its first candidate reported and the second in flight, aborts near an end refused, an abort after the last job discarded, and a failed write of the second cell record (status bus error, CNT_BUS_ERROR 1)

@@ -1,12 +1,13 @@
 """Transaction-level model of the whole block: jobs in, records and registers out."""
 
+import copy
 import json
 import os
 from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import beats, ingress, jobs, meas, ring, search, tracking
+from . import beats, cand, ingress, jobs, meas, ring, search, tracking
 from .chain import END_REPORTED, Settings, process
 from .records import cell_record, completion_record, soft_bytes, status_name
 from .registers import REGISTERS, RegisterFile
@@ -27,6 +28,12 @@ ABORT_CYCLES = 64
 # job in which it cleared it (a poll every 2,000 cycles and a wait of 3,100)
 RESUME_CYCLES = 8192
 ACTIONS = ("abort", "enable_clear")
+# a failed write of a record or of its soft bits at a result ring entry, or a failed descriptor read
+BUS_ERROR_KINDS = ("record", "soft", "descriptor")
+DESCRIPTOR_BEATS = 8
+STATUS_FATAL = 0x4
+# alternatives of the measurement table kept while killed candidates may have updated it
+MEAS_VARIANTS = 16
 
 
 @dataclass
@@ -108,6 +115,41 @@ class ModelError(Exception):
     pass
 
 
+class MeasVariants:
+    """The measurement table, forked where a killed candidate may or may not have updated it."""
+
+    def __init__(self, antennas):
+        self.tables = [meas.MeasTable(antennas)]
+
+    def report(self, ssb, job):
+        """Fields of a record: each one that differs between the alternatives is None."""
+        results = [table.update(ssb, job) for table in self.tables]
+        fields = {}
+        for position, name in enumerate(("rsrp", "rssi", "sinr", "count")):
+            values = {result[position] for result in results}
+            fields[name] = values.pop() if len(values) == 1 else None
+        return fields
+
+    def commit(self, ssb, job):
+        for table in self.tables:
+            table.update(ssb, job)
+
+    def maybe(self, ssb, job):
+        forks = [copy.deepcopy(table) for table in self.tables]
+        for table in forks:
+            table.update(ssb, job)
+        self.tables.extend(forks)
+        if len(self.tables) > MEAS_VARIANTS:
+            raise ModelError(f"more than {MEAS_VARIANTS} alternatives of the measurement table after kills "
+                             f"that may follow the measurement")
+
+    def apply(self, state, ssb, job):
+        if state == "commit":
+            self.commit(ssb, job)
+        elif state == "maybe":
+            self.maybe(ssb, job)
+
+
 class BlockModel:
     def __init__(self, program, base_dir="."):
         self.program = program
@@ -121,12 +163,19 @@ class BlockModel:
         self.actions = actions_of(program)
         self.expected = Expected()
         self.res_index = self.registers.get("RES_PI")
-        self.counters = {"CNT_OVERRUN": 0, "CNT_BEAT_DROP": int(self.stream.dropped.size)}
+        self.res_size = self.registers.get("RES_SIZE")
+        self.counters = {"CNT_OVERRUN": 0, "CNT_BEAT_DROP": int(self.stream.dropped.size), "CNT_BUS_ERROR": 0}
         self.saturation_seen = 0
         self.rejected = 0
         self.start_low = 0
         self.start_cycles = FIRST_JOB_CYCLES
-        self.meas_table = meas.MeasTable(self.antennas)
+        self.meas = MeasVariants(self.antennas)
+        # records made visible since the start, and the failed writes still ahead, each at the
+        # number of the record that first writes its entry
+        self.visible = 0
+        self.completed = 0
+        self.fatal = False
+        self.bus_errors = bus_errors_of(program, self.res_index, self.res_size)
 
     def settings(self, job):
         regs = self.registers
@@ -146,10 +195,42 @@ class BlockModel:
             ring_index = int(entry["ring_index"])
             if ring_index != (job_ci + number) % job_size:
                 raise ModelError(f"job {number} sits at ring index {ring_index}, not where JOB_CI leads")
+            if self.fatal:
+                # the engine has stopped: no job starts and no record is written
+                self.expected.notes.append(f"job at ring index {ring_index} not run after the fatal error")
+                continue
             job = jobs.decode(entry["words"], ring_index, self.build)
+            self.descriptor_error(job)
             self.run_job(job)
         self.finish(job_size, job_ci)
         return self.expected
+
+    # bus errors
+    def descriptor_error(self, job):
+        """A failed descriptor read completes the job with status bus error, JOB_ID 0 if word 0 failed."""
+        for error in self.bus_errors:
+            if error["kind"] == "descriptor" and error["index"] == job.ring_index:
+                self.bus_errors.remove(error)
+                beats_failed = bin(error["beats"]).count("1")
+                self.counters["CNT_BUS_ERROR"] += beats_failed
+                job.status = jobs.STATUS_BUS_ERROR
+                job.reason = f"descriptor read, {beats_failed} beats failed"
+                if error["beats"] & 1:
+                    job.job_id = 0
+                return
+
+    def record_error(self):
+        """The failed record or soft-bit write that the next records may meet first, or None."""
+        ahead = [error for error in self.bus_errors
+                 if error["kind"] in ("record", "soft") and error["position"] >= self.visible]
+        return min(ahead, key=lambda error: error["position"], default=None)
+
+    def write(self, values, masks, soft=None):
+        self.expected.records.append((values, masks))
+        if soft is not None:
+            self.expected.soft.append(soft)
+        self.res_index = (self.res_index + 1) % self.res_size
+        self.visible += 1
 
     def run_job(self, job):
         counts = {"created": 0, "reported": 0, "failed": 0, "duplicate": 0, "dropped": 0,
@@ -158,6 +239,7 @@ class BlockModel:
         start_low = self.start_low
         start_high = start_low + self.samples(job, self.start_cycles) + tracking.BURST_SAMPLES
         self.discard_abort(job, start_low)
+        error = self.record_error()
         if job.status != jobs.STATUS_DONE:
             self.rejected += 1
             self.expected.notes.append(f"job {job.job_id} at ring index {job.ring_index}: "
@@ -167,41 +249,170 @@ class BlockModel:
             self.start_cycles += REJECTED_JOB_CYCLES
             end_low = start_low
         elif job.search:
-            status, end_low, end_high = self.run_search(job, counts, start_high)
+            status, end_low, end_high = self.run_search(job, counts, start_high, error)
         else:
-            end_low, end_high = self.run_tracking(job, counts, start_high)
+            status, end_low, end_high = self.run_tracking(job, counts, start_high, error)
         self.apply_enable_clear(job, start_high, end_low, end_high)
         values, masks = completion_record(job, counts, status)
-        self.expected.records.append((values, masks))
-        self.res_index = (self.res_index + 1) % self.registers.get("RES_SIZE")
+        if error is not None and error in self.bus_errors and error["position"] == self.visible:
+            if error["kind"] == "soft":
+                # a completion has no soft bits, so the entry's next cell record meets the error
+                error["position"] += self.res_size
+            else:
+                self.bus_errors.remove(error)
+                self.counters["CNT_BUS_ERROR"] += 1
+                self.fatal = True
+                self.expected.notes.append(f"completion of job {job.job_id} at result ring entry "
+                                           f"{self.res_index} failed: the engine stops")
+                return
+        self.write(values, masks)
+        self.completed += 1
 
-    def run_tracking(self, job, counts, start_high):
-        settings = self.settings(job)
-        headroom = self.registers.get("INGRESS") & 0x7
-        try:
-            schedule = tracking.Schedule(job, self.registers.ssb_table, settings.half_range,
-                                         self.start_low, start_high)
-            end_high = schedule.last_sample + self.samples(job, TRACKING_JOB_CYCLES)
-            self.refuse_abort(job, self.start_low, end_high)
-            self.run_schedule(job, schedule, settings, headroom, counts)
-        except tracking.ScheduleError as error:
-            raise ModelError(str(error)) from error
-        counts["skipped"] += schedule.skipped
-        self.start_low = max(self.start_low, schedule.last_sample)
-        self.start_cycles = TRACKING_JOB_CYCLES
-        return schedule.last_sample, end_high
+    def take_error(self, error, job, taken):
+        """Consume a failed cell-record write that the job met; returns the status it gives."""
+        if taken != "taken":
+            return None
+        self.bus_errors.remove(error)
+        self.counters["CNT_BUS_ERROR"] += 1
+        self.expected.notes.append(f"job {job.job_id}: {error['kind']} write at result ring entry "
+                                   f"{error['index']} failed")
+        return jobs.STATUS_BUS_ERROR
 
-    def run_search(self, job, counts, start_high):
+    def error_target(self, error):
+        """(kind, number of the job's cell record) of a failed write, or None."""
+        if error is None:
+            return None
+        return (error["kind"], error["position"] - self.visible)
+
+    def run_tracking(self, job, counts, start_high, error):
         settings = self.settings(job)
         headroom = self.registers.get("INGRESS") & 0x7
         abort = self.pending("abort")
         bracket = None
         if abort is not None:
             bracket = (abort, abort + self.samples(job, ABORT_CYCLES) + tracking.BURST_SAMPLES)
+        target = self.error_target(error)
         try:
-            result = search.SearchJob(self, job, settings, headroom).run(self.start_low, start_high, bracket)
-        except search.SearchError as error:
-            raise ModelError(str(error)) from error
+            schedule = tracking.Schedule(job, self.registers.ssb_table, settings.half_range,
+                                         self.start_low, start_high)
+            entries, more = self.run_schedule(job, schedule, settings, headroom, None if target else bracket)
+        except tracking.ScheduleError as failure:
+            raise ModelError(str(failure)) from failure
+        outcome = self.time_tracking(job, entries, more, start_high, bracket, target)
+        status = jobs.STATUS_DONE
+        if outcome["abort"] == "taken":
+            status = jobs.STATUS_ABORTED
+            self.actions.remove(("abort", abort))
+            self.expected.notes.append(f"job {job.job_id} aborted at {abort}")
+        elif outcome["abort"] == "before":
+            self.actions.remove(("abort", abort))
+            self.expected.notes.append(f"abort at {abort} discarded because no job was active")
+        if outcome["error"] == "taken":
+            status = self.take_error(error, job, "taken")
+        if outcome["stop"] is not None and schedule.skipped:
+            raise ModelError(f"job {job.job_id}: the model does not time a skipped window against an abort "
+                             f"or a bus error")
+        counts["skipped"] += schedule.skipped
+        self.commit_tracking(job, entries, outcome, counts)
+        if outcome["stop"] is None:
+            end_low = schedule.last_sample
+            end_high = end_low + self.samples(job, TRACKING_JOB_CYCLES)
+            self.start_cycles = TRACKING_JOB_CYCLES
+        else:
+            # the completion follows the kill once every slot is free
+            end_low = outcome["stop"][0]
+            end_high = outcome["stop"][1] + self.samples(job, REJECTED_JOB_CYCLES)
+            self.start_cycles = -(-(end_high - end_low) * tracking.CLOCK_KHZ
+                                  // (jobs.SCS_KHZ[job.scs] * 256 << job.dec_stages))
+        self.start_low = max(self.start_low, end_low)
+        return status, end_low, end_high
+
+    def time_tracking(self, job, entries, more, start_high, bracket, target):
+        """Outcome of an abort or a failed record write under the timing bounds, refused where they differ.
+
+        more is set when the schedule was cut at the abort, so the job decides later than any entry ends.
+        """
+        timings = (search.FAST, search.MIDDLE, search.SLOW)
+        lines = {timing.name: tracking.Timeline(entries, job.dec_stages, timing,
+                                                lambda cycles: self.samples(job, cycles), more)
+                 for timing in timings}
+        starts = {search.FAST.name: self.start_low, search.MIDDLE.name: self.start_low,
+                  search.SLOW.name: start_high}
+        if bracket is not None and target is not None:
+            if bracket[0] < lines[search.SLOW.name].decision + self.samples(job, REJECTED_JOB_CYCLES):
+                raise ModelError(f"job {job.job_id}: the model does not combine an abort and a bus error "
+                                 f"in one job")
+            bracket = None
+        if bracket is not None:
+            low, high = bracket
+            corners = [(search.FAST, low, None), (search.FAST, high, None), (search.MIDDLE, (low + high) // 2, None),
+                       (search.SLOW, low, None), (search.SLOW, high, None)]
+        elif target is not None:
+            corners = [(search.FAST, None, "early"), (search.FAST, None, "late"), (search.MIDDLE, None, "middle"),
+                       (search.SLOW, None, "early"), (search.SLOW, None, "late")]
+        else:
+            return {"abort": "none", "error": "none", "codes": [entry.code for entry in entries], "measured": {},
+                    "stop": None}
+        results = []
+        for timing, abort_time, place in corners:
+            result = lines[timing.name].stop(starts[timing.name], abort_time,
+                                             None if place is None else (*target, place))
+            if results:
+                first = results[0]
+                for key in ("abort", "error", "codes"):
+                    if result[key] != first[key]:
+                        raise ModelError(f"job {job.job_id}: the outcome depends on cycle timing ({key} "
+                                         f"{result[key]} under the {timing.name} timing against {first[key]})")
+            results.append(result)
+        outcome = dict(results[0])
+        measured = {}
+        for number in {n for result in results for n in result["measured"]}:
+            seen = [result["measured"].get(number) for result in results]
+            measured[number] = "commit" if all(state == "commit" for state in seen) else "maybe"
+        outcome["measured"] = measured
+        stops = [result["stop"] for result in results if result["stop"] is not None]
+        outcome["stop"] = (min(stops), max(stops)) if stops else None
+        return outcome
+
+    def commit_tracking(self, job, entries, outcome, counts):
+        """Counts, records and measurement updates of a tracking job in issue order."""
+        for number, entry in enumerate(entries):
+            code = outcome["codes"][number]
+            if code is None:
+                continue
+            counts["created"] += 1
+            cand_ = entry.cand
+            if code == cand.END_DROPPED:
+                counts["dropped"] += 1
+                self.counters["CNT_OVERRUN"] += 1
+            elif code == cand.END_ABORTED:
+                counts["aborted"] += 1
+                state = outcome["measured"].get(number)
+                if state is not None:
+                    self.meas.apply(state, measurement_input(cand_, entry.out), measurement_job(job))
+            elif code != cand.END_REPORTED:
+                counts["failed"] += 1
+            else:
+                counts["reported"] += 1
+                out = entry.out
+                timing = record_timing(out["sync"]["fine_timing"], cand_.extra["expected"], job.dec_stages)
+                fields = self.meas.report(measurement_input(cand_, out), measurement_job(job))
+                values, masks = cell_record(job, cand_, out, timing, fields, self.res_index)
+                self.write(values, masks, soft_bytes(out["dmrs"]["soft"]))
+
+    def run_search(self, job, counts, start_high, error):
+        settings = self.settings(job)
+        headroom = self.registers.get("INGRESS") & 0x7
+        abort = self.pending("abort")
+        bracket = None
+        if abort is not None:
+            bracket = (abort, abort + self.samples(job, ABORT_CYCLES) + tracking.BURST_SAMPLES)
+        target = self.error_target(error)
+        try:
+            result = search.SearchJob(self, job, settings, headroom).run(self.start_low, start_high, bracket,
+                                                                         target)
+        except search.SearchError as failure:
+            raise ModelError(str(failure)) from failure
         status = jobs.STATUS_DONE
         if result.abort == "taken":
             status = jobs.STATUS_ABORTED
@@ -210,24 +421,27 @@ class BlockModel:
         elif result.abort == "before":
             self.actions.remove(("abort", abort))
             self.expected.notes.append(f"abort at {abort} discarded because no job was active")
+        if result.error == "taken":
+            status = self.take_error(error, job, "taken")
         counts.update(result.counts)
         self.saturation_seen += result.saturated
         self.counters["CNT_OVERRUN"] += result.overrun
         self.expected.notes.extend(f"job {job.job_id}: {note}" for note in result.notes)
-        for report in result.reports:
-            cand = report["cand"]
-            out = report["out"]
-            point_job = search.SearchJob.point_job_of(job, cand.extra["point"])
-            self.expected.candidates.append((job.job_id, cand, out))
-            timing = record_timing(out["sync"]["fine_timing"], cand.extra["expected"], job.dec_stages)
-            rsrp, rssi, sinr, count = self.meas_table.update(measurement_input(cand, out),
-                                                              measurement_job(point_job))
-            fields = {"rsrp": rsrp, "rssi": rssi, "sinr": sinr, "count": count}
-            cand.extra["slot"] = report["slot"]
-            values, masks = cell_record(point_job, cand, out, timing, fields, self.res_index)
-            self.expected.records.append((values, masks))
-            self.expected.soft.append(soft_bytes(out["dmrs"]["soft"]))
-            self.res_index = (self.res_index + 1) % self.registers.get("RES_SIZE")
+        reports = iter(result.reports)
+        for event in result.measured:
+            cand_ = event["cand"]
+            out = event["out"]
+            point_job = search.SearchJob.point_job_of(job, cand_.extra["point"])
+            if event["state"] != "report":
+                self.meas.apply(event["state"], measurement_input(cand_, out), measurement_job(point_job))
+                continue
+            report = next(reports)
+            self.expected.candidates.append((job.job_id, cand_, out))
+            timing = record_timing(out["sync"]["fine_timing"], cand_.extra["expected"], job.dec_stages)
+            fields = self.meas.report(measurement_input(cand_, out), measurement_job(point_job))
+            cand_.extra["slot"] = report["slot"]
+            values, masks = cell_record(point_job, cand_, out, timing, fields, self.res_index)
+            self.write(values, masks, soft_bytes(out["dmrs"]["soft"]))
         # the completion follows the last point's drain, which the timing bounds enclose
         self.start_low = max(self.start_low, result.end)
         rate = jobs.SCS_KHZ[job.scs] * 256 << job.dec_stages
@@ -257,7 +471,8 @@ class BlockModel:
     def refuse_abort(self, job, start_low, end_high):
         at = self.pending("abort")
         if at is not None and at <= end_high:
-            raise ModelError(f"abort at {at} may fall in job {job.job_id}, and the model aborts search jobs only")
+            raise ModelError(f"abort at {at} may fall in the rejected job {job.job_id}, which the model "
+                             f"does not time")
 
     def apply_enable_clear(self, job, start_high, end_low, end_high):
         """ENABLE cleared while a job runs: the job completes, and the next job waits for ENABLE."""
@@ -271,44 +486,43 @@ class BlockModel:
         self.expected.notes.append(f"ENABLE cleared at {at} in job {job.job_id}")
         self.start_cycles += RESUME_CYCLES
 
-    def run_schedule(self, job, schedule, settings, headroom, counts):
-        for cand in schedule.candidates():
-            counts["created"] += 1
-            held = self.stream.window(job, headroom, cand.window_first, cand.window_last)
+    def run_schedule(self, job, schedule, settings, headroom, bracket):
+        """Every candidate of the schedule with the end the chain gives it, in issue order.
+
+        With an abort bracket the schedule stops at the first window that
+        opens after the latest abort, which no timing bound requests.
+        """
+        entries = []
+        horizon = None if bracket is None else bracket[1] + self.samples(job, 2)
+        for cand_ in schedule.candidates():
+            if horizon is not None and cand_.extra["open_time"] > horizon:
+                return entries, True
+            held = self.stream.window(job, headroom, cand_.window_first, cand_.window_last)
             self.saturation_seen += held["saturated"]
             if held["status"] == "dropped":
-                counts["dropped"] += 1
-                self.counters["CNT_OVERRUN"] += 1
-                schedule.outcome(cand, None)
+                schedule.outcome(cand_, None)
+                entries.append(tracking.Entry(cand_, cand.END_DROPPED, None))
                 continue
-            out = process(held["re"], held["im"], held["exp"], held["first"], cand, settings)
-            self.expected.candidates.append((job.job_id, cand, out))
-            if out["end"] != END_REPORTED:
-                counts["failed"] += 1
-                schedule.outcome(cand, None)
-                continue
-            counts["reported"] += 1
-            fine = out["sync"]["fine_timing"]
-            schedule.outcome(cand, fine)
-            timing = record_timing(fine, cand.extra["expected"], job.dec_stages)
-            rsrp, rssi, sinr, count = self.meas_table.update(measurement_input(cand, out),
-                                                              measurement_job(job))
-            fields = {"rsrp": rsrp, "rssi": rssi, "sinr": sinr, "count": count}
-            values, masks = cell_record(job, cand, out, timing, fields, self.res_index)
-            self.expected.records.append((values, masks))
-            self.expected.soft.append(soft_bytes(out["dmrs"]["soft"]))
-            self.res_index = (self.res_index + 1) % self.registers.get("RES_SIZE")
+            out = process(held["re"], held["im"], held["exp"], held["first"], cand_, settings)
+            self.expected.candidates.append((job.job_id, cand_, out))
+            code = search.END_CODE[out["end"]]
+            schedule.outcome(cand_, out["sync"]["fine_timing"] if out["end"] == END_REPORTED else None)
+            entries.append(tracking.Entry(cand_, code, out))
+        return entries, False
 
     def finish(self, job_size, job_ci):
-        posted = len(self.program.get("jobs", []))
         final = []
-        final.append(("JOB_CI", (job_ci + posted) % job_size, FULL))
+        final.append(("JOB_CI", (job_ci + self.completed) % job_size, FULL))
         final.append(("RES_PI", self.res_index, FULL))
         final.append(("CNT_BEAT_DROP", self.counters["CNT_BEAT_DROP"], FULL))
         final.append(("CNT_OVERRUN", self.counters["CNT_OVERRUN"], FULL))
-        final.append(("CNT_BUS_ERROR", 0, FULL))
-        # no job held, nothing prefetched or in flight once every posted job has completed
-        final.append(("STATUS", STATUS_IDLE, FULL))
+        final.append(("CNT_BUS_ERROR", self.counters["CNT_BUS_ERROR"], FULL))
+        if self.fatal:
+            # the job whose completion failed stays held, so only FATAL is given
+            final.append(("STATUS", STATUS_FATAL, STATUS_FATAL))
+        else:
+            # no job held, nothing prefetched or in flight once every posted job has completed
+            final.append(("STATUS", STATUS_IDLE, FULL))
         # the ingress runs longer than the windows by a cycle-dependent margin
         final.append(("CNT_SATURATION", self.saturation_seen, 0))
         self.expected.registers = final
@@ -323,6 +537,27 @@ def actions_of(program):
             raise ModelError(f"unknown action {kind}; the model knows {', '.join(ACTIONS)}")
         out.append((kind, int(action["at"])))
     return sorted(out, key=lambda pair: pair[1])
+
+
+def bus_errors_of(program, res_first, res_size):
+    """Failed writes and reads of the program: each record error at the number of the record that first
+    writes its result ring entry, counted from the start."""
+    out = []
+    for entry in program.get("bus_errors", []):
+        kind = entry["kind"]
+        if kind not in BUS_ERROR_KINDS:
+            raise ModelError(f"unknown bus error {kind}; the model knows {', '.join(BUS_ERROR_KINDS)}")
+        index = int(entry["index"])
+        error = {"kind": kind, "index": index, "beats": int(entry.get("beats", (1 << DESCRIPTOR_BEATS) - 1))}
+        if kind == "descriptor":
+            if not 0 < error["beats"] < 1 << DESCRIPTOR_BEATS:
+                raise ModelError(f"descriptor read with the failed beats 0x{error['beats']:x}")
+        else:
+            if not 0 <= index < res_size:
+                raise ModelError(f"bus error at result ring entry {index} of {res_size}")
+            error["position"] = (index - res_first) % res_size
+        out.append(error)
+    return out
 
 
 def record_timing(fine, expected, stages):

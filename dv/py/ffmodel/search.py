@@ -5,7 +5,9 @@ Where an outcome depends on cycle timing (which block is the first or last of
 an interval, when a candidate ends relative to a block), the job is simulated
 under the earliest, a middle and the latest timing the specification allows,
 and the model stops with an error when the results differ. An abort is taken
-at both ends of its own bracket under the earliest and the latest timing.
+at both ends of its own bracket under the earliest and the latest timing. A
+failed soft-bit or record write is placed at the DMRS end of its candidate and
+at the time its record would have become visible, under the same timings.
 """
 
 import heapq
@@ -233,27 +235,40 @@ class SearchJob:
             self.regions[(point.number, origin, number)] = [(int(exp[row, n]), power[row, n], hyp[row, n])
                                                              for n in range(pss.NUM_NID2)]
 
-    def run(self, start_low, start_high, abort=None):
+    def run(self, start_low, start_high, abort=None, error=None):
         """Records, soft bits and counts, checked for agreement over the timing bounds.
 
         abort is None or the (earliest, latest) timebase at which the block
-        takes an ABORT request.
+        takes an ABORT request. error is None or (kind, number): the job's
+        cell record of that number, counted from 0, fails on its soft bits
+        (kind soft) or on its own write (kind record).
         """
-        if abort is None:
-            corners = [(FAST, None), (MIDDLE, None), (SLOW, None)]
-        else:
+        if abort is not None:
             low, high = abort
-            corners = [(FAST, low), (FAST, high), (MIDDLE, (low + high) // 2), (SLOW, low), (SLOW, high)]
-        results = [Simulation(self, timing, start_low, start_high, abort_time).run()
-                   for timing, abort_time in corners]
+            places = [None] * 5 if error is None else ["early", "late", "middle", "early", "late"]
+            corners = [(FAST, low, places[0]), (FAST, high, places[1]), (MIDDLE, (low + high) // 2, places[2]),
+                       (SLOW, low, places[3]), (SLOW, high, places[4])]
+        elif error is not None:
+            corners = [(FAST, None, "early"), (FAST, None, "late"), (MIDDLE, None, "middle"),
+                       (SLOW, None, "early"), (SLOW, None, "late")]
+        else:
+            corners = [(FAST, None, None), (MIDDLE, None, None), (SLOW, None, None)]
+        results = [Simulation(self, timing, start_low, start_high, abort_time,
+                              None if place is None else (*error, place)).run()
+                   for timing, abort_time, place in corners]
         first = results[0]
-        for (timing, abort_time), other in zip(corners[1:], results[1:]):
+        if error is not None and any(result.abort == "taken" for result in results):
+            raise SearchError(f"job {self.job.job_id}: the model does not combine an abort and a bus error "
+                              f"in one job")
+        for (timing, abort_time, place), other in zip(corners[1:], results[1:]):
             difference = first.compare(other)
             if difference:
                 at = "" if abort_time is None else f", abort at {abort_time}"
+                at += "" if place is None else f", bus error {place}"
                 raise SearchError(f"job {self.job.job_id}: the outcome depends on cycle timing "
                                   f"({difference} under the {timing.name} timing{at})")
         first.merge_slots(results[1:])
+        first.merge_measured(results[1:])
         first.end = min(result.end for result in results)
         first.end_high = max(result.end for result in results)
         return first
@@ -280,12 +295,16 @@ class Result:
         self.counts = {"created": 0, "reported": 0, "failed": 0, "duplicate": 0, "dropped": 0,
                        "aborted": 0, "retired": 0, "skipped": 0}
         self.reports = []
+        # candidates that reached the measurement engine: reported, or killed after it had taken them
+        self.measured = []
         self.notes = []
         self.end = 0
         self.saturated = 0
         self.overrun = 0
         # the abort request against this job: none, before its start, taken, or after its decision
         self.abort = "none"
+        # the failed write of a cell record: none or taken
+        self.error = "none"
 
     def key(self):
         return [(r["nid"], r["timing"], r["cfo"], r["issb"], r["tag"]) for r in self.reports]
@@ -293,6 +312,8 @@ class Result:
     def compare(self, other):
         if self.abort != other.abort:
             return f"the abort falls {self.abort} against {other.abort}"
+        if self.error != other.error:
+            return f"the bus error is {self.error} against {other.error}"
         if self.counts != other.counts:
             return f"counts {self.counts} against {other.counts}"
         if self.key() != other.key():
@@ -304,16 +325,38 @@ class Result:
             if any(o.reports[number]["slot"] != report["slot"] for o in others):
                 report["slot"] = None
 
+    def merge_measured(self, others):
+        """A killed candidate that took its measurement under every bound commits it, else it may have."""
+        states = {}
+        order = []
+        for result in [self] + others:
+            for event in result.measured:
+                if event["key"] not in states:
+                    states[event["key"]] = []
+                    order.append(event)
+                states[event["key"]].append(event["state"])
+        merged = []
+        for event in sorted(order, key=lambda e: e["seq"]):
+            seen = states[event["key"]]
+            state = event["state"]
+            if state != "report":
+                state = "commit" if len(seen) == 1 + len(others) and set(seen) == {"commit"} else "maybe"
+            merged.append(dict(event, state=state))
+        self.measured = merged
+
 
 class Simulation:
     """One pass over the job under one timing bound. Times are timebase values (input samples)."""
 
-    def __init__(self, search, timing, start_low, start_high, abort_time=None):
+    def __init__(self, search, timing, start_low, start_high, abort_time=None, error=None):
         self.search = search
         self.job = search.job
         self.timing = timing
         self.start = start_high if timing.edge else start_low
         self.abort_time = abort_time
+        # (kind, record number, place of the failure between the DMRS end and the record)
+        self.error = error
+        self.records_started = 0
         self.aborted = False
         self.result = Result()
         self.manager = cand.CandModel(search.cfar, search.dispatch, search.dominance, search.merge,
@@ -448,7 +491,9 @@ class Simulation:
             elif kind == "end":
                 self.end(now, *item)
             elif kind == "kill":
-                self.kill()
+                self.kill(now)
+            elif kind == "bus_error":
+                self.bus_error(now, item)
             self.take(now)
         return now
 
@@ -465,20 +510,32 @@ class Simulation:
             return
         self.manager.block((SEARCH_BLOCK * (block - 1)) & INDEX_MASK, regions)
 
-    # abort
-    def abort(self, now):
+    # abort and bus error
+    def abort(self, now, reason="abort"):
         """ABORT taken: every dispatch is refused, the interval is cut and the live slots are killed."""
         self.aborted = True
         self.cut = now
-        self.result.abort = "taken"
-        self.result.notes.append(f"abort taken at {now}")
+        if reason == "abort":
+            self.result.abort = "taken"
+        self.result.notes.append(f"{reason} taken at {now}")
         self.push(now + self.cycles(KILL_CYCLES), "kill", None)
         self.push(now + self.cycles(self.timing.block_latency + 8), "stop", None)
 
-    def kill(self):
+    def kill(self, now):
         for candidate in self.slots:
             if candidate is not None:
-                self.end(None, candidate, cand.END_ABORTED)
+                self.end(now, candidate, cand.END_ABORTED)
+
+    def bus_error(self, now, candidate):
+        """A write of the candidate's soft bits or record failed: it ends as aborted and the job stops."""
+        if candidate.extra.get("ended"):
+            return
+        # the record's fields come from the measurement, so a failed record write has taken it
+        candidate.extra["measured"] = "commit" if self.error[0] == "record" else "maybe"
+        self.end(now, candidate, cand.END_ABORTED)
+        self.result.error = "taken"
+        if not self.aborted:
+            self.abort(now, reason="bus error")
 
     # dispatch
     def take(self, now):
@@ -612,6 +669,14 @@ class Simulation:
             return
         record_end = max(dmrs_end, free["record"]) + self.cycles(self.timing.record)
         free["record"] = record_end
+        candidate.extra["record_seq"] = self.records_started
+        candidate.extra["dmrs_end"] = dmrs_end
+        self.records_started += 1
+        if self.error is not None and candidate.extra["record_seq"] == self.error[1]:
+            place = self.error[2]
+            at = {"early": dmrs_end, "middle": (dmrs_end + record_end) // 2, "late": record_end}[place]
+            self.push(at, "bus_error", candidate)
+            return
         self.push(record_end, "end", (candidate, cand.END_REPORTED))
 
     def end(self, now, candidate, code):
@@ -629,6 +694,7 @@ class Simulation:
                 "cand": candidate, "out": out, "nid": out["sss"]["nid"], "issb": out["dmrs"]["issb"],
                 "timing": out["sync"]["fine_timing"], "cfo": out["sync"]["cfo"] + out["dmrs"]["residual_cfo"],
                 "tag": candidate.extra["tag"], "slot": candidate.extra["slot"]})
+            self.measured(candidate, out, "report")
         elif code == cand.END_DUPLICATE:
             counts["duplicate"] += 1
         elif code == cand.END_DROPPED:
@@ -636,6 +702,12 @@ class Simulation:
             self.result.overrun += 1
         elif code == cand.END_ABORTED:
             counts["aborted"] += 1
+            # a kill after the DMRS end may find the measurement already taken
+            state = candidate.extra.get("measured")
+            if state is None and now is not None and now >= candidate.extra.get("dmrs_end", now + 1):
+                state = "maybe"
+            if state is not None:
+                self.measured(candidate, out, state)
         else:
             counts["failed"] += 1
         self.slots[candidate.extra["slot"]] = None
@@ -652,3 +724,8 @@ class Simulation:
         wanted = self.job.cells_wanted
         if wanted and self.reported >= wanted:
             self.early = True
+
+    def measured(self, candidate, out, state):
+        key = (candidate.extra["point"].number, candidate.extra["coarse"], candidate.extra["tag"])
+        self.result.measured.append({"key": key, "seq": candidate.extra["record_seq"], "cand": candidate,
+                                     "out": out, "state": state, "slot": candidate.extra["slot"]})

@@ -3,6 +3,7 @@
 from dataclasses import dataclass
 
 from . import ingress, jobs
+from .cand import END_ABORTED, END_DROPPED, END_FREQ, END_IDENTITY, END_REPORTED
 from .chain import Candidate
 
 CP = 18
@@ -175,3 +176,112 @@ class Schedule:
             cell.reported_last = True
         cell.expected &= TIME_MASK
         cell.periods_done += 1
+
+
+@dataclass
+class Entry:
+    """One candidate of a tracking job with the end the chain gives it when nothing stops the job."""
+    cand: Candidate
+    code: int
+    out: dict
+
+
+class Timeline:
+    """Ends of a tracking job's candidates under one timing bound, and what an abort or a failed write leaves.
+
+    timing holds the cycle counts of the search model's bounds (fine_sync,
+    demod, sss, dmrs, record), and samples converts cycles to input samples.
+    The units take the candidates one at a time in issue order, which is the
+    order of the entries.
+    """
+
+    def __init__(self, entries, stages, timing, samples, more=False):
+        self.entries = entries
+        self.more = more
+        self.scale = 1 << stages
+        self.timing = timing
+        self.samples = samples
+        self.times = self._times()
+
+    def _times(self):
+        free = {"fine": 0, "demod": 0, "sss": 0, "dmrs": 0, "record": 0}
+        previous = {}
+        times = []
+        for entry in self.entries:
+            cand = entry.cand
+            cell = cand.extra["cell"]
+            requested = max(cand.extra["open_time"], previous.get(cell, cand.extra["open_time"]))
+            complete = max(cand.window_last * self.scale, requested) + self.samples(8)
+            time = {"requested": requested, "complete": complete}
+            end = complete
+            if entry.code != END_DROPPED:
+                end = free["fine"] = max(complete, free["fine"]) + self.samples(self.timing.fine_sync)
+                if entry.code != END_FREQ:
+                    free["demod"] = max(end, free["demod"]) + self.samples(self.timing.demod)
+                    end = free["sss"] = max(free["demod"], free["sss"]) + self.samples(self.timing.sss)
+                    if entry.code != END_IDENTITY:
+                        end = free["dmrs"] = max(end, free["dmrs"]) + self.samples(self.timing.dmrs)
+                        time["dmrs_end"] = end
+                        if entry.code == END_REPORTED:
+                            end = free["record"] = max(end, free["record"]) + self.samples(self.timing.record)
+                            time["record_end"] = end
+            time["end"] = end
+            previous[cell] = end
+            times.append(time)
+        return times
+
+    @property
+    def decision(self):
+        """When the job decides its completion with nothing stopping it."""
+        if self.more:
+            return float("inf")
+        return max((time["end"] for time in self.times), default=0)
+
+    def stop(self, start, abort_time=None, error=None):
+        """Ends after an abort at abort_time or the failure error = (kind, report number, place).
+
+        Returns a dict with the abort state (none, before, taken or after),
+        the error state (none or taken), the end code of every entry (None
+        when its window was never requested), the measurement state of each
+        killed entry that may have taken its measurement, and the stop time.
+        """
+        codes = [entry.code for entry in self.entries]
+        result = {"abort": "none", "error": "none", "codes": codes, "measured": {}, "stop": None}
+        stop = None
+        target = None
+        if error is not None:
+            kind, number, place = error
+            reported = [n for n, entry in enumerate(self.entries) if entry.code == END_REPORTED]
+            if number < len(reported):
+                target = reported[number]
+                time = self.times[target]
+                at = {"early": time["dmrs_end"], "middle": (time["dmrs_end"] + time["record_end"]) // 2,
+                      "late": time["record_end"]}[place]
+                stop = at
+                result["error"] = "taken"
+        if abort_time is not None:
+            if abort_time < start:
+                result["abort"] = "before"
+            elif abort_time >= self.decision or (stop is not None and abort_time >= stop):
+                result["abort"] = "after"
+            else:
+                result["abort"] = "taken"
+                result["error"] = "none"
+                target = None
+                stop = abort_time
+        if stop is None:
+            return result
+        result["stop"] = stop
+        # no window is requested after the cycle that follows the stop, and the kill comes two cycles after it
+        kill = stop + self.samples(2)
+        for number, time in enumerate(self.times):
+            if time["requested"] > stop + self.samples(1):
+                codes[number] = None
+            elif number == target:
+                codes[number] = END_ABORTED
+                result["measured"][number] = "commit" if error[0] == "record" else "maybe"
+            elif time["end"] >= kill:
+                codes[number] = END_ABORTED
+                if "dmrs_end" in time and kill >= time["dmrs_end"]:
+                    result["measured"][number] = "maybe"
+        return result

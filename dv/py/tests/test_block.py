@@ -167,3 +167,84 @@ class BlockTest(unittest.TestCase):
 
 if __name__ == "__main__":
     unittest.main()
+
+
+TRACK_ABORT_CASE = {
+    "name": "model_track_abort", "seed": 611, "build": "default",
+    "wave": {"scs_khz": 240, "decimation": 0, "antennas": 2, "samples": 27000, "frame_start": 0,
+             "period_ms": 20, "f0_hz": 39_000_120_000, "ssb_offset_hz": 0.0, "channel": "three_path",
+             "snr_db": 12.0, "level": 0.1, "cells": [{"nid": 412, "ssb_indices": [0, 1, 4, 8, 12], "cfo_sc": -0.3}]},
+    "jobs": [
+        {"type": "tracking", "job_id": 31, "cells": [{"cell": 0, "ssb_index": 0}, {"cell": 0, "ssb_index": 1},
+                                                     {"cell": 0, "ssb_index": 4}]},
+        {"type": "tracking", "job_id": 32, "cells": [{"cell": 0, "ssb_index": 8}, {"cell": 0, "ssb_index": 12}]},
+    ],
+}
+
+
+class TrackingAbortTest(unittest.TestCase):
+    """ABORT and failed record writes in a tracking job of three entries, followed by a job of two."""
+
+    @classmethod
+    def setUpClass(cls):
+        cls.folder = os.path.abspath(os.path.join(WORK, "track_abort"))
+        os.makedirs(cls.folder, exist_ok=True)
+        case_path = os.path.join(cls.folder, "case.json")
+        with open(case_path, "w", encoding="utf-8") as handle:
+            json.dump(TRACK_ABORT_CASE, handle)
+        if ffwave_main([case_path, "--out", cls.folder]) != 0:
+            raise RuntimeError("ffwave failed")
+        with open(os.path.join(cls.folder, "program.json"), encoding="utf-8") as handle:
+            cls.program = json.load(handle)
+        with open(os.path.join(cls.folder, "truth.json"), encoding="utf-8") as handle:
+            cls.pss = [ssb["pss_start"] for ssb in json.load(handle)["ssbs"]]
+        cls.plain = cls.run_with()
+
+    @classmethod
+    def run_with(cls, **extra):
+        expected = block.BlockModel(dict(cls.program, **extra), cls.folder).run()
+        values = [record for record, _ in expected.records]
+        return values, expected
+
+    @staticmethod
+    def counts(completion):
+        return (completion[1] & 0xFFFF, completion[1] >> 16, completion[2] & 0xFFFF, completion[3] & 0xFFFF,
+                completion[3] >> 16, completion[4] >> 16)
+
+    def aborted(self, at):
+        return self.run_with(actions=[{"action": "abort", "at": at}])
+
+    def test_before_the_first_window(self):
+        values, _ = self.aborted(self.pss[0] - 1200)
+        self.assertEqual((values[0][0] >> 4) & 0xF, jobs.STATUS_ABORTED)
+        self.assertEqual(self.counts(values[0]), (0, 0, 0, 0, 0, 0))
+        # the next job's records are those of the run without the abort
+        plain, _ = self.plain
+        for got, want in zip(values[1:], plain[4:]):
+            self.assertEqual(got[:9], want[:9])
+            self.assertEqual(got[10:], want[10:])
+
+    def test_window_open_and_candidate_in_flight(self):
+        values, _ = self.aborted(self.pss[1] + 400)
+        self.assertEqual(self.counts(values[0]), (2, 0, 0, 0, 2, 0))
+        values, _ = self.aborted(self.pss[1] + 1600)
+        self.assertEqual(values[0][0] & 0xF, 1)
+        self.assertEqual(self.counts(values[1]), (2, 1, 0, 0, 1, 0))
+
+    def test_abort_near_an_end_is_refused(self):
+        for after in (1200, 2000):
+            with self.assertRaises(block.ModelError):
+                self.aborted(self.pss[1] + after)
+
+    def test_abort_after_the_last_job_is_discarded(self):
+        values, _ = self.aborted(self.pss[4] + 20000)
+        self.assertEqual(values, self.plain[0])
+
+    def test_failed_record_write(self):
+        values, expected = self.run_with(bus_errors=[{"kind": "record", "index": 1}])
+        self.assertEqual([record[0] & 0xF for record in values], [1, 2, 1, 1, 2])
+        self.assertEqual((values[1][0] >> 4) & 0xF, jobs.STATUS_BUS_ERROR)
+        self.assertEqual(self.counts(values[1]), (2, 1, 0, 0, 1, 0))
+        registers = {name: value for name, value, _ in expected.registers}
+        self.assertEqual(registers["CNT_BUS_ERROR"], 1)
+        self.assertEqual(registers["RES_PI"], 5)

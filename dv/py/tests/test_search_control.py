@@ -250,3 +250,74 @@ class NeighbourIntervalTest(unittest.TestCase):
 
 if __name__ == "__main__":
     unittest.main()
+
+
+class BusErrorTest(unittest.TestCase):
+    """Failed writes and reads in the two neighbour jobs of the abort case."""
+
+    @classmethod
+    def setUpClass(cls):
+        cls.folder, cls.program, cls.truth = generate("bus_error", NEIGHBOUR_WAVE, NEIGHBOUR_JOBS,
+                                                      {"SEARCH_DOMINANCE": 5})
+
+    def failed(self, *errors):
+        return expect(self.folder, self.program, bus_errors=[dict(e) for e in errors])
+
+    def registers(self, expected):
+        return {name: (value, mask) for name, value, mask in expected.registers}
+
+    def test_first_record(self):
+        for kind in ("record", "soft"):
+            expected = self.failed({"kind": kind, "index": 0})
+            cells, completions = decode(expected)
+            self.assertEqual([c["nid"] for c in cells], [97], kind)
+            self.assertEqual([c["status"] for c in completions], [4, 0], kind)
+            self.assertEqual(completion_counts(completions[0]), (1, 0, 0, 0, 0, 1), kind)
+            registers = self.registers(expected)
+            self.assertEqual(registers["CNT_BUS_ERROR"][0], 1)
+            self.assertEqual(registers["RES_PI"][0], 3)
+            self.assertEqual(registers["JOB_CI"][0], 2)
+
+    def test_record_of_the_second_job(self):
+        cells, completions = decode(self.failed({"kind": "record", "index": 2}))
+        self.assertEqual([c["nid"] for c in cells], [555])
+        self.assertEqual([c["status"] for c in completions], [0, 4])
+        self.assertEqual(completion_counts(completions[1]), (1, 0, 0, 0, 0, 1))
+
+    def test_completion_stops_the_engine(self):
+        expected = self.failed({"kind": "record", "index": 1})
+        cells, completions = decode(expected)
+        self.assertEqual([c["nid"] for c in cells], [555])
+        self.assertEqual(completions, [])
+        registers = self.registers(expected)
+        self.assertEqual(registers["STATUS"], (0x4, 0x4))
+        self.assertEqual(registers["RES_PI"][0], 1)
+        self.assertEqual(registers["JOB_CI"][0], 0)
+        self.assertEqual(registers["CNT_BUS_ERROR"][0], 1)
+
+    def test_soft_error_passes_a_completion(self):
+        # the completion of the first job takes entry 1 and writes no soft bits
+        cells, completions = decode(self.failed({"kind": "soft", "index": 1}))
+        self.assertEqual([c["status"] for c in completions], [0, 0])
+        self.assertEqual(len(cells), 2)
+
+    def test_descriptor(self):
+        expected = self.failed({"kind": "descriptor", "index": 0})
+        cells, completions = decode(expected)
+        self.assertEqual(completions[0]["job"], 0)
+        self.assertEqual(completions[0]["status"], 4)
+        self.assertEqual(completion_counts(completions[0]), (0, 0, 0, 0, 0, 0))
+        self.assertEqual([c["nid"] for c in cells], [97])
+        self.assertEqual(self.registers(expected)["CNT_BUS_ERROR"][0], 8)
+        _, completions = decode(self.failed({"kind": "descriptor", "index": 1, "beats": 0xFE}))
+        self.assertEqual(completions[1]["job"], 302)
+        self.assertEqual(completions[1]["status"], 4)
+
+    def test_abort_with_a_bus_error_is_refused(self):
+        with self.assertRaises(block.ModelError):
+            expect(self.folder, self.program, bus_errors=[{"kind": "record", "index": 0}],
+                   actions=[{"action": "abort", "at": self.truth["ssbs"][0]["pss_start"] + 300}])
+
+    def test_unknown_kind(self):
+        with self.assertRaises(block.ModelError):
+            self.failed({"kind": "completion", "index": 0})
