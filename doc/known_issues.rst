@@ -41,4 +41,7 @@ Design weaknesses
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.
 - The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
-- The reference model brackets outcomes that depend on cycle timing at three points (five with an abort) and refuses a case where they differ. That is not a proof that a case is independent of timing. The model does not cover an abort during a tracking job or a bus error in a search job.
+- The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
+- The model times the candidates of an aborted tracking job with the bounds it uses for search candidates (Reference model, Block model), which are its own estimates and not figures of the specification.
+- Where a killed candidate may have updated the measurement table before the kill, the model masks RSRP, RSSI, SINR and MEAS_COUNT of later records that the update would change, so those fields go unchecked there.
+- The interface specification does not say whether STATUS.ACTIVE and STATUS.IDLE change after a failed completion write, so the model and ``top_search_err_completion`` check STATUS.FATAL alone.

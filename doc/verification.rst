@@ -162,7 +162,7 @@ The ring index of an SSB's last sample is the capture-ring index that the last S
 Expected output
 ---------------
 
-The model is run as ``python -m ffmodel DIR/program.json --out DIR/expected``. A test in which firmware aborts a search job or clears ENABLE adds ``--abort at`` or ``--enable-clear at``, which name the case event ``at`` of ``program.json`` as the stream sample at which firmware acts. The testbench writes CTRL within a register read of that sample, inside the 64 cycles that the model allows. The model writes the following files.
+The model is run as ``python -m ffmodel DIR/program.json --out DIR/expected``. A test in which firmware aborts a job or clears ENABLE adds ``--abort at`` or ``--enable-clear at``, which name the case event ``at`` of ``program.json`` as the stream sample at which firmware acts. The testbench writes CTRL within a register read of that sample, inside the 64 cycles that the model allows. A test in which the memory answers one access with an error adds ``--bus-error`` with the same result ring entry or job ring index at which the testbench places it. The model writes the following files.
 
 .. list-table::
    :header-rows: 1
@@ -260,6 +260,12 @@ Every top-level test runs with assertions on and from random initial state (``--
    * - ``top_err_completion``
      - default
      - SLVERR on a completion write: FATAL in STATUS and IRQ_STATUS with ``irq_o``, no further fetch or write, RES_PI and JOB_CI unchanged, until a hard reset clears it
+   * - ``top_track_abort_early``, ``top_track_abort_window``, ``top_track_abort_in_flight``
+     - default
+     - ABORT in a tracking job of three entries of one cell at 240 kHz (SSB indices 0, 1 and 4), 1,200 input samples before the first SSB, 400 samples after the second SSB (the first candidate in the units and the second window open) and 1,600 samples after it (the first record visible, the second candidate in the units, the third window not yet requested): status aborted with CREATED 0, 2 and 2 and ABORTED 0, 2 and 1, the completion, the visible record and the next job of two entries against the model run with ``--abort at``, and every clock-gate enable low at the end
+   * - ``top_track_abort_decision``
+     - default
+     - 16 tracking jobs of one entry, on SSB indices 0, 4, ... 60 of one cell at 240 kHz, with every memory response 16 cycles after its request. ABORT of job j is written 12 + j cycles after the address of its last cell record is accepted, with firmware kept off the APB bus, so that the writes sweep across the cycle in which the job decides its completion. Each completion must be done with every record (the abort discarded), aborted with its last candidate aborted and that record not visible, or aborted with every record visible and ABORTED 0. Once an abort has been discarded, every later one must be, and the sweep must end on both sides of the decision. The visible records are checked against the model's run without the abort, and ``make test`` prints how many jobs ended each way
    * - ``top_beat_drop``
      - default
      - 64 back-to-back beats just before an SSB: CNT_BEAT_DROP, BEAT_DROP and OVERRUN, the candidate over the bad block ends as dropped, and the timebase counts the dropped beats
@@ -334,6 +340,22 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - ENABLE cleared at the same point: the search job completes as the model run with ``--enable-clear at`` says, no descriptor is fetched while ENABLE is clear, and the next job runs to the model's records after it is set again
+   * - ``top_search_err_record``, ``top_search_err_soft``
+     - default
+     - test
+     - the two neighbour jobs of ``top_search_abort`` with SLVERR on the write of the first cell record, or DECERR on its first soft-bit burst: the completion takes entry 0 with status bus error and CREATED and ABORTED of one, BUS_ERROR and CNT_BUS_ERROR of one, and the next job reports its cell, each record and the final registers against the model run with ``--bus-error``
+   * - ``top_search_err_younger``
+     - default
+     - test
+     - a neighbour job at 240 kHz and 20 dB SNR with N_ID 555 and, 1,100 input samples later and at the same time, N_ID 301 and 302, SEARCH_DOMINANCE 3 dB, and every memory response 875 to 1,000 cycles after its request. SLVERR on the second cell record, while the third record has issued soft-bit writes before the error returned (checked in the write log): the first record visible, the completion in entry 1 with status bus error, CREATED 3, REPORTED 1 and ABORTED 2, and the next job's cell in entry 2 after the killed record's soft bits, all against the model
+   * - ``top_search_err_completion``
+     - default
+     - test
+     - SLVERR on the completion of the first job of ``top_search_err_record``: its cell record visible as the model says, FATAL, no fetch or write for 5,000 cycles, RES_PI and JOB_CI held; then a hard reset, and both jobs run again from the start of the stream to the records of the model's run without the error
+   * - ``top_search_err_descriptor``
+     - default
+     - test
+     - SLVERR on every beat of the first descriptor of the same case: status bus error with JOB_ID 0 and no candidate, CNT_BUS_ERROR of eight, and the next job against the model
    * - ``top_search_noise``
      - default
      - top-long

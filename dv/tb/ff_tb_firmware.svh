@@ -99,6 +99,8 @@ int unsigned sb_completions = 0;
 longint unsigned sb_last_end_time = 0;
 int unsigned sb_log_scanned = 0;
 bit sb_soft_on_completion_ok = 0;
+// a killed record's soft bits may precede those of the record that takes its entry next
+bit sb_soft_rewrite_ok = 0;
 bit entry_written[MaxEntries];
 longint unsigned entry_accept[MaxEntries];
 longint unsigned entry_done[MaxEntries];
@@ -321,9 +323,15 @@ task automatic load_expected(input string dir);
     expected_soft_first[j] = soft_used;
     soft_used += SoftBytes * expected_cell_count[j];
   end
+  // cell records after the last completion, written before a failed completion write stopped the engine
+  if (expected_jobs < MaxJobs) begin
+    expected_soft_first[expected_jobs] = soft_used;
+    soft_used += SoftBytes * expected_cell_count[expected_jobs];
+  end
   if (soft_used != expected_soft.size())
     tb_error($sformatf("soft.hex holds %0d bytes for %0d cell records", expected_soft.size(), soft_used / SoftBytes));
-  if (expected_jobs != num_jobs)
+  // after a failed completion write the engine stops, so the model writes fewer completions
+  if (expected_jobs != num_jobs && !$test$plusargs("expect_fatal"))
     tb_error($sformatf("records.hex holds %0d completions for %0d jobs", expected_jobs, num_jobs));
   expected_loaded = 1;
   tb_info($sformatf("expected %0d records for %0d jobs", expected_value.size(), expected_jobs));
@@ -431,7 +439,7 @@ task automatic sb_scan_writes();
         tb_error($sformatf("record write at 0x%010h of %0d bytes", entry.addr, bytes));
       record = read_record(index);
       if (rec_type(record) == RecordCell) begin
-        if (soft_bytes[index] != SoftBytes)
+        if (soft_bytes[index] != SoftBytes && !(sb_soft_rewrite_ok && soft_bytes[index] > SoftBytes))
           tb_error($sformatf("cell record %0d written after %0d soft-bit bytes", index, soft_bytes[index]));
         else if (soft_done[index] >= entry.accept)
           tb_error($sformatf("cell record %0d address accepted in cycle %0d, before its soft bits' response in %0d",
@@ -496,9 +504,10 @@ task automatic sb_check_record(input int unsigned index);
         tb_error($sformatf("soft byte %0d of entry %0d is 0x%02h, not a sign-extended 6-bit value", i, index, soft_byte));
     end
     if (job_mode[job] != ModeRule && expected_loaded) begin
-      if (job >= expected_jobs || sb_job_cells >= expected_cell_count[job]) begin
+      if (job > expected_jobs || job >= MaxJobs || sb_job_cells >= expected_cell_count[job]) begin
         tb_error($sformatf("job %0d wrote more cell records than the model (%0d):%s", job,
-                           job < expected_jobs ? expected_cell_count[job] : 0, record_text(record)));
+                           job <= expected_jobs && job < MaxJobs ? expected_cell_count[job] : 0,
+                           record_text(record)));
       end else begin
         expected_index = expected_cell_first[job] + sb_job_cells;
         expected = expected_value[expected_index];

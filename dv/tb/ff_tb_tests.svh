@@ -740,6 +740,245 @@ task automatic test_err_completion();
   u_apb.check(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the hard reset");
 endtask
 
+// ABORT in a tracking job at the case event, with every record and count against the model run with --abort at
+task automatic test_track_abort();
+  logic [31:0] value;
+  record_t model_completion;
+  string point;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  if (event_at == 0) tb_error("the case gives no abort event");
+  if (!expected_loaded || expected_jobs == 0 || errors != 0) return;
+
+  // the model's outcome must be the one the test is named for
+  model_completion = expected_value[expected_completion[0]];
+  if (!$value$plusargs("abort_point=%s", point)) point = "";
+  if (rec_status(model_completion) != StatusAborted)
+    tb_error("the model does not abort the first job at the event");
+  if (point == "early" && rec_created(model_completion) != 0)
+    tb_error($sformatf("the model creates %0d candidates before the abort", rec_created(model_completion)));
+  if (point == "in_flight" && (rec_reported(model_completion) == 0 || rec_aborted(model_completion) == 0))
+    tb_error($sformatf("the model reports %0d and aborts %0d candidates, expected a report and one in flight",
+                       rec_reported(model_completion), rec_aborted(model_completion)));
+  if (point == "window" && (rec_reported(model_completion) != 0 || rec_aborted(model_completion) < 2))
+    tb_error($sformatf("the model reports %0d and aborts %0d candidates, expected two in flight and none reported",
+                       rec_reported(model_completion), rec_aborted(model_completion)));
+  if (errors != 0) return;
+
+  hard_reset(8);
+  start_session();
+  u_stream.wait_samples(event_at);
+  if (sb_completions != 0) tb_error("abort point missed: the job had already completed");
+  u_apb.read(RegStatus, value);
+  if (!value[StatusActive]) tb_error("abort point missed: no job active");
+  u_apb.read(RegCgStatus, value);
+  u_apb.write(RegCtrl, 32'h3);
+  tb_info($sformatf("abort in cycle %0d at sample %0d, clock-gate enables 0x%03h", cycle, u_stream.samples_sent(),
+                    value[9:0]));
+  finish_session(1);
+  check_model_registers();
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
+endtask
+
+// ABORT swept across the cycle in which a tracking job decides its completion: one job per SSB of the case, each
+// aborted a number of cycles after the address of its last cell record is accepted, one cycle later per job
+task automatic test_track_abort_decision();
+  // a fixed memory latency keeps the record's response at the same distance from its address
+  localparam int unsigned MemoryLatency = 16;
+  record_t model_completion;
+  record_t completion;
+  int unsigned offset;
+  int unsigned cells;
+  int unsigned last_entry;
+  int unsigned outcome_count[3];
+  int outcome_first[3];
+  longint unsigned seen_cycle;
+  bit killed;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  sb_soft_on_completion_ok = 1;
+  if (!$value$plusargs("abort_offset=%d", offset)) offset = 0;
+  for (int o = 0; o < 3; o++) begin
+    outcome_count[o] = 0;
+    outcome_first[o] = -1;
+  end
+  // the visible records of each job against the model's run without the abort, the completion by rule
+  for (int j = 0; j < num_jobs; j++) begin
+    job_mode[j] = ModePrefix;
+    if (desc_type(job_words[j]) != JobTracking) tb_error("the case must post tracking jobs only");
+  end
+  if (!expected_loaded || expected_jobs != num_jobs || errors != 0) return;
+  u_mem.set_latency(MemoryLatency, MemoryLatency, seed + 11);
+
+  hard_reset(8);
+  start_session();
+  last_entry = res_first;
+  for (int j = 0; j < num_jobs && errors == 0; j++) begin
+    cells = expected_cell_count[j];
+    model_completion = expected_value[expected_completion[j]];
+    if (cells == 0 || rec_reported(model_completion) != cells || rec_created(model_completion) != cells) begin
+      tb_error($sformatf("the model reports %0d of %0d candidates of job %0d", cells, rec_created(model_completion),
+                         j));
+      break;
+    end
+
+    // the address of the job's last cell record, with firmware kept off the APB bus until the abort is written
+    last_entry = (last_entry + cells - 1) % res_size;
+    fw_stop();
+    do @(posedge clk);
+    while (!(axi_req.aw_valid && axi_rsp.aw_ready && axi_req.aw.addr == entry_addr(last_entry)) && errors == 0);
+    seen_cycle = cycle;
+    repeat (offset + j) @(posedge clk);
+    u_apb.write(RegCtrl, 32'h3);
+    tb_info($sformatf("job %0d: abort written %0d cycles after the address of its last record", j,
+                      cycle - seen_cycle));
+    fw_start();
+    wait_completions(j + 1);
+    if (errors != 0) break;
+
+    // discarded, taken after the last end but before the decision, or taken before the last end
+    completion = completion_record[j];
+    killed = 0;
+    if (rec_status(completion) == StatusDone && rec_reported(completion) == cells) begin
+      outcome_count[0]++;
+      if (outcome_first[0] < 0) outcome_first[0] = j;
+    end else if (rec_status(completion) == StatusAborted && rec_aborted(completion) == 0 &&
+                 rec_reported(completion) == cells) begin
+      outcome_count[1]++;
+      if (outcome_first[1] < 0) outcome_first[1] = j;
+    end else if (rec_status(completion) == StatusAborted && rec_aborted(completion) == 1 &&
+                 rec_reported(completion) == cells - 1) begin
+      outcome_count[2]++;
+      if (outcome_first[2] < 0) outcome_first[2] = j;
+      killed = 1;
+    end else begin
+      tb_error($sformatf("job %0d completes with status %0d, reported %0d, aborted %0d", j, rec_status(completion),
+                         rec_reported(completion), rec_aborted(completion)));
+    end
+    if (rec_created(completion) != cells || rec_failed(completion) != 0 || rec_skipped(completion) != 0)
+      tb_error($sformatf("job %0d completion: created %0d, failed %0d, skipped %0d, expected %0d created", j,
+                         rec_created(completion), rec_failed(completion), rec_skipped(completion), cells));
+    last_entry = (last_entry + (killed ? 1 : 2)) % res_size;
+  end
+  fw_final_checks(1);
+  $display("DECISION %0d aborted before the last end (first job %0d), %0d after it (first job %0d), %0d discarded (first job %0d)",
+           outcome_count[2], outcome_first[2], outcome_count[1], outcome_first[1], outcome_count[0],
+           outcome_first[0]);
+  if (outcome_count[0] == 0 || outcome_count[0] == num_jobs)
+    tb_error("the sweep did not cross the completion decision");
+  for (int j = 1; j < num_jobs; j++)
+    if (rec_status(completion_record[j-1]) == StatusDone && rec_status(completion_record[j]) != StatusDone)
+      tb_error($sformatf("job %0d was aborted one cycle later than job %0d, whose abort was discarded", j, j - 1));
+endtask
+
+// a failed write of a search job's soft bits or record, or a failed descriptor read, against the model run
+// with the same error
+task automatic test_search_bus_error();
+  string kind;
+  int unsigned index;
+  int unsigned latency;
+  int unsigned younger;
+  logic [31:0] value;
+  axi_log_t entry;
+  longint unsigned failed_done;
+  bit younger_started;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqFatal);
+  sb_soft_on_completion_ok = 1;
+  sb_soft_rewrite_ok = 1;
+  if (!$value$plusargs("bus_error=%s", kind)) kind = "";
+  if (!$value$plusargs("bus_index=%d", index)) index = 0;
+  if (kind == "soft")
+    u_mem.inject_error(0, soft_addr(index), soft_addr(index) + 40'(SoftBytes - 1), 1, ff_pkg::AxiRespDecerr, 1);
+  else if (kind == "record")
+    u_mem.inject_error(0, entry_addr(index), entry_addr(index) + 40'(RecordBytes - 1), 1, ff_pkg::AxiRespSlverr, 1);
+  else if (kind == "descriptor")
+    u_mem.inject_error(0, descriptor_addr(index), descriptor_addr(index) + 40'(DescriptorBytes - 1), 0,
+                       ff_pkg::AxiRespSlverr, -1);
+  else tb_error($sformatf("unknown +bus_error=%s", kind));
+  // every beat of the descriptor fails, word 0 among them
+  if (kind == "descriptor")
+    for (int j = 0; j < num_jobs; j++) if (job_ring_index[j] == index) job_id_expected[j] = 0;
+  if ($value$plusargs("write_latency=%d", latency)) u_mem.set_latency(latency - latency / 8, latency, seed + 11);
+  hard_reset(8);
+  start_session();
+  finish_session(0);
+  check_model_registers();
+  if (!irq_seen[IrqBusError]) tb_error("BUS_ERROR cause not raised");
+  u_apb.read(RegCntBusError, value);
+  if (value != u_mem.errors_injected)
+    tb_error($sformatf("CNT_BUS_ERROR %0d with %0d error responses", value, u_mem.errors_injected));
+
+  // the next entry's soft bits were issued before the failed record's response returned
+  if ($test$plusargs("younger")) begin
+    younger = (index + 1) % res_size;
+    failed_done = 0;
+    younger_started = 0;
+    for (int i = 0; i < u_mem.write_log_size(); i++) begin
+      entry = u_mem.write_log_entry(i);
+      if (entry.resp != 2'b00 && entry.addr == entry_addr(index)) failed_done = entry.done;
+    end
+    for (int i = 0; i < u_mem.write_log_size(); i++) begin
+      entry = u_mem.write_log_entry(i);
+      if (entry.addr >= soft_addr(younger) && entry.addr < soft_addr(younger) + 40'(SoftBytes) &&
+          entry.accept < failed_done)
+        younger_started = 1;
+    end
+    if (failed_done == 0 || !younger_started)
+      tb_error($sformatf("no soft-bit write of entry %0d was issued before the failed record write returned",
+                         younger));
+  end
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
+endtask
+
+// a failed completion write of a search job stops the engine; after a hard reset both jobs run again
+task automatic test_search_fatal();
+  string plain_dir;
+  int unsigned index;
+  int unsigned reads;
+  int unsigned writes;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError);
+  if (!$value$plusargs("bus_index=%d", index)) index = 0;
+  if (!$value$plusargs("plain=%s", plain_dir)) tb_error("the test names no +plain model run");
+  if (expected_jobs != 0) tb_error($sformatf("the model writes %0d completions before the failed one", expected_jobs));
+  if (errors != 0) return;
+  u_mem.inject_error(0, entry_addr(index), entry_addr(index) + 40'(RecordBytes - 1), 1, ff_pkg::AxiRespSlverr, 1);
+  hard_reset(8);
+  start_session();
+  while (!irq_seen[IrqFatal] && errors == 0) fw_sync();
+
+  // the job's cell records are read, and nothing moves afterwards
+  repeat (200) @(posedge clk);
+  fw_sync();
+  reads = u_mem.read_log_size();
+  writes = u_mem.write_log_size();
+  repeat (5000) @(posedge clk);
+  fw_sync();
+  if (u_mem.read_log_size() != reads) tb_error("descriptor fetched after the engine stopped");
+  if (u_mem.write_log_size() != writes) tb_error("memory written after the engine stopped");
+  if (sb_completions != 0) tb_error($sformatf("%0d completions read after a failed completion write",
+                                              sb_completions));
+  if (sb_cells != expected_cell_count[0])
+    tb_error($sformatf("%0d cell records read before the failed completion, the model %0d", sb_cells,
+                       expected_cell_count[0]));
+  check_model_registers();
+  if (!irq_seen[IrqFatal]) tb_error("FATAL cause not raised");
+  fw_stop();
+  u_stream.stop();
+
+  // both jobs again from the start of the stream, against the model's run without the error
+  hard_reset(4);
+  u_apb.check(RegStatus, 32'h0, 32'h0000_000f, "STATUS after the hard reset");
+  u_apb.check(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the hard reset");
+  u_mem.clear_errors();
+  load_expected(plain_dir);
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  irq_seen = 0;
+  u_stream.rewind();
+  fw_resume();
+  u_stream.start();
+  fw_start();
+  finish_session(1);
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
+endtask
+
 // input FIFO overflow just before the first SSB
 task automatic test_beat_drop();
   logic [31:0] value;
@@ -996,6 +1235,14 @@ task automatic run_test(input string name);
     test_err_result(1);
   end else if (name == "top_err_completion") begin
     test_err_completion();
+  end else if (name == "top_track_abort") begin
+    test_track_abort();
+  end else if (name == "top_track_abort_decision") begin
+    test_track_abort_decision();
+  end else if (name == "top_search_bus_error") begin
+    test_search_bus_error();
+  end else if (name == "top_search_fatal") begin
+    test_search_fatal();
   end else if (name == "top_beat_drop") begin
     test_beat_drop();
   end else begin
