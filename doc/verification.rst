@@ -265,7 +265,10 @@ Every top-level test runs with assertions on and from random initial state (``--
      - ABORT in a tracking job of three entries of one cell at 240 kHz (SSB indices 0, 1 and 4), 1,200 input samples before the first SSB, 400 samples after the second SSB (the first candidate in the units and the second window open) and 1,600 samples after it (the first record visible, the second candidate in the units, the third window not yet requested): status aborted with CREATED 0, 2 and 2 and ABORTED 0, 2 and 1, the completion, the visible record and the next job of two entries against the model run with ``--abort at``, and every clock-gate enable low at the end
    * - ``top_track_abort_decision``
      - default
-     - 16 tracking jobs of one entry, on SSB indices 0, 4, ... 60 of one cell at 240 kHz, with every memory response 16 cycles after its request. ABORT of job j is written 12 + j cycles after the address of its last cell record is accepted, with firmware kept off the APB bus, so that the writes sweep across the cycle in which the job decides its completion. Each completion must be done with every record (the abort discarded), aborted with its last candidate aborted and that record not visible, or aborted with every record visible and ABORTED 0. Once an abort has been discarded, every later one must be, and the sweep must end on both sides of the decision. The visible records are checked against the model's run without the abort, and ``make test`` prints how many jobs ended each way
+     - 16 tracking jobs of one entry, on SSB indices 0, 4, ... 60 of one cell at 240 kHz, with every memory response 16 cycles after its request. The APB write of ABORT for job j starts 12 + j cycles after the address of its last cell record is accepted, with firmware kept off the APB bus, so that the writes sweep across the cycle in which the job decides its completion. Each completion must be done with every record (the abort discarded), aborted with its last candidate aborted and that record not visible, or aborted with every record visible and ABORTED 0. Once an abort has been discarded, every later one must be, and the sweep must end on both sides of the decision. The visible records are checked against the model's run without the abort, and the test log gives how many jobs ended each way on its DECISION line
+   * - ``top_track_err_record``
+     - default
+     - the case of ``top_err_record`` against the model run with ``--bus-error record:1``: the first record visible, status bus error with CREATED 3, REPORTED 1 and ABORTED 2, the rejected job after it, and the final registers
    * - ``top_beat_drop``
      - default
      - 64 back-to-back beats just before an SSB: CNT_BEAT_DROP, BEAT_DROP and OVERRUN, the candidate over the bad block ends as dropped, and the timebase counts the dropped beats

@@ -869,9 +869,9 @@ task automatic test_track_abort_decision();
       tb_error($sformatf("job %0d was aborted one cycle later than job %0d, whose abort was discarded", j, j - 1));
 endtask
 
-// a failed write of a search job's soft bits or record, or a failed descriptor read, against the model run
-// with the same error
-task automatic test_search_bus_error();
+// a failed write of a job's soft bits or record, or a failed descriptor read, against the model run with the
+// same error
+task automatic test_bus_error();
   string kind;
   int unsigned index;
   int unsigned latency;
@@ -1239,8 +1239,8 @@ task automatic run_test(input string name);
     test_track_abort();
   end else if (name == "top_track_abort_decision") begin
     test_track_abort_decision();
-  end else if (name == "top_search_bus_error") begin
-    test_search_bus_error();
+  end else if (name == "top_bus_error") begin
+    test_bus_error();
   end else if (name == "top_search_fatal") begin
     test_search_fatal();
   end else if (name == "top_beat_drop") begin

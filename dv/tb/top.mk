@@ -96,15 +96,16 @@ $(eval $(call TB_TEST,top_wrap_track,default,wrap_track_240k,top_program,model))
 $(eval $(call TB_TEST,top_wrap_search,default,wrap_search_30k,top_program,model))
 $(eval $(call TB_TEST,top_gating_240k,default,gating_240k,top_power,model,+max_cycles=4000000))
 
-# aborts in tracking jobs and bus errors in search jobs, each against the model run with the same action
+# aborts in tracking jobs and bus errors, each against the model run with the same action
 $(eval $(call TB_TEST,top_track_abort_early,default,track_abort_early_240k,top_track_abort,model,+abort_point=early,--abort at))
 $(eval $(call TB_TEST,top_track_abort_in_flight,default,track_abort_240k,top_track_abort,model,+abort_point=in_flight,--abort at))
 $(eval $(call TB_TEST,top_track_abort_window,default,track_abort_window_240k,top_track_abort,model,+abort_point=window,--abort at))
 $(eval $(call TB_TEST,top_track_abort_decision,default,track_abort_decision_240k,top_track_abort_decision,model,+abort_offset=12))
-$(eval $(call TB_TEST,top_search_err_record,default,search_err_240k,top_search_bus_error,model,+bus_error=record +bus_index=0,--bus-error record:0))
-$(eval $(call TB_TEST,top_search_err_soft,default,search_err_240k,top_search_bus_error,model,+bus_error=soft +bus_index=0,--bus-error soft:0))
-$(eval $(call TB_TEST,top_search_err_younger,default,search_err_younger_240k,top_search_bus_error,model,+bus_error=record +bus_index=1 +younger +write_latency=1000,--bus-error record:1))
-$(eval $(call TB_TEST,top_search_err_descriptor,default,search_err_240k,top_search_bus_error,model,+bus_error=descriptor +bus_index=0,--bus-error descriptor:0))
+$(eval $(call TB_TEST,top_track_err_record,default,err_result,top_bus_error,model,+bus_error=record +bus_index=1,--bus-error record:1))
+$(eval $(call TB_TEST,top_search_err_record,default,search_err_240k,top_bus_error,model,+bus_error=record +bus_index=0,--bus-error record:0))
+$(eval $(call TB_TEST,top_search_err_soft,default,search_err_240k,top_bus_error,model,+bus_error=soft +bus_index=0,--bus-error soft:0))
+$(eval $(call TB_TEST,top_search_err_younger,default,search_err_younger_240k,top_bus_error,model,+bus_error=record +bus_index=1 +younger +write_latency=1000,--bus-error record:1))
+$(eval $(call TB_TEST,top_search_err_descriptor,default,search_err_240k,top_bus_error,model,+bus_error=descriptor +bus_index=0,--bus-error descriptor:0))
 # the model also runs without the error, for the two jobs that run again after the hard reset
 TOP_TESTS += top_search_err_completion
 .PHONY: top_search_err_completion
