@@ -229,6 +229,6 @@ Self-tests
    * - ``search``
      - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the dominance constant R(d), and the check that the two timing bounds agree
    * - ``search_control``
-     - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells; failed record and soft-bit writes of the first cell record (status bus error, CREATED and ABORTED 1, the next job's cell reported), a failed record of the second job, a failed completion write that stops the engine (FATAL, RES_PI and JOB_CI held), a soft-bit error that passes over a completion, failed descriptor reads with and without word 0, and an abort together with a failed write refused
+     - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells, and failed record and soft-bit writes of the first cell record (status bus error, CREATED and ABORTED 1, the next job's cell reported), a failed record of the second job, a failed completion write that stops the engine (FATAL, RES_PI and JOB_CI held), a soft-bit error that passes over a completion, failed descriptor reads with and without word 0, and an abort together with a failed write refused
    * - ``block``
-     - a generated case with tracking, malformed and unsupported jobs: one completion per job in ring order, the count identity, REPORTED against the cell records, CREATED + SKIPPED against cells times periods, the cell records against the waveform's truth, the final STATUS, JOB_CI and RES_PI, and the reduced build; and a tracking job of three entries at 240 kHz aborted before its first window (CREATED 0, the next job's records unchanged), with a window open and a candidate in flight, and with its first candidate reported and the second in flight, aborts near an end refused, an abort after the last job discarded, and a failed write of the second cell record (status bus error, CNT_BUS_ERROR 1)
+     - a generated case with tracking, malformed and unsupported jobs: one completion per job in ring order, the count identity, REPORTED against the cell records, CREATED + SKIPPED against cells times periods, the cell records against the waveform's truth, the final STATUS, JOB_CI and RES_PI, and the reduced build, and a tracking job of three entries at 240 kHz aborted before its first window (CREATED 0, the next job's records unchanged), with a window open and a candidate in flight, and with its first candidate reported and the second in flight, aborts near an end refused, an abort after the last job discarded, and a failed write of the second cell record (status bus error, CNT_BUS_ERROR 1)

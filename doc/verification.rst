@@ -354,7 +354,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_err_completion``
      - default
      - test
-     - SLVERR on the completion of the first job of ``top_search_err_record``: its cell record visible as the model says, FATAL, no fetch or write for 5,000 cycles, RES_PI and JOB_CI held; then a hard reset, and both jobs run again from the start of the stream to the records of the model's run without the error
+     - SLVERR on the completion of the first job of ``top_search_err_record``: its cell record visible as the model says, FATAL, no fetch or write for 5,000 cycles, RES_PI and JOB_CI held. After a hard reset both jobs run again from the start of the stream to the records of the model's run without the error
    * - ``top_search_err_descriptor``
      - default
      - test
