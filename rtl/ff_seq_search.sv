@@ -43,10 +43,8 @@ module ff_seq_search (
   localparam int unsigned LowW = 32;
   localparam int unsigned HighW = WideW - LowW;
   localparam int unsigned ShiftW = 6;
-  localparam int unsigned SettleW = 3;
   localparam int unsigned HoldW = 2;
   localparam int unsigned WaitW = 2;
-  localparam logic [ShiftW-1:0] TopShift = 6'd32;
 
   // Lead and tail of a search interval in SSB-rate samples, to be scaled
   // by 2^D: two blocks before it and three after it for the PSS search. The
@@ -57,13 +55,9 @@ module ff_seq_search (
   localparam int unsigned IngressTail = 1024;
   localparam int unsigned PointMargin = 256;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     PtIdle,
     PtSettle,
-    PtThresh,
-    PtDiff,
-    PtMod,
-    PtPad,
     PtAlign,
     PtGrid,
     PtOnTime,
@@ -83,16 +77,10 @@ module ff_seq_search (
 
   // job constants
   logic neighbour_q;
-  logic [DecW-1:0] dec_q;
-  logic [ShiftW-1:0] shift_q;
   logic [ShiftW-1:0] grid_shift_q;
   logic [WindowW-1:0] offset_q;
   logic [WindowW-1:0] length_q;
-  logic [SettleW-1:0] settle_q;
-  logic [LowW-1:0] period_q;
   logic [LowW-1:0] period_ssb_q;
-  logic [LowW-1:0] delay_q;
-  logic [LowW-1:0] warmup_q;
   logic [LowW-1:0] lead_q;
   logic [LowW-1:0] tail_q;
   logic [LowW-1:0] offset_in_q;
@@ -124,28 +112,22 @@ module ff_seq_search (
   ff_count_t retired_q;
   logic halt_now;
 
-  // engine
-  logic eng_phase_q;
-  wide_t thresh_q;
-  wide_t rem_q;
-  wide_t base_q;
-  logic [LowW-1:0] pad_q;
-  logic [ShiftW-1:0] term_shift_q;
-
-  // two-cycle wide adder, low word first
-  logic wide_op;
-  wide_t wide_a;
-  wide_t wide_b;
-  logic wide_sub;
-  wide_t wide_b_eff;
-  logic [LowW:0] wide_low;
-  logic [LowW-1:0] low_q;
-  logic carry_q;
-  logic [HighW-1:0] a_high_q;
-  logic [HighW-1:0] b_high_q;
+  // grid engine
+  logic settling;
+  logic [DecW-1:0] dec;
+  logic [LowW-1:0] period;
+  logic [LowW-1:0] delay;
+  logic [LowW-1:0] warmup;
+  logic grid_add;
+  logic grid_align;
+  logic grid_stay;
+  wide_t grid_a;
+  wide_t grid_b;
   wide_t wide_sum;
   logic wide_done;
-  logic wide_negative;
+  logic aligned;
+  logic moved;
+  wide_t base_q;
 
   // interval times and their compare with the timebase
   wide_t run_on_q;
@@ -179,8 +161,6 @@ module ff_seq_search (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       neighbour_q    <= 1'b0;
-      dec_q          <= '0;
-      shift_q        <= '0;
       grid_shift_q   <= '0;
       offset_q       <= '0;
       length_q       <= '0;
@@ -191,9 +171,6 @@ module ff_seq_search (
       raster_phase_q <= '0;
     end else if (search_start_i) begin
       neighbour_q <= desc_i.par.job_type == JobNeighbour;
-      dec_q <= desc_i.par.dec_stages;
-      shift_q <= ShiftW'(desc_i.par.period_code) + ShiftW'(desc_i.par.scs) +
-          ShiftW'(desc_i.par.dec_stages);
       grid_shift_q <= ShiftW'(desc_i.par.period_code) + ShiftW'(desc_i.par.scs);
       offset_q <= desc_i.window_offset;
       length_q <= desc_i.window_length;
@@ -205,16 +182,13 @@ module ff_seq_search (
     end
   end
 
-  // the derived constants settle over the first three cycles of the job
+  // the derived constants settle with those of the grid engine
   always_ff @(posedge clk_i) begin
-    if (settle_q != '0) begin
-      period_q     <= LowW'(BasePeriod) << shift_q;
-      delay_q      <= LowW'(ff_ingress_pkg::group_delay(dec_q));
-      warmup_q     <= LowW'(ff_ingress_pkg::warmup_samples(dec_q));
-      offset_in_q  <= neighbour_q ? LowW'(offset_q) << dec_q : '0;
-      length_in_q  <= neighbour_q ? LowW'(length_q) << dec_q : period_q;
-      lead_q       <= (LowW'(LeadBlocks) << dec_q) + warmup_q + LowW'(OpenMargin);
-      tail_q       <= (LowW'(TailBlocks) << dec_q) + delay_q;
+    if (settling) begin
+      offset_in_q  <= neighbour_q ? LowW'(offset_q) << dec : '0;
+      length_in_q  <= neighbour_q ? LowW'(length_q) << dec : period;
+      lead_q       <= (LowW'(LeadBlocks) << dec) + warmup + LowW'(OpenMargin);
+      tail_q       <= (LowW'(TailBlocks) << dec) + delay;
       setup_q      <= lead_q + LowW'(PointMargin);
       on_offset_q  <= offset_in_q - lead_q;
       off_offset_q <= offset_in_q + length_in_q + tail_q;
@@ -226,88 +200,74 @@ module ff_seq_search (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_ssb_q <= LowW'(BasePeriod);
-    end else if (settle_q != '0) begin
+    end else if (settling) begin
       period_ssb_q <= LowW'(BasePeriod) << grid_shift_q;
     end
   end
 
-  // settle_q counts 7 cycles, enough for the longest chain above
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_q <= '0;
-    end else if (search_start_i) begin
-      settle_q <= '1;
-    end else if (settle_q != '0) begin
-      settle_q <= settle_q - SettleW'(1);
-    end
-  end
-
-  // wide adder
+  // sums of the schedule, and the alignment of each point to the START grid
   always_comb begin
-    wide_op  = 1'b1;
-    wide_a   = base_q;
-    wide_b   = '0;
-    wide_sub = 1'b0;
+    grid_add = 1'b1;
+    grid_a   = base_q;
+    grid_b   = '0;
     case (state_q)
-      PtThresh: begin
-        wide_a = timebase_i;
-        wide_b = WideW'(setup_q);
-      end
-      PtDiff: begin
-        wide_a   = thresh_q;
-        wide_b   = start_q;
-        wide_sub = 1'b1;
-      end
-      PtMod: begin
-        wide_a   = rem_q;
-        wide_b   = WideW'(BasePeriod) << term_shift_q;
-        wide_sub = 1'b1;
-      end
-      PtAlign: begin
-        wide_a = thresh_q;
-        wide_b = WideW'(pad_q);
-      end
       PtGrid: begin
-        wide_b = WideW'(delay_q);
+        grid_b = WideW'(delay);
       end
       PtOnTime: begin
-        wide_b = {{HighW{on_offset_q[LowW-1]}}, on_offset_q};
+        grid_b = {{HighW{on_offset_q[LowW-1]}}, on_offset_q};
       end
       PtOffTime: begin
-        wide_b = WideW'(off_offset_q);
+        grid_b = WideW'(off_offset_q);
       end
       PtAdvOn: begin
-        wide_a = run_on_q;
-        wide_b = WideW'(period_q);
+        grid_a = run_on_q;
+        grid_b = WideW'(period);
       end
       PtAdvOff: begin
-        wide_a = run_off_q;
-        wide_b = WideW'(period_q);
+        grid_a = run_off_q;
+        grid_b = WideW'(period);
       end
       default: begin
-        wide_op = 1'b0;
+        grid_add = 1'b0;
       end
     endcase
-    wide_b_eff = wide_sub ? ~wide_b : wide_b;
-    wide_low   = {1'b0, wide_a[LowW-1:0]} + {1'b0, wide_b_eff[LowW-1:0]} + (LowW + 1)'(wide_sub);
   end
 
+  assign grid_align = state_q == PtAlign;
+  assign grid_stay  = state_next == state_q;
+
+  ff_seq_grid u_grid (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (search_start_i),
+      .period_code_i(desc_i.par.period_code),
+      .scs_i        (desc_i.par.scs),
+      .dec_stages_i (desc_i.par.dec_stages),
+      .timebase_i   (timebase_i),
+      .add_i        (grid_add),
+      .align_i      (grid_align),
+      .stay_i       (grid_stay),
+      .a_i          (grid_a),
+      .b_i          (grid_b),
+      .sub_i        (1'b0),
+      .base_i       (start_q),
+      .setup_i      (setup_q),
+      .settling_o   (settling),
+      .dec_o        (dec),
+      .period_o     (period),
+      .delay_o      (delay),
+      .warmup_o     (warmup),
+      .sum_o        (wide_sum),
+      .done_o       (wide_done),
+      .aligned_o    (aligned),
+      .moved_o      (moved)
+  );
+
+  // a START ahead of the setup bound is the point's first period start
   always_ff @(posedge clk_i) begin
-    low_q    <= wide_low[LowW-1:0];
-    carry_q  <= wide_low[LowW];
-    a_high_q <= wide_a[WideW-1:LowW];
-    b_high_q <= wide_b_eff[WideW-1:LowW];
-  end
-
-  assign wide_sum = {a_high_q + b_high_q + HighW'(carry_q), low_q};
-  assign wide_done = eng_phase_q;
-  assign wide_negative = wide_sum[WideW-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eng_phase_q <= 1'b0;
-    end else begin
-      eng_phase_q <= wide_op && !eng_phase_q && (state_next == state_q);
+    if (aligned) begin
+      base_q <= moved ? wide_sum : start_q;
     end
   end
 
@@ -326,30 +286,12 @@ module ff_seq_search (
         end
       end
       PtSettle: begin
-        if (settle_q == '0) begin
-          state_next = PtThresh;
+        if (!settling) begin
+          state_next = PtAlign;
         end
       end
-      PtThresh: begin
-        if (wide_done) begin
-          state_next = PtDiff;
-        end
-      end
-      PtDiff: begin
-        if (wide_done && (wide_negative || (wide_sum == '0))) begin
-          state_next = PtGrid;
-        end else if (wide_done) begin
-          state_next = PtMod;
-        end
-      end
-      PtMod: begin
-        if (wide_done && (term_shift_q == shift_q)) begin
-          state_next = PtPad;
-        end
-      end
-      PtPad:   state_next = PtAlign;
       PtAlign: begin
-        if (wide_done) begin
+        if (aligned) begin
           state_next = PtGrid;
         end
       end
@@ -414,7 +356,7 @@ module ff_seq_search (
           end
         end
       end
-      PtNext:  state_next = PtThresh;
+      PtNext:  state_next = PtAlign;
       PtDone: begin
         if (search_start_i) begin
           state_next = PtSettle;
@@ -484,41 +426,6 @@ module ff_seq_search (
     end
   end
 
-  // engine registers
-  always_ff @(posedge clk_i) begin
-    case (state_q)
-      PtThresh: begin
-        if (wide_done) begin
-          thresh_q <= wide_sum;
-          base_q   <= wide_sum;
-        end
-      end
-      PtDiff: begin
-        if (wide_done) begin
-          rem_q        <= wide_sum;
-          base_q       <= start_q;
-          term_shift_q <= TopShift;
-        end
-      end
-      PtMod: begin
-        if (wide_done) begin
-          if (!wide_negative) begin
-            rem_q <= wide_sum;
-          end
-          term_shift_q <= term_shift_q - ShiftW'(1);
-        end
-      end
-      PtPad: pad_q <= (rem_q == '0) ? '0 : period_q - rem_q[LowW-1:0];
-      PtAlign: begin
-        if (wide_done) begin
-          base_q <= wide_sum;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
   // interval times, recompared for two cycles after each change
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -565,7 +472,7 @@ module ff_seq_search (
 
   // period grid in SSB-rate samples, reloaded on the same grid at every point
   always_ff @(posedge clk_i) begin
-    now_ssb_q <= LowW'(timebase_i >> dec_q);
+    now_ssb_q <= LowW'(timebase_i >> dec);
   end
 
   assign grid_ahead = now_ssb_q - grid_next_q;
@@ -586,7 +493,7 @@ module ff_seq_search (
         grid_on_q <= 1'b1;
       end
       if ((state_q == PtGrid) && wide_done) begin
-        grid_q <= LowW'(wide_sum >> dec_q);
+        grid_q <= LowW'(wide_sum >> dec);
       end else if (grid_step_q) begin
         grid_q <= grid_next_q;
       end
@@ -674,11 +581,6 @@ module ff_seq_search (
   assign unused = ^{desc_i.status, desc_i.index, desc_i.num_cells, desc_i.cells};
 
   // assertions
-  a_engine_progress :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q != PtMod) || (term_shift_q >= shift_q))
-  else $error("period search ran past its last term");
-
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !search_start_i || (state_q == PtIdle) || (state_q == PtDone))

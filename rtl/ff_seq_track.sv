@@ -33,12 +33,9 @@ module ff_seq_track (
   localparam int unsigned WideW = TimebaseW;
   localparam int unsigned LowW = 32;
   localparam int unsigned HighW = WideW - LowW;
-  localparam int unsigned ShiftW = 6;
   localparam int unsigned HalfW = 6;
   localparam int unsigned LeadW = 9;
-  localparam int unsigned SettleW = 3;
   localparam int unsigned ResidueW = 6;
-  localparam logic [ShiftW-1:0] TopShift = 6'd32;
 
   typedef enum logic [2:0] {
     CellDone,
@@ -52,10 +49,6 @@ module ff_seq_track (
     EngIdle,
     EngOffset,
     EngBase,
-    EngThresh,
-    EngDiff,
-    EngMod,
-    EngPad,
     EngAlign,
     EngMeas,
     EngError,
@@ -70,14 +63,8 @@ module ff_seq_track (
   typedef logic [WideW-1:0] wide_t;
 
   // job constants
-  logic [DecW-1:0] dec_q;
-  logic [ShiftW-1:0] shift_q;
   logic [HalfW-1:0] half_q;
-  logic [LowW-1:0] period_q;
-  logic [LowW-1:0] delay_q;
-  logic [LowW-1:0] warmup_q;
   logic [LowW-1:0] warmup_net_q;
-  logic [SettleW-1:0] settle_q;
   logic [LowW-1:0] open_span_q;
   logic [LowW-1:0] open_setup_q;
   logic [LowW-1:0] setup_span_q;
@@ -108,16 +95,11 @@ module ff_seq_track (
   // engine
   eng_state_e eng_q;
   eng_state_e eng_next;
-  logic phase_q;
   logic [CellW-1:0] cell_q;
   logic [NumCells-1:0] calc_pending;
   logic [CellW-1:0] calc_pick;
   logic [SsbIndexW-1:0] table_index_q;
   logic [SsbOffsetW-1:0] offset_q;
-  wide_t thresh_q;
-  wide_t rem_q;
-  logic [ShiftW-1:0] term_shift_q;
-  logic [LowW-1:0] pad_q;
   logic [LowW-1:0] meas_q;
   logic signed [LowW-1:0] error_q;
   logic signed [LowW-1:0] advance_q;
@@ -127,19 +109,21 @@ module ff_seq_track (
   logic signed [LowW-1:0] drift_sum;
   logic signed [DriftW-1:0] drift_new;
 
-  // two-cycle wide adder, low word first
-  wide_t wide_a;
-  wide_t wide_b;
-  logic wide_sub;
-  wide_t wide_b_eff;
-  logic [LowW:0] wide_low;
-  logic [LowW-1:0] low_q;
-  logic carry_q;
-  logic [HighW-1:0] a_high_q;
-  logic [HighW-1:0] b_high_q;
+  // grid engine
+  logic settling;
+  logic [DecW-1:0] dec;
+  logic [LowW-1:0] period;
+  logic [LowW-1:0] delay;
+  logic [LowW-1:0] warmup;
+  logic grid_add;
+  logic grid_align;
+  logic grid_stay;
+  wide_t grid_b;
+  logic grid_sub;
   wide_t wide_sum;
   logic wide_done;
-  logic wide_negative;
+  logic aligned;
+  logic moved;
   ff_sidx_t index_word;
   logic [BlockLenW-1:0] first_in_block;
 
@@ -165,13 +149,8 @@ module ff_seq_track (
   // job constants
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_q   <= '0;
-      shift_q <= '0;
-      half_q  <= '0;
+      half_q <= '0;
     end else if (track_start_i) begin
-      dec_q <= desc_i.par.dec_stages;
-      shift_q <= ShiftW'(desc_i.par.period_code) + ShiftW'(desc_i.par.scs) +
-          ShiftW'(desc_i.par.dec_stages);
       half_q <= half_range_i;
     end
   end
@@ -179,91 +158,76 @@ module ff_seq_track (
   // The warm-up counts from the nominal block start 256 b 2^D, which lies
   // G(D) after the input sample that SSB-rate sample 256 b represents.
   always_ff @(posedge clk_i) begin
-    if (settle_q != '0) begin
-      period_q     <= LowW'(BasePeriod) << shift_q;
-      delay_q      <= LowW'(ff_ingress_pkg::group_delay(dec_q));
-      warmup_q     <= LowW'(ff_ingress_pkg::warmup_samples(dec_q));
-      warmup_net_q <= warmup_q - delay_q;
+    if (settling) begin
+      warmup_net_q <= warmup - delay;
       open_span_q  <= warmup_net_q + LowW'(OpenMargin);
       open_setup_q <= warmup_net_q + LowW'(OpenMargin + SetupMargin);
       setup_span_q <= LowW'(WindowLead + BlockLen) + LowW'(half_q);
-      setup_q      <= (setup_span_q << dec_q) + open_setup_q;
-    end
-  end
-
-  // the constants above settle before the engine takes its first cell
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_q <= '0;
-    end else if (track_start_i) begin
-      settle_q <= '1;
-    end else if (settle_q != '0) begin
-      settle_q <= settle_q - SettleW'(1);
+      setup_q      <= (setup_span_q << dec) + open_setup_q;
     end
   end
 
   assign lead_span = LowW'(WindowLead) + LowW'(half_q);
   assign tail_span = LowW'(WindowTail) + LowW'(half_q);
 
-  // wide adder
+  // sums of the schedule, and the alignment of a first period past the bound
   always_comb begin
-    wide_a   = expect_q[cell_q];
-    wide_b   = '0;
-    wide_sub = 1'b0;
+    grid_add = 1'b1;
+    grid_b   = '0;
+    grid_sub = 1'b0;
     case (eng_q)
       EngBase: begin
-        wide_b = WideW'(offset_q) << dec_q;
-      end
-      EngThresh: begin
-        wide_a = timebase_i;
-        wide_b = WideW'(setup_q);
-      end
-      EngDiff: begin
-        wide_a   = thresh_q;
-        wide_b   = expect_q[cell_q];
-        wide_sub = 1'b1;
-      end
-      EngMod: begin
-        wide_a   = rem_q;
-        wide_b   = WideW'(BasePeriod) << term_shift_q;
-        wide_sub = 1'b1;
-      end
-      EngAlign: begin
-        wide_a = thresh_q;
-        wide_b = WideW'(pad_q);
+        grid_b = WideW'(offset_q) << dec;
       end
       EngNext: begin
-        wide_b = {{HighW{advance_q[LowW-1]}}, advance_q};
+        grid_b = {{HighW{advance_q[LowW-1]}}, advance_q};
       end
       EngIndex: begin
-        wide_b = WideW'(delay_q);
+        grid_b = WideW'(delay);
       end
       EngStart: begin
-        wide_b   = WideW'(delta_q);
-        wide_sub = 1'b1;
+        grid_b   = WideW'(delta_q);
+        grid_sub = 1'b1;
       end
       default: begin
-        wide_b = '0;
+        grid_add = 1'b0;
       end
     endcase
-    wide_b_eff = wide_sub ? ~wide_b : wide_b;
-    wide_low   = {1'b0, wide_a[LowW-1:0]} + {1'b0, wide_b_eff[LowW-1:0]} + (LowW + 1)'(wide_sub);
   end
 
-  always_ff @(posedge clk_i) begin
-    low_q    <= wide_low[LowW-1:0];
-    carry_q  <= wide_low[LowW];
-    a_high_q <= wide_a[WideW-1:LowW];
-    b_high_q <= wide_b_eff[WideW-1:LowW];
-  end
+  assign grid_align = eng_q == EngAlign;
+  assign grid_stay  = !terminate_i;
 
-  assign wide_sum = {a_high_q + b_high_q + HighW'(carry_q), low_q};
-  assign wide_done = phase_q;
-  assign wide_negative = wide_sum[WideW-1];
+  ff_seq_grid u_grid (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (track_start_i),
+      .period_code_i(desc_i.par.period_code),
+      .scs_i        (desc_i.par.scs),
+      .dec_stages_i (desc_i.par.dec_stages),
+      .timebase_i   (timebase_i),
+      .add_i        (grid_add),
+      .align_i      (grid_align),
+      .stay_i       (grid_stay),
+      .a_i          (expect_q[cell_q]),
+      .b_i          (grid_b),
+      .sub_i        (grid_sub),
+      .base_i       (expect_q[cell_q]),
+      .setup_i      (setup_q),
+      .settling_o   (settling),
+      .dec_o        (dec),
+      .period_o     (period),
+      .delay_o      (delay),
+      .warmup_o     (warmup),
+      .sum_o        (wide_sum),
+      .done_o       (wide_done),
+      .aligned_o    (aligned),
+      .moved_o      (moved)
+  );
 
   // SSB-rate index of the expected timing plus the group delay, and the
   // offset of the window's first sample within its block
-  assign index_word = LowW'(wide_sum >> dec_q);
+  assign index_word = LowW'(wide_sum >> dec);
   assign first_in_block = index_word[BlockLenW-1:0] - lead_span[BlockLenW-1:0];
 
   // engine
@@ -295,7 +259,7 @@ module ff_seq_track (
     eng_next = eng_q;
     case (eng_q)
       EngIdle: begin
-        if ((calc_pending != '0) && (settle_q == '0)) begin
+        if ((calc_pending != '0) && !settling) begin
           if (init_q[calc_pick]) begin
             eng_next = EngOffset;
           end else if (reported_q[calc_pick]) begin
@@ -308,29 +272,11 @@ module ff_seq_track (
       EngOffset: eng_next = EngBase;
       EngBase: begin
         if (wide_done) begin
-          eng_next = EngThresh;
+          eng_next = EngAlign;
         end
       end
-      EngThresh: begin
-        if (wide_done) begin
-          eng_next = EngDiff;
-        end
-      end
-      EngDiff: begin
-        if (wide_done && (wide_negative || (wide_sum == '0))) begin
-          eng_next = EngIndex;
-        end else if (wide_done) begin
-          eng_next = EngMod;
-        end
-      end
-      EngMod: begin
-        if (wide_done && (term_shift_q == shift_q)) begin
-          eng_next = EngPad;
-        end
-      end
-      EngPad: eng_next = EngAlign;
       EngAlign: begin
-        if (wide_done) begin
+        if (aligned) begin
           eng_next = EngIndex;
         end
       end
@@ -364,18 +310,10 @@ module ff_seq_track (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_q         <= EngIdle;
-      phase_q       <= 1'b0;
       cell_q        <= '0;
       table_index_q <= '0;
     end else begin
       eng_q <= eng_next;
-      if ((eng_q == EngBase) || (eng_q == EngThresh) || (eng_q == EngDiff) || (eng_q == EngMod) ||
-          (eng_q == EngAlign) || (eng_q == EngNext) || (eng_q == EngIndex) ||
-          (eng_q == EngStart)) begin
-        phase_q <= !phase_q && !terminate_i;
-      end else begin
-        phase_q <= 1'b0;
-      end
       if (eng_q == EngIdle) begin
         cell_q        <= calc_pick;
         table_index_q <= index_q[calc_pick];
@@ -386,37 +324,17 @@ module ff_seq_track (
   always_ff @(posedge clk_i) begin
     case (eng_q)
       EngOffset:  offset_q <= ssb_offset_i;
-      EngThresh: begin
-        if (wide_done) begin
-          thresh_q <= wide_sum;
-        end
-      end
-      EngDiff: begin
-        if (wide_done) begin
-          rem_q        <= wide_sum;
-          term_shift_q <= TopShift;
-        end
-      end
-      EngMod: begin
-        if (wide_done) begin
-          if (!wide_negative) begin
-            rem_q <= wide_sum;
-          end
-          term_shift_q <= term_shift_q - ShiftW'(1);
-        end
-      end
-      EngPad:     pad_q <= (rem_q == '0) ? '0 : period_q - rem_q[LowW-1:0];
-      EngMeas:    meas_q <= (fine_q[cell_q] << dec_q) - delay_q;
+      EngMeas:    meas_q <= (fine_q[cell_q] << dec) - delay;
       EngError:   error_q <= meas_q - expect_q[cell_q][LowW-1:0];
-      EngDrift:   advance_q <= (reported_q[cell_q] ? error_q : '0) + period_q;
+      EngDrift:   advance_q <= (reported_q[cell_q] ? error_q : '0) + period;
       EngAdvance: advance_q <= advance_q + LowW'($signed(drift_q[cell_q]));
       EngIndex: begin
         if (wide_done) begin
-          residue_q <= ResidueW'(low_q & ((LowW'(1) << dec_q) - LowW'(1)));
+          residue_q <= ResidueW'(wide_sum[LowW-1:0] & ((LowW'(1) << dec) - LowW'(1)));
           lead_q    <= LeadW'(lead_span) + LeadW'(first_in_block);
         end
       end
-      EngSpan:    delta_q <= ((LowW'(lead_q) << dec_q) | LowW'(residue_q)) + open_span_q;
+      EngSpan:    delta_q <= ((LowW'(lead_q) << dec) | LowW'(residue_q)) + open_span_q;
       default: begin
       end
     endcase
@@ -594,8 +512,9 @@ module ff_seq_track (
         index_q[c]  <= desc_i.cells[c].ssb_index;
         cfo_q[c]    <= desc_i.cells[c].cfo;
         expect_q[c] <= desc_i.cells[c].half_frame;
-      end else if (wide_done && (cell_q == CellW'(c)) &&
-                   ((eng_q == EngBase) || (eng_q == EngAlign) || (eng_q == EngNext))) begin
+      end else if ((cell_q == CellW'(c)) && ((wide_done && ((eng_q == EngBase) ||
+                                                            (eng_q == EngNext))) ||
+                                              (aligned && moved))) begin
         expect_q[c] <= wide_sum;
       end
       if ((eng_q == EngIndex) && wide_done && (cell_q == CellW'(c))) begin
@@ -670,10 +589,5 @@ module ff_seq_track (
   a_report_measured :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (reported_i & ~snooped_q) == '0)
   else $error("reported candidate without a fine timing");
-
-  a_engine_progress :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (eng_q != EngMod) || (term_shift_q >= shift_q))
-  else $error("period search ran past its last term");
 
 endmodule

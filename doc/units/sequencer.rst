@@ -1,7 +1,7 @@
 Sequencer
 =========
 
-The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the windows of tracking jobs and the raster points and search intervals of search jobs, turns the candidate manager's dispatches into candidates, owns the 8 candidate slots, and computes the clock-gate enables. It is always on. It consists of seven modules and a package:
+The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the windows of tracking jobs and the raster points and search intervals of search jobs, turns the candidate manager's dispatches into candidates, owns the 8 candidate slots, and computes the clock-gate enables. It is always on. It consists of eight modules and a package:
 
 .. list-table::
    :header-rows: 1
@@ -17,6 +17,8 @@ The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the w
      - slot life, window opens and closes, issue order, ends, kill mask, completion counts
    * - ``ff_seq_search``
      - raster points, period grid, search intervals, the candidate manager's start, clear and run, early end
+   * - ``ff_seq_grid``
+     - the period grid engine of one schedule: the period, group delay and warm-up of the job, the two-cycle 48-bit adder, and the alignment of a time to the first period start past the setup bound; ``ff_seq_track`` and ``ff_seq_search`` each hold one
    * - ``ff_seq_dispatch``
      - dispatch intake, admission and coverage checks, search candidates, outcomes
    * - ``ff_seq_dup``
@@ -262,7 +264,7 @@ When the period ends, E advances. A period ends with the candidate's end, or wit
 
 so a reported period continues from M + P + drift. A cell that has run NUM_PERIODS periods is done. Skipped, failed, dropped and aborted periods count as periods without a report.
 
-A cell has at most one candidate, and its slot is the cell number. The schedule is computed by one shared engine, one cell at a time, with the 48-bit sums split into a 32-bit low word and a 16-bit high word in consecutive cycles. The first period is found by restoring division of the distance to the bound, which subtracts 19,200 × 2^t for t from 32 down to PERIOD + SCS + D, so a HALF_FRAME of any age costs at most 66 cycles. The open times of all cells are compared with the timebase in parallel in two stages.
+A cell has at most one candidate, and its slot is the cell number. The schedule is computed by one engine shared by the cells (``ff_seq_grid``), one cell at a time, with the 48-bit sums split into a 32-bit low word and a 16-bit high word in consecutive cycles. The first period is found by restoring division of the distance to the bound, which subtracts 19,200 × 2^t for t from 32 down to PERIOD + SCS + D, so a HALF_FRAME of any age costs at most 66 cycles. The open times of all cells are compared with the timebase in parallel in two stages.
 
 .. list-table:: Candidate of a tracking job
    :header-rows: 1
@@ -313,7 +315,7 @@ Search schedule
      - 8,192 SSB-rate samples
      - an ingress run this long has rewritten the whole ring
 
-The derived constants settle within 8 cycles of the job start, and point 0 is set up in the ninth cycle. Setting up a point takes the timebase t_s, forms B = t_s + L + 256, and, if B is after START (48-bit difference), divides B − START by P with a restoring division that subtracts 19,200 × 2^j for j from 32 down to PERIOD + SCS + D. With the remainder r, S_0 = B + P − r, or B for r = 0. Otherwise S_0 = START. Every 48-bit sum takes two cycles, the low word first, so a setup takes at most about 75 cycles.
+The derived constants settle within 8 cycles of the job start, and point 0 is set up in the ninth cycle. Setting up a point takes the timebase t_s, forms B = t_s + L + 256, and, if B is after START (48-bit difference), divides B − START by P with a restoring division that subtracts 19,200 × 2^j for j from 32 down to PERIOD + SCS + D. With the remainder r, S_0 = B + P − r, or B for r = 0. Otherwise S_0 = START. Every 48-bit sum takes two cycles, the low word first, so a setup takes at most about 75 cycles. The division and the sums run in the module's own instance of ``ff_seq_grid``, the engine of the tracking schedule.
 
 The interval of period k runs from on_k = A_k − L to off_k = A_k + Λ + T. The PSS search runs (``pss_run_o``) from the first cycle in which the timebase has reached on_k until it reaches off_k. Both compares use the sign of the 48-bit difference with the timebase, registered in two stages. At off_k the next period's times are formed (on + P, off + P, two cycles each) and compared again after two cycles. If the new on time has already passed, which is always the case in initial jobs, the run continues without a break. After the last period the module waits for the PSS search to go idle, then drains.
 
