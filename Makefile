@@ -12,14 +12,19 @@ export RESULTS := $(abspath $(BUILD))/results.txt
 RUN_TEST := scripts/run_test.sh
 TEST_JOBS ?= 2
 
+# A recursive make joins the jobserver of the make that called it, and starts its own
+# with the given number of jobs only when there is none.
+JOBS_FLAG = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(1))
+
+# The code Verilator marks as slow runs once at start, so only the fast code is optimized.
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j 2 -Wno-fatal \
-  --x-initial unique --x-assign unique -O2 -CFLAGS -O1
+  --x-initial unique --x-assign unique -O2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 # A unit test runs for seconds, while gcc takes minutes to optimize its model, so the unit
-# builds compile their C++ without optimization. The top-level testbench keeps -O1.
-UNIT_SIM_FLAGS = $(filter-out -CFLAGS -O1,$(VERILATOR_SIM_FLAGS)) -MAKEFLAGS OPT_FAST=-O0 \
-  -MAKEFLAGS OPT_SLOW=-O0
+# builds compile their C++ without optimization, in one file to parse the Verilator headers
+# once. The top-level testbench keeps -O1.
+UNIT_SIM_FLAGS = $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0
 
 # ccache in front of the C++ compiler of every Verilator build, when it is installed
 OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
@@ -47,6 +52,7 @@ include dv/perf.mk
 include dv/coverage.mk
 include dv/formal.mk
 include dv/mutants.mk
+include dv/ci.mk
 include syn/syn.mk
 
 results-reset:
@@ -58,7 +64,7 @@ TEST_FIRST := test-seq-power top_search_iverilog
 
 # a recipe that fails before its test runs (a build error) fails the target too
 test: results-reset
-	@$(MAKE) -k -j$(TEST_JOBS) --no-print-directory $(TEST_FIRST) top-tests unit-tests; status=$$?; \
+	@$(MAKE) -k $(call JOBS_FLAG,$(TEST_JOBS)) --no-print-directory $(TEST_FIRST) top-tests unit-tests; status=$$?; \
 	  pass=$$(grep -c '^PASS' $(RESULTS) 2>/dev/null); \
 	  fail=$$(grep -c '^FAIL' $(RESULTS) 2>/dev/null); \
 	  xfail=$$(grep -c '^XFAIL' $(RESULTS) 2>/dev/null); \

@@ -22,10 +22,7 @@ COVERAGE_TESTS = $(COVERAGE_TOP_TESTS) $(COVERAGE_UNIT_TESTS)
 # expanded once by call while $@ is still empty, so for them the name keeps a dollar sign.
 COVERAGE_FILE = +verilator+coverage+file+$(abspath $(COVERAGE_DATA))/$$(if $$@,$$@,$$$$@).dat
 
-# The coverage tables are one function per model that gcc takes many minutes to optimize, so
-# code that runs once at start is compiled without optimization.
-COVERAGE_SIM_FLAGS = $(filter-out -CFLAGS -O1,$(VERILATOR_SIM_FLAGS)) -MAKEFLAGS OPT_FAST=-O1 \
-  -MAKEFLAGS OPT_SLOW=-O0 $(COVERAGE_FLAGS)
+COVERAGE_SIM_FLAGS = $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS)
 
 .PHONY: coverage coverage-report test-coverage
 
@@ -33,7 +30,7 @@ COVERAGE_SIM_FLAGS = $(filter-out -CFLAGS -O1,$(VERILATOR_SIM_FLAGS)) -MAKEFLAGS
 coverage:
 	@rm -rf $(COVERAGE_DATA) $(COVERAGE_REPORT) $(COVERAGE_RESULTS)
 	@mkdir -p $(COVERAGE_DATA) $(COVERAGE_REPORT)
-	@$(MAKE) -k -j$(COVERAGE_JOBS) --no-print-directory BUILD=$(COVERAGE_DIR) \
+	@$(MAKE) -k $(call JOBS_FLAG,$(COVERAGE_JOBS)) --no-print-directory BUILD=$(COVERAGE_DIR) \
 	  VERILATOR_SIM_FLAGS='$(COVERAGE_SIM_FLAGS)' TB_BIND_SRCS='$(TB_BIND_SRCS) $(COVERAGE_POINTS)' \
 	  VERILATOR_RUN_FLAGS='$(VERILATOR_RUN_FLAGS) $(COVERAGE_FILE)' \
 	  $(COVERAGE_TESTS) || true

@@ -12,13 +12,19 @@ MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1}' $(MUTANT_TABLE
 MUTANT_TESTS := $(sort $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$7}' $(MUTANT_TABLE) 2>/dev/null))
 MUTANT_TEST = $(shell awk -F'\t' '$$1 == "$(1)" {print $$7}' $(MUTANT_TABLE))
 
+# the rows whose tests build and run longest start first, so that none is left to end the run alone
+MUTANT_FIRST_TESTS := test-seq test-cand
+MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1 ":" $$7}' $(MUTANT_TABLE) 2>/dev/null)
+MUTANT_FIRST := $(foreach test,$(MUTANT_FIRST_TESTS),$(patsubst %:$(test),%,$(filter %:$(test),$(MUTANT_ROWS))))
+MUTANT_ORDER := $(MUTANT_FIRST) $(filter-out $(MUTANT_FIRST),$(MUTANT_IDS))
+
 .PHONY: mutants mutants-baseline mutants-record $(addprefix mutant-,$(MUTANT_IDS))
 
 # A kill counts only for a test that passes on the unchanged RTL, so the named tests run
 # first, with their results kept apart from make test. CI points MUTANT_BASELINE at the
 # results of its own make test instead, which ran the same tests on the same tree.
 mutants: $(if $(filter $(RESULTS),$(MUTANT_BASELINE)),,mutants-baseline)
-	@$(MAKE) -k -j$(MUTANT_JOBS) --no-print-directory $(addprefix mutant-,$(MUTANT_IDS)) || true
+	@$(MAKE) -k $(call JOBS_FLAG,$(MUTANT_JOBS)) --no-print-directory $(addprefix mutant-,$(MUTANT_ORDER)) || true
 	@$(PYTHON) $(MUTANT_SCRIPT) summary --table $(MUTANT_TABLE) --build $(MUTANT_BUILD) \
 	  --baseline $(MUTANT_BASELINE)
 
