@@ -800,7 +800,7 @@ In the ring's own sample count, which includes the ingress delay, the late SSB o
 Continuous integration
 ----------------------
 
-``.ci/run`` checks a clean clone with an empty HOME. It looks for every tool it uses, installs gcc and ccache with apt-get when they are missing, creates a Python environment in ``build/venv`` from ``dv/requirements.txt``, and then runs the steps below in order, each with ``CI_JOBS`` jobs (2 by default). A missing tool fails the run before the first step. Every step prints its verdict and wall time, and the last line reads ``N passed, N failed`` over the six steps.
+``.ci/run`` checks a clean clone with an empty HOME. It looks for every tool it uses, installs gcc and ccache with apt-get when they are missing, creates a Python environment in ``build/venv`` from ``dv/requirements.txt``, and then runs the six steps below as one ``make ci`` with ``CI_JOBS`` jobs (2 by default). A missing tool fails the run before the first step. The steps share the jobserver of that make, so a core that one step leaves idle is taken by another. Coverage and mutants start after the test step, because they read its results and reuse its objects, and the other steps start at once. Each step writes its output to ``build/ci/STEP.log`` and prints a line when it ends, and a failed step never stops the others. After the last step the logs are printed in the order of the table, then the verdict and wall time of every step, and the last line reads ``N passed, N failed`` over the six steps.
 
 .. list-table::
    :header-rows: 1
@@ -830,39 +830,59 @@ Continuous integration
 
 The test step is ``make test`` with the build flags, sources and plusargs that ``make coverage`` adds (``make test-coverage``). Its verdicts are those of ``make test``, because the same tests run on the same case files, plusargs and known failures, and only the builds carry the coverage counters and the cover points. Every Verilator test writes its data to ``build/coverage/data``. The coverage step merges the data of exactly the tests that ``make coverage`` runs, so its figures are those of ``make coverage``. ``make test`` and ``make coverage`` remain targets of their own.
 
-Every C++ compile of a Verilator build goes through ccache when it is installed. CI keeps the cache in ``build/ccache``, so a run starts with an empty cache. The mutant copies are built with the flags of the test step, and each rebuilds only the objects that its fault changes. Unit testbenches compile their C++ at -O0, because at -O1 gcc takes minutes on models that most unit tests run for only seconds. Built by hand with the coverage flags, the testbench of ``make test-seq`` took 303 s to build at -O1 and 76 s at -O0, and ``test-seq`` ran for 11 s and 31 s. The top-level testbench keeps -O1, because its tests run longer. ``make test`` starts ``test-seq-power`` and ``top_search_iverilog`` first, because they run for minutes and would otherwise be left to end the run alone.
+A make called from another make joins the caller's jobserver. ``TEST_JOBS``, ``COVERAGE_JOBS`` and ``MUTANT_JOBS`` set the number of jobs only when their target runs without ``-j``.
 
-The times below were measured with ``taskset -c 0,1 .ci/run`` on clean clones, with an empty HOME, on a machine shared with other work, so they are upper bounds. Lint, elab, test and coverage are from the last run. That run was stopped during formal, and formal and mutants are from the run before it, which differed only in the order of the test runs, in the Icarus sources of the cover points and in lint and elab running one build at a time. Before these changes, ``make test`` took about 15.7 minutes, ``make coverage`` 25.3 minutes with two jobs and ``make mutants`` 27.9 minutes with one job.
+Build flags
+~~~~~~~~~~~
+
+Every C++ compile of a Verilator build goes through ccache when it is installed. CI keeps the cache in ``build/ccache``, so a run starts with an empty cache and its times do not depend on an earlier run. Verilator marks the code that runs once at start, such as constructors, random initial values and the coverage tables, as slow, and every build compiles it at -O0. The top-level and formal testbenches compile the rest at -O1, because their tests run longer.
+
+Unit testbenches compile all their C++ at -O0, because at -O1 gcc takes minutes on models that most unit tests run for only seconds. Built by hand with the coverage flags, the testbench of ``make test-seq`` took 303 s to build at -O1 and 76 s at -O0, and ``test-seq`` ran for 11 s and 31 s. A unit testbench is also compiled as one C++ file (``VM_PARALLEL_BUILDS=0``), which parses the Verilator headers once and needs no precompiled header. Without ccache, the DMA testbench took 59 s of CPU time to build in separate files and 40 s as one file. The mutant copies are built with the flags of the test step, so ccache serves the Verilator run-time objects, but each copy compiles its own testbench again.
+
+``make test`` starts ``test-seq-power`` and ``top_search_iverilog`` first, and ``make mutants`` starts the rows of ``test-seq`` and ``test-cand`` first, because they take longest and would otherwise be left to end the run alone.
+
+Run times
+~~~~~~~~~
+
+The times below were measured with ``taskset -c 6,7`` and ``CI_JOBS=2`` on a clean clone with an empty HOME, on a machine shared with a synthesis run and other work, with a load of 8 to 13 on its eight cores, so the wall times are upper bounds. The CPU time is the user and system time of a step's processes. The steps overlap, so their wall times add up to more than the total. All six steps passed, with 113 tests, the coverage figures above, 16 formal checks and the mutant verdicts of the table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 20 64
+   :widths: 16 16 16 52
 
    * - Step
      - Wall time
+     - CPU time
      - Notes
    * - lint
+     - 0.4 min
      - 0.3 min
      -
    * - elab
-     - 3.7 min
-     - 5.8 min with the two builds one after the other
+     - 5.5 min
+     - 5.7 min
+     -
    * - test
-     - 26.7 min
-     - 111 tests. The two top-level coverage builds take about 5 minutes together.
+     - 30.4 min
+     - 39.4 min
+     - beside formal, elab and lint for its first 18 minutes. The unit testbenches took 6.4 min of CPU time to build and the two top-level testbenches 8.5 min.
    * - coverage
+     - 0.1 min
      - 0.1 min
      - merge and report only
    * - formal
-     - 12.0 min
-     - the ring, slot-count and result proofs take 4 to 5 minutes each
+     - 12.2 min
+     - 10.8 min
+     - the ring, slot-count and result proofs take 2 to 4 minutes each
    * - mutants
-     - 14.5 min
-     - 9.9 min for the 30 rows with two jobs, 4.6 min for the two eqy proofs
+     - 14.9 min
+     - 27.9 min
+     - 9.4 min of CPU time to build the 30 copies and 12.4 min for the two eqy proofs, which run two processes each
    * - total
-     - about 57 min
+     - 45.3 min
+     - 84.2 min
      - against the half hour aimed at
 
-The half hour is not reached. The test step alone takes most of it, because its Verilator and Icarus builds and runs keep both cores busy for the whole step, and no test, row or cover point was dropped to shorten it.
+The half hour is not reached. With both cores busy for 93% of the run, the run cannot end before half its CPU time, about 42 minutes. Most of that time goes to test runs, proofs and elaboration.
 
-The last complete run of ``.ci/run`` used ``CI_JOBS=4`` on a clean clone, on the same shared machine, and passed all six steps in 32.2 minutes: lint 0.3, elab 3.1, test 13.5 (113 tests), coverage 0.1, formal 6.3 (the longest proofs now start first) and mutants 8.9 minutes. It has not been timed on two cores since the last changes.
+When the steps ran one after the other, ``.ci/run`` took about 57 minutes on two cores of a shared machine, with the test step at 26.7 minutes. In a run of that flow in the same conditions as the table, lint took 0.5 minutes and elab 5.3 minutes, and the coverage builds of the test step took 23.5 minutes of CPU time, against 16.4 minutes now. That run was stopped during the test step.

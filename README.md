@@ -56,6 +56,8 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make sta` | the timing run of the linked netlists alone |
 | `make synth-units` | the same for every unit of the top level, each in its own run (`make -j2 -k synth-units`) |
 
+On two cores of a shared machine, `.ci/run` took 45 minutes and `make test` 21 minutes (see Known issues).
+
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
