@@ -120,7 +120,7 @@ module ff_fine_sync #(
 
   assign held_killed = state_q != FsIdle && state_q != FsFlush && kill_i[cand_q.slot];
 
-  // fine lag and CP read
+  // fine lag, and the CP read at the peak lag
   logic power_done;
   logic [PowerW-1:0] peak;
   logic [SpanIndexW-1:0] peak_index;
@@ -128,12 +128,14 @@ module ff_fine_sync #(
   logic signed [ZW-1:0] zs_re;
   logic signed [ZW-1:0] zs_im;
   ff_sidx_t fine_timing;
+  ff_sidx_t peak_timing;
   ff_sidx_t cp_origin;
   ff_sidx_t cp_start;
   logic [7:0] cp_words;
 
   assign fine_timing = lag_origin + ff_sidx_t'(fine_index);
-  assign cp_origin   = fine_timing - ff_sidx_t'(CpLen);
+  assign peak_timing = lag_origin + ff_sidx_t'(peak_index);
+  assign cp_origin   = peak_timing - ff_sidx_t'(CpLen);
   assign cp_start    = {cp_origin[SampleIndexW-1:3], 3'b000};
   assign cp_words    = 8'((11'(cp_origin[2:0]) + 11'(SsbLen) + 11'd7) >> 3);
 
@@ -695,7 +697,7 @@ module ff_fine_sync #(
 
   // unused inputs
   logic unused;
-  assign unused = ^{job_i, thr_i, peak_index, cordic_mag_x, cordic_mag_y, est_fine};
+  assign unused = ^{job_i, thr_i, cordic_mag_x, cordic_mag_y, est_fine};
 
   // assertions
   // the sequencer withdraws a killed candidate in the cycle of the kill

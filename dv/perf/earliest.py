@@ -14,6 +14,7 @@ SNR_DB = 0.0
 DRAWS = 1000
 CLEAN_DRAWS = 200
 DELAY_SPREAD = trials.PATH_DELAYS[-1]
+MANTISSA_MAX = 511
 
 
 def fine_timing(task):
@@ -42,7 +43,11 @@ def fine_timing(task):
     fixed = fine_sync.fine_sync(held["re"], held["im"], held["exp"], held["first"], cand, thr)
     ssb_index, z = trials.float_ingress(trial)
     ideal = fine_sync.fine_sync_float(z, int(ssb_index[0]), cand, thr)
-    return trial.seed, trial.pss_start, coarse, int(fixed["fine_timing"]), int(ideal["fine_timing"])
+    # a PSS mantissa at either end of the 10-bit range was clipped by the ingress
+    pss = slice(trial.pss_start - held["first"], trial.pss_start - held["first"] + 256)
+    parts = np.stack((held["re"][:, pss], held["im"][:, pss]))
+    clipped = int(np.sum(np.any((parts >= MANTISSA_MAX) | (parts <= -MANTISSA_MAX - 1), axis=(0, 1))))
+    return trial.seed, trial.pss_start, coarse, int(fixed["fine_timing"]), int(ideal["fine_timing"]), clipped
 
 
 def histogram(offsets):
@@ -88,17 +93,24 @@ def main(argv=None):
 
     # a lone path without noise, where the window should start exactly the advance ahead of it
     print(f"{args.clean_draws} draws per antenna count of one path without noise")
-    print(f"{'antennas':>8} {'model':>15} {'ahead':>6} {'late':>6}  window start - path: count")
+    print(f"{'antennas':>8} {'model':>15} {'ahead':>6} {'late':>6} {'clipped PSS samples, ahead / others':>36}  "
+          f"window start - path: count")
     for antennas in (2, 1):
         rows = [r for t, r in zip(tasks, results) if t[0] == antennas and t[2]]
+        clipped = np.array([row[5] for row in rows])
         for column, name in ((3, "bit-accurate"), (4, "floating-point")):
             offsets = np.array([row[column] - advance - row[1] for row in rows])
             ahead = int(np.sum(offsets < -advance))
             late = int(np.sum(offsets > -advance))
+            early = offsets < -advance
+            clipped_ahead = float(np.mean(clipped[early])) if early.any() else 0.0
+            clipped_other = float(np.mean(clipped[~early])) if (~early).any() else 0.0
             spread, values, counts = histogram(offsets)
-            print(f"{antennas:>8} {name:>15} {ahead:>6} {late:>6}  {spread}")
+            clip_text = f"{clipped_ahead:.1f} / {clipped_other:.1f}"
+            print(f"{antennas:>8} {name:>15} {ahead:>6} {late:>6} {clip_text:>36}  {spread}")
             report["clean"][f"{name}_{antennas}"] = {
-                "ahead": ahead, "late": late, "histogram": {int(v): int(c) for v, c in zip(values, counts)}}
+                "ahead": ahead, "late": late, "clipped_ahead": clipped_ahead, "clipped_other": clipped_other,
+                "histogram": {int(v): int(c) for v, c in zip(values, counts)}}
 
     with open(args.out, "w", encoding="utf-8") as handle:
         json.dump(report, handle, indent=2)

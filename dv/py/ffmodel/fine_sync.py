@@ -167,11 +167,12 @@ def fine_sync(x_re, x_im, exp, first, cand, thr):
     zs_re = int((k2_re[:, peak] * k1_re[:, peak] + k2_im[:, peak] * k1_im[:, peak]).sum())
     zs_im = int((k2_im[:, peak] * k1_re[:, peak] - k2_re[:, peak] * k1_im[:, peak]).sum())
 
-    # cyclic-prefix term
+    # cyclic-prefix term at the peak lag
+    t_pk = coarse + d_peak
     zcp_re = 0
     zcp_im = 0
     for symbol in range(4):
-        b = at(t_f + SYMBOL * symbol - CP)
+        b = at(t_pk + SYMBOL * symbol - CP)
         head_re, head_im = y_re[:, b:b + CP], y_im[:, b:b + CP]
         tail_re, tail_im = y_re[:, b + 256:b + 256 + CP], y_im[:, b + 256:b + 256 + CP]
         zcp_re += int((head_re * tail_re + head_im * tail_im).sum())
@@ -244,9 +245,10 @@ def fine_sync_float(x, first, cand, thr):
     t_f = coarse + fine - half_range
     quality = 0.0 if energy == 0 else min(65535.0, 65536.0 * p_max / energy / 256.0)
     z_split = np.sum(c2[:, peak] * np.conj(c1[:, peak]))
+    t_pk = coarse + peak - ahead - half_range
     z_cp = 0j
     for symbol in range(4):
-        b = at(t_f + SYMBOL * symbol - CP)
+        b = at(t_pk + SYMBOL * symbol - CP)
         z_cp += np.sum(np.conj(y[:, b:b + CP]) * y[:, b + 256:b + 256 + CP])
     theta_split = np.angle(z_split) / (2 * np.pi) - SPLIT_BIAS[nid2] / 65536.0
     theta_split = (theta_split + 0.5) % 1.0 - 0.5
