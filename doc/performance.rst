@@ -141,16 +141,16 @@ The rule is applied at two settings of the search registers. At the reset values
      - bit-accurate
      - 2
      - 3,793 of 10,000
-     - 1,813, 1,745, 834
-     - 0.99%
+     - 1,803, 1,735, 829
+     - 1.00%
    * - 0x0380, 0x0380
      - floating-point
      - 2
      - 3,786 of 10,000
-     - 1,810.5, 1,738.6, 833.8
+     - 1,799.9, 1,729.1, 828.0
      - 1.00%
 
-The noise-only streams at 0x0380 gave 5,188 dispatches in the bit-accurate mode and 5,179 in the floating-point mode.
+The noise-only streams at 0x0380 gave 5,188 dispatches in the bit-accurate mode and 5,179 in the floating-point mode. The thresholds at 0x0380 are those of the calibration run by ``make perf-detect`` after fine sync moved its CP term to the peak lag. The quantization loss below was measured with the thresholds before that change (1,813, 1,745 and 834 in the bit-accurate mode, 1,810.5, 1,738.6 and 833.8 in the floating-point mode, with a false alarm of 0.99% in the bit-accurate mode), and ``make perf-quant`` has not been run since.
 
 The thresholds are written once per model version into the perf build folder and reused by ``make perf-quant``, ``make perf-detect`` and ``make perf-rtl-exact``.
 
@@ -213,16 +213,18 @@ Detection accuracy and residual CFO
      - 1,078 of 1,078 (100.00%)
      - 922 without a dispatch
      - 53.90%
-     - 0.469% (1,826 reports)
+     - 0.468% (1,826 reports)
      - 1.72%
    * - 1
-     - 885 of 893 (99.10%)
-     - 1,107 without a dispatch, 8 wrong N_ID
-     - 44.25%
-     - 1.329% (1,631 reports)
-     - 46.96%
+     - 887 of 893 (99.33%)
+     - 1,107 without a dispatch, 6 wrong N_ID
+     - 44.35%
+     - 0.640% (1,631 reports)
+     - 2.21%
 
-These figures are from the last run of ``make perf-detect``, after fine sync took the earliest-path rule with three extra lags and the floor E >> 4. With one antenna, 8 reports carry a wrong N_ID (trials 202, 1173, 1213, 1539, 1548, 1631, 1926 and 1949 at −3 dB), against 6 with the earlier rule, and the largest CFO error at 0 dB rose from 2.23% to 46.96% of the subcarrier spacing, which raises the RMS from 0.642% to 1.329%. The lower floor also gives more early windows with one antenna (``make perf-earliest``: 22 of 1,000 against 4 with the earlier rule). The streams behind the largest CFO errors have not been traced, so their cause is not known.
+These figures are from the last run of ``make perf-detect``, after fine sync moved its CP term to the peak lag. With one antenna, 6 reports carry a wrong N_ID (trials 202, 1173, 1539, 1631, 1926 and 1949 at −3 dB). Each of them has its fine timing within one sample of the first path and its fine-sync CFO within 0.08 subcarrier, so these are errors of the SSS detector.
+
+With the CP term at the earliest-path lag, the run before gave 885 of 893 (99.10%) with one antenna, and at 0 dB an RMS of 1.329% with a largest error of 46.96%. The report with that error (trial 1553) had its fine timing 11 samples ahead of the first path, where a span of noise reached the threshold, so the CP windows held mostly noise. Its fine-sync CFO was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped to −0.14 and left it 0.47 off. Two of the wrong N_ID of that run (trials 1213 and 1548) had their fine timing 15 and 9 samples early and a fine-sync CFO 0.26 and 0.19 subcarrier off. With the CP term at the peak lag all three reports are within 0.05 subcarrier and carry the right N_ID, and the two-antenna figures are unchanged but for the RMS, 0.469% before.
 
 FFT window placement
 --------------------
@@ -254,25 +256,30 @@ With the earlier rule (a floor of (5 × E) >> 6 and no lags ahead of −H) the s
 
 .. list-table:: One path without noise, 200 streams per row (``make perf-earliest``)
    :header-rows: 1
-   :widths: 14 22 64
+   :widths: 14 22 40 24
 
    * - Antennas
      - Model
      - Window start minus path (samples: streams)
+     - Clipped PSS samples, mean over early and other streams
    * - 2
      - bit-accurate
      - −5: 35, −4: 165
+     - 146.8, 95.6
    * - 2
      - floating-point
      - −4: 200
+     -
    * - 1
      - bit-accurate
      - −5: 41, −4: 159
+     - 144.3, 111.9
    * - 1
      - floating-point
      - −4: 200
+     -
 
-A window one sample early stays within the cyclic prefix. It comes from the bit-accurate mode only, where the lag powers next to the peak of a lone path differ from the floating-point ones by up to 0.15 of the peak lag power. The span that ends one lag ahead of the path lies near half of the peak lag power (0.47 in the floating-point mode), so these differences move it across the fraction in about a fifth of the streams. In a noiseless stream the ring blocks ahead of the SSB are empty. In the two streams that were examined the PSS lay in blocks with a lower exponent than the window's largest, in one of them exponent 0 with mantissas at full scale. The cause was not traced further.
+A window one sample early stays within the cyclic prefix. It comes from the bit-accurate mode only. In a noiseless stream the ring blocks ahead of the SSB are silent, and the ingress scales each block with the exponent taken from the block before it, so the first block of the SSB gets exponent 0 and its samples clip at the 10-bit mantissa. A PSS sample counts as clipped when a mantissa of either part on any antenna is at −512 or 511, and the script gives the mean count per stream for the streams with an early window and for the others. The span that ends one lag ahead of the path lies near half of the peak lag power (0.47 in the floating-point mode), and the clipping moves it across the fraction in about a fifth of the streams, more often the more PSS samples clip. With noise at 30 dB per RE, which sets the exponent before the SSB, the 200 one-antenna streams gave 1 early window in a model run outside the make targets.
 
 RTL chain
 ---------

@@ -106,7 +106,8 @@ def main(argv=None):
             clipped_ahead = float(np.mean(clipped[early])) if early.any() else 0.0
             clipped_other = float(np.mean(clipped[~early])) if (~early).any() else 0.0
             spread, values, counts = histogram(offsets)
-            clip_text = f"{clipped_ahead:.1f} / {clipped_other:.1f}"
+            # the clipping is that of the ring mantissas, which only the bit-accurate mode reads
+            clip_text = f"{clipped_ahead:.1f} / {clipped_other:.1f}" if column == 3 else "-"
             print(f"{antennas:>8} {name:>15} {ahead:>6} {late:>6} {clip_text:>36}  {spread}")
             report["clean"][f"{name}_{antennas}"] = {
                 "ahead": ahead, "late": late, "clipped_ahead": clipped_ahead, "clipped_other": clipped_other,

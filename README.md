@@ -70,9 +70,9 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | the same at 240 kHz | 3% of cycles | 0.17% | `make top-long` |
 | quantization loss at 90% detection and 1% false alarm per window, two antennas, 2,000 streams per point from the input stream | 0.5 dB | 0.01 dB, with SEARCH_CFAR and SEARCH_DISPATCH at 0x0380 | `make perf-quant` |
 | correct N_ID among reports at −3 dB, three-path channel, offsets across ±1.25 subcarriers, two antennas | 99% | 100.00% | `make perf-detect` |
-| the same with one antenna | 99% | 99.10% | `make perf-detect` |
-| residual CFO RMS at 0 dB, two antennas | 2% of the subcarrier spacing | 0.469% | `make perf-detect` |
-| the same with one antenna | 2% of the subcarrier spacing | 1.329%, largest error 46.96% | `make perf-detect` |
+| the same with one antenna | 99% | 99.33% | `make perf-detect` |
+| residual CFO RMS at 0 dB, two antennas | 2% of the subcarrier spacing | 0.468% | `make perf-detect` |
+| the same with one antenna | 2% of the subcarrier spacing | 0.640%, largest error 2.21% | `make perf-detect` |
 | FFT window never after the first path, 1,000 streams at 0 dB, two antennas | no late window | 0 late | `make perf-earliest` |
 | the same with one antenna | no late window | 0 late | `make perf-earliest` |
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
