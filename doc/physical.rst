@@ -145,7 +145,7 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make sta`` has linked the netlists of the top and all 15 units without a message and timed the whole block. The netlists of the top, fine sync, the PSS search, the candidate manager, the sequencer, the result DMA, the register file, the stream interface, the RE buffer, the capture ring and the measurement unit come from ``synth-top`` and ``synth-UNIT`` runs on the current sources. Those of the FFT engine, the demodulator, the ingress, the SSS detector and the DMRS detector are from earlier ``synth-UNIT`` runs, and the DMRS netlist is the one without the registered CORDIC vector input. ``make synth`` has not been run from start to end.
+``make sta`` has linked the netlists of the top and all 15 units without a message and timed the whole block. The netlists of the top, the PSS search, the candidate manager, the sequencer, the result DMA, the register file, the stream interface, the RE buffer, the capture ring and the measurement unit come from ``synth-top`` and ``synth-UNIT`` runs on the current sources. Those of the FFT engine, fine sync, the demodulator, the ingress, the SSS detector and the DMRS detector are from earlier ``synth-UNIT`` runs, the DMRS netlist is the one without the registered CORDIC vector input, and the fine sync netlist is the one before its CP read moved to the peak lag. ``make synth`` has not been run from start to end.
 
 .. list-table:: Whole block (``make sta``)
    :header-rows: 1
