@@ -15,7 +15,7 @@ Checks outside CI
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - ``make test`` took 20.7 minutes with two jobs on two cores of a shared machine, whose load was 15 to 22 on its eight cores, above the ten minutes aimed at. It used 33.3 minutes of CPU time, 13.5 of them in builds and 18.9 in test runs (8.3 in Icarus), so on two cores it cannot end below about 17 minutes. Before the unit testbenches were built as one C++ file and slow model code at -O0, a run on the same cores at a load of 10 to 13 took 24.5 minutes and 37.3 minutes of CPU time, 18.3 of them in builds.
 - The initial-search tests at every numerology, review cases 3, 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
-- ``make synth`` now builds the whole block from one run per unit, a run of the top with its units as black boxes and one timing run of the linked netlists, but it has not run from start to end (estimated at two and a half hours with ``-j2``, most of it in ABC). ``make sta`` on the linked netlists gives −526.5 ps, all in the DMRS detector, and +899.8 ps on the worst path between units. Five of the linked netlists (FFT engine, demodulator, ingress, SSS detector and DMRS detector) come from earlier runs. The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
+- ``make synth`` now builds the whole block from one run per unit, a run of the top with its units as black boxes and one timing run of the linked netlists, but it has not run from start to end (estimated at two and a half hours with ``-j2``, most of it in ABC). ``make sta`` on the linked netlists gives −526.5 ps, all in the DMRS detector, and +899.8 ps on the worst path between units. Six of the linked netlists (FFT engine, fine sync, demodulator, ingress, SSS detector and DMRS detector) come from earlier runs. Fine sync alone gives +293.4 ps on its current sources (``make synth-fine_sync``). The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
 - The DMRS detector fails setup at the slow corner on its own (``make synth-dmrs``): −526.5 ps from ``best_hyp_q`` into its CORDIC, −101.2 ps from the pilot correlations into ``corr_shift_q`` and −71.0 ps from ``best_hyp_q`` through the Gold-sequence multiplexer into the channel estimator. All three paths have been changed in the RTL since that run (a registered CORDIC input, a two-stage width search and a channel sweep on the first Gold generator pair), and the unit has not been timed again, because its next run stopped when the build disk ran full.
 - Small arrays below 4,096 bits are built from flops by the RAM wrappers, and they dominate the area (the PSS search's spectrum banks take about 1,500 µm² each against 234 µm² for a ``fakeregfile_64x64``).
 
@@ -23,6 +23,7 @@ Targets
 -------
 
 - Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
+- The quantization loss of 0.01 dB (``make perf-quant``) was measured before fine sync took its CP term at the peak lag. The change moved the calibrated thresholds at SEARCH_CFAR and SEARCH_DISPATCH 0x0380 by at most 10 register units (``make perf-detect`` runs the calibration), and ``make perf-quant`` has not been run since.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
 - At the reset SEARCH_DOMINANCE of 10 dB, a strong cell's own SSS and PBCH symbols correlate 9 to 10 dB below its PSS peak and pass the dominance mask, so a search creates many candidates that fail (67 of 69 in ``top_search_min_30k``). The search tests set 5 dB. Review case 3 (a cell 3 dB weaker with the same N_ID2) needs a ratio of about 7 dB or more, and at the top level it passes only with THR_SSS 0x0800, THR_DMRS 0x0700 and a ratio of 8 dB.
 
@@ -30,9 +31,10 @@ Design weaknesses
 -----------------
 
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
-- With one antenna at 0 dB the residual CFO of a few reports is far off (largest 46.96% of the subcarrier spacing, RMS 1.329% against 0.642% with the earlier floor), and 8 of 893 reports at −3 dB carry a wrong N_ID (99.10%, against the 99% target). Both figures got worse with the floor E >> 4, which also gives more early windows with one antenna, and the streams behind the largest errors have not been traced (``make perf-detect``).
-- Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). The FFT window stays inside the cyclic prefix.
-- After an exclusion retry the record of the weaker of two same-N_ID2 cells carries the stronger cell's timing, because fine sync locks on the stronger PSS (20 samples off in a model case).
+- With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
+- With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
+- Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
+- After an exclusion retry the record of the weaker of two same-N_ID2 cells carries the stronger cell's timing (20 samples off in the model case of ``test-model-search``). Both cells send the same PSS, the retry keeps the coarse timing of the shared peak, and the weaker PSS, 20 samples later, lies outside the half range of 16, so fine sync cannot find it. A timing for the identified cell would have to come from its SSS, after the SSS detector.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
 - Only the last 32 reported cells of a job are kept for the duplicate check.
 - After the ingress has been stopped for more than 2^31 samples, the first window opened before the first new sample is answered stale in about half of the cases, because the ring has no live index until that sample arrives. A stop of exactly a multiple of 2^32 samples (within 4,096) cannot be seen in the 32-bit index.
