@@ -99,7 +99,8 @@ FORMAL_SIM_SRCS_axi := $(PKG_SRCS) $(RTL_DIR)/ff_dma_pkg.sv $(RTL_DIR)/ff_fifo.s
   $(RTL_DIR)/ff_axi_mgr.sv $(FORMAL_DIR)/axi/formal_ff_axi_mgr.sv \
   $(FORMAL_DIR)/axi/tb_formal_ff_axi_mgr.sv
 FORMAL_SIM_SRCS_ring := $(FORMAL_RING_SRC)/ff_pkg.sv $(RTL_DIR)/ff_ring_pkg.sv $(RTL_DIR)/ff_fifo.sv \
-  $(RTL_DIR)/ff_ram_1p.sv $(sort $(wildcard $(RTL_DIR)/macros/*.sv)) $(RTL_DIR)/ff_ring_read.sv \
+  $(RTL_DIR)/ff_ram_pkg.sv $(RTL_DIR)/ff_ram_1p.sv $(sort $(wildcard $(RTL_DIR)/macros/*.sv)) \
+  $(RTL_DIR)/ff_ring_read.sv \
   $(RTL_DIR)/ff_ring_windows.sv \
   $(RTL_DIR)/ff_ring.sv $(FORMAL_DIR)/ring/formal_ff_ring.sv $(FORMAL_DIR)/ring/tb_formal_ff_ring.sv
 FORMAL_SIM_TOP_slots := tb_formal_ff_seq_slots

@@ -13,6 +13,7 @@ rtl/ff_meas_log_pkg.sv
 rtl/ff_cand_pkg.sv
 rtl/ff_pss_pkg.sv
 rtl/ff_pss_spectra_pkg.sv
+rtl/ff_ram_pkg.sv
 rtl/ff_regs_pkg.sv
 rtl/ff_ring_pkg.sv
 rtl/ff_seq_pkg.sv

@@ -11,89 +11,15 @@ module ff_ram_1p #(
     output logic [Width-1:0] rdata_o
 );
 
-  // macro candidates
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam int unsigned NumMacros = 7;
-  localparam int unsigned Ram256x256 = 0;
-  localparam int unsigned Ram2048x39 = 1;
-  localparam int unsigned Ram128x64 = 2;
-  localparam int unsigned Ram256x32 = 3;
-  localparam int unsigned Ram256x34 = 4;
-  localparam int unsigned Ram256x128 = 5;
-  localparam int unsigned Ram256x64 = 6;
+  import ff_ram_pkg::*;
 
-  function automatic int unsigned macro_depth(int unsigned macro);
-    case (macro)
-      Ram256x256: return 256;
-      Ram2048x39: return 2048;
-      Ram128x64: return 128;
-      Ram256x32: return 256;
-      Ram256x34: return 256;
-      Ram256x128: return 256;
-      Ram256x64: return 256;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned macro);
-    case (macro)
-      Ram256x256: return 256;
-      Ram2048x39: return 39;
-      Ram128x64: return 64;
-      Ram256x32: return 32;
-      Ram256x34: return 34;
-      Ram256x128: return 128;
-      Ram256x64: return 64;
-      default: return 0;
-    endcase
-  endfunction
-
-  // footprint in units of 0.01 um2
-  function automatic int unsigned macro_area(int unsigned macro);
-    case (macro)
-      Ram256x256: return 279300;
-      Ram2048x39: return 338698;
-      Ram128x64: return 36115;
-      Ram256x32: return 35112;
-      Ram256x34: return 37506;
-      Ram256x128: return 140448;
-      Ram256x64: return 70224;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_tiles(int unsigned macro);
-    int unsigned rows;
-    int unsigned cols;
-    rows = (Depth + macro_depth(macro) - 1) / macro_depth(macro);
-    cols = (Width + macro_width(macro) - 1) / macro_width(macro);
-    return rows * cols;
-  endfunction
-
-  // smallest total footprint wins, then the smaller macro count
-  function automatic int unsigned pick_macro();
-    int unsigned best;
-    int unsigned best_area;
-    int unsigned area;
-    best = 0;
-    best_area = macro_tiles(0) * macro_area(0);
-    for (int unsigned macro = 1; macro < NumMacros; macro++) begin
-      area = macro_tiles(macro) * macro_area(macro);
-      if (area < best_area || (area == best_area && macro_tiles(macro) < macro_tiles(best))) begin
-        best = macro;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit UseMacro = Depth * Width > FlopMaxBits;
-  localparam int unsigned Macro = pick_macro();
+  localparam bit UseMacro = use_macro(KindRam, Depth, Width);
+  localparam int unsigned Macro = pick_macro(KindRam, Depth, Width);
   localparam int unsigned MacroDepth = macro_depth(Macro);
   localparam int unsigned MacroWidth = macro_width(Macro);
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned Rows = macro_rows(Macro, Depth);
+  localparam int unsigned Cols = macro_cols(Macro, Width);
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned PadWidth = Cols * MacroWidth;
 

@@ -12,73 +12,15 @@ module ff_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-  // macro candidates
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam int unsigned NumMacros = 3;
-  localparam int unsigned Regfile128x64 = 0;
-  localparam int unsigned Regfile64x64 = 1;
-  localparam int unsigned Regfile32x46 = 2;
+  import ff_ram_pkg::*;
 
-  function automatic int unsigned macro_depth(int unsigned macro);
-    case (macro)
-      Regfile128x64: return 128;
-      Regfile64x64: return 64;
-      Regfile32x46: return 32;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned macro);
-    case (macro)
-      Regfile128x64: return 64;
-      Regfile64x64: return 64;
-      Regfile32x46: return 46;
-      default: return 0;
-    endcase
-  endfunction
-
-  // footprint in units of 0.01 um2
-  function automatic int unsigned macro_area(int unsigned macro);
-    case (macro)
-      Regfile128x64: return 28090;
-      Regfile64x64: return 23408;
-      Regfile32x46: return 10214;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_tiles(int unsigned macro);
-    int unsigned rows;
-    int unsigned cols;
-    rows = (Depth + macro_depth(macro) - 1) / macro_depth(macro);
-    cols = (Width + macro_width(macro) - 1) / macro_width(macro);
-    return rows * cols;
-  endfunction
-
-  // smallest total footprint wins, then the smaller macro count
-  function automatic int unsigned pick_macro();
-    int unsigned best;
-    int unsigned best_area;
-    int unsigned area;
-    best = 0;
-    best_area = macro_tiles(0) * macro_area(0);
-    for (int unsigned macro = 1; macro < NumMacros; macro++) begin
-      area = macro_tiles(macro) * macro_area(macro);
-      if (area < best_area || (area == best_area && macro_tiles(macro) < macro_tiles(best))) begin
-        best = macro;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit UseMacro = Depth * Width > FlopMaxBits;
-  localparam int unsigned Macro = pick_macro();
+  localparam bit UseMacro = use_macro(KindRegfile, Depth, Width);
+  localparam int unsigned Macro = pick_macro(KindRegfile, Depth, Width);
   localparam int unsigned MacroDepth = macro_depth(Macro);
   localparam int unsigned MacroWidth = macro_width(Macro);
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned Rows = macro_rows(Macro, Depth);
+  localparam int unsigned Cols = macro_cols(Macro, Width);
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned PadWidth = Cols * MacroWidth;
 

@@ -1,6 +1,6 @@
 module tb_ram;
 
-  localparam int unsigned NumChecks = 14;
+  localparam int unsigned NumChecks = 22;
   localparam int unsigned WatchdogCycles = 10000;
 
   logic clk;
@@ -17,7 +17,7 @@ module tb_ram;
   tb_ram_1p_check #(
       .Depth(64),
       .Width(32)
-  ) u_1p_flops (
+  ) u_1p_64 (
       .clk_i   (clk),
       .done_o  (done[0]),
       .errors_o(errors[0])
@@ -80,7 +80,7 @@ module tb_ram;
   tb_ram_1p_check #(
       .Depth(256),
       .Width(128)
-  ) u_1p_tie (
+  ) u_1p_128 (
       .clk_i   (clk),
       .done_o  (done[7]),
       .errors_o(errors[7])
@@ -93,6 +93,24 @@ module tb_ram;
       .clk_i   (clk),
       .done_o  (done[8]),
       .errors_o(errors[8])
+  );
+
+  tb_ram_1p_check #(
+      .Depth(16),
+      .Width(32)
+  ) u_1p_small (
+      .clk_i   (clk),
+      .done_o  (done[14]),
+      .errors_o(errors[14])
+  );
+
+  tb_ram_1p_check #(
+      .Depth(1024),
+      .Width(2)
+  ) u_1p_narrow (
+      .clk_i   (clk),
+      .done_o  (done[15]),
+      .errors_o(errors[15])
   );
 
   // one read and one write port
@@ -141,6 +159,60 @@ module tb_ram;
       .errors_o(errors[13])
   );
 
+  tb_ram_1r1w_check #(
+      .Depth(64),
+      .Width(32)
+  ) u_1r1w_bank (
+      .clk_i   (clk),
+      .done_o  (done[16]),
+      .errors_o(errors[16])
+  );
+
+  tb_ram_1r1w_check #(
+      .Depth(32),
+      .Width(32)
+  ) u_1r1w_floor (
+      .clk_i   (clk),
+      .done_o  (done[17]),
+      .errors_o(errors[17])
+  );
+
+  tb_ram_1r1w_check #(
+      .Depth(32),
+      .Width(31)
+  ) u_1r1w_below (
+      .clk_i   (clk),
+      .done_o  (done[18]),
+      .errors_o(errors[18])
+  );
+
+  tb_ram_1r1w_check #(
+      .Depth(16),
+      .Width(34)
+  ) u_1r1w_span (
+      .clk_i   (clk),
+      .done_o  (done[19]),
+      .errors_o(errors[19])
+  );
+
+  tb_ram_1r1w_check #(
+      .Depth(16),
+      .Width(256)
+  ) u_1r1w_antenna (
+      .clk_i   (clk),
+      .done_o  (done[20]),
+      .errors_o(errors[20])
+  );
+
+  tb_ram_1r1w_check #(
+      .Depth(256),
+      .Width(4)
+  ) u_1r1w_deep (
+      .clk_i   (clk),
+      .done_o  (done[21]),
+      .errors_o(errors[21])
+  );
+
   // expected tiling, worked out by hand from the mapping rule
   task automatic check_map(input string name, input bit use_macro, input int unsigned depth,
                            input int unsigned width, input int unsigned rows,
@@ -157,8 +229,8 @@ module tb_ram;
   endtask
 
   initial begin
-    check_map("1p 64x32", 0, 0, 0, 0, 0, u_1p_flops.u_dut.UseMacro, u_1p_flops.u_dut.MacroDepth,
-              u_1p_flops.u_dut.MacroWidth, u_1p_flops.u_dut.Rows, u_1p_flops.u_dut.Cols);
+    check_map("1p 64x32", 1, 128, 64, 1, 1, u_1p_64.u_dut.UseMacro, u_1p_64.u_dut.MacroDepth,
+              u_1p_64.u_dut.MacroWidth, u_1p_64.u_dut.Rows, u_1p_64.u_dut.Cols);
     check_map("1p 256x160", 1, 256, 32, 1, 5, u_1p_ring.u_dut.UseMacro, u_1p_ring.u_dut.MacroDepth,
               u_1p_ring.u_dut.MacroWidth, u_1p_ring.u_dut.Rows, u_1p_ring.u_dut.Cols);
     check_map("1p 256x256", 1, 256, 256, 1, 1, u_1p_rebuf.u_dut.UseMacro,
@@ -172,16 +244,20 @@ module tb_ram;
               u_1p_wide.u_dut.MacroWidth, u_1p_wide.u_dut.Rows, u_1p_wide.u_dut.Cols);
     check_map("1p 256x100", 1, 256, 34, 1, 3, u_1p_34.u_dut.UseMacro, u_1p_34.u_dut.MacroDepth,
               u_1p_34.u_dut.MacroWidth, u_1p_34.u_dut.Rows, u_1p_34.u_dut.Cols);
-    check_map("1p 256x128", 1, 256, 128, 1, 1, u_1p_tie.u_dut.UseMacro, u_1p_tie.u_dut.MacroDepth,
-              u_1p_tie.u_dut.MacroWidth, u_1p_tie.u_dut.Rows, u_1p_tie.u_dut.Cols);
+    check_map("1p 256x128", 1, 256, 128, 1, 1, u_1p_128.u_dut.UseMacro, u_1p_128.u_dut.MacroDepth,
+              u_1p_128.u_dut.MacroWidth, u_1p_128.u_dut.Rows, u_1p_128.u_dut.Cols);
     check_map("1p 2048x36", 1, 2048, 39, 1, 1, u_1p_2048.u_dut.UseMacro, u_1p_2048.u_dut.MacroDepth,
               u_1p_2048.u_dut.MacroWidth, u_1p_2048.u_dut.Rows, u_1p_2048.u_dut.Cols);
+    check_map("1p 16x32", 0, 0, 0, 0, 0, u_1p_small.u_dut.UseMacro, u_1p_small.u_dut.MacroDepth,
+              u_1p_small.u_dut.MacroWidth, u_1p_small.u_dut.Rows, u_1p_small.u_dut.Cols);
+    check_map("1p 1024x2", 0, 0, 0, 0, 0, u_1p_narrow.u_dut.UseMacro, u_1p_narrow.u_dut.MacroDepth,
+              u_1p_narrow.u_dut.MacroWidth, u_1p_narrow.u_dut.Rows, u_1p_narrow.u_dut.Cols);
     check_map("1r1w 32x16", 0, 0, 0, 0, 0, u_1r1w_flops.u_dut.UseMacro,
               u_1r1w_flops.u_dut.MacroDepth, u_1r1w_flops.u_dut.MacroWidth, u_1r1w_flops.u_dut.Rows,
               u_1r1w_flops.u_dut.Cols);
     check_map("1r1w 32x160", 1, 32, 46, 1, 4, u_1r1w_32.u_dut.UseMacro, u_1r1w_32.u_dut.MacroDepth,
               u_1r1w_32.u_dut.MacroWidth, u_1r1w_32.u_dut.Rows, u_1r1w_32.u_dut.Cols);
-    check_map("1r1w 64x80", 1, 32, 46, 2, 2, u_1r1w_grid.u_dut.UseMacro,
+    check_map("1r1w 64x80", 1, 64, 64, 1, 2, u_1r1w_grid.u_dut.UseMacro,
               u_1r1w_grid.u_dut.MacroDepth, u_1r1w_grid.u_dut.MacroWidth, u_1r1w_grid.u_dut.Rows,
               u_1r1w_grid.u_dut.Cols);
     check_map("1r1w 64x100", 1, 64, 64, 1, 2, u_1r1w_64.u_dut.UseMacro, u_1r1w_64.u_dut.MacroDepth,
@@ -189,6 +265,22 @@ module tb_ram;
     check_map("1r1w 256x64", 1, 128, 64, 2, 1, u_1r1w_128.u_dut.UseMacro,
               u_1r1w_128.u_dut.MacroDepth, u_1r1w_128.u_dut.MacroWidth, u_1r1w_128.u_dut.Rows,
               u_1r1w_128.u_dut.Cols);
+    check_map("1r1w 64x32", 1, 64, 64, 1, 1, u_1r1w_bank.u_dut.UseMacro,
+              u_1r1w_bank.u_dut.MacroDepth, u_1r1w_bank.u_dut.MacroWidth, u_1r1w_bank.u_dut.Rows,
+              u_1r1w_bank.u_dut.Cols);
+    check_map("1r1w 32x32", 1, 32, 46, 1, 1, u_1r1w_floor.u_dut.UseMacro,
+              u_1r1w_floor.u_dut.MacroDepth, u_1r1w_floor.u_dut.MacroWidth, u_1r1w_floor.u_dut.Rows,
+              u_1r1w_floor.u_dut.Cols);
+    check_map("1r1w 32x31", 0, 0, 0, 0, 0, u_1r1w_below.u_dut.UseMacro,
+              u_1r1w_below.u_dut.MacroDepth, u_1r1w_below.u_dut.MacroWidth, u_1r1w_below.u_dut.Rows,
+              u_1r1w_below.u_dut.Cols);
+    check_map("1r1w 16x34", 0, 0, 0, 0, 0, u_1r1w_span.u_dut.UseMacro, u_1r1w_span.u_dut.MacroDepth,
+              u_1r1w_span.u_dut.MacroWidth, u_1r1w_span.u_dut.Rows, u_1r1w_span.u_dut.Cols);
+    check_map("1r1w 16x256", 1, 32, 46, 1, 6, u_1r1w_antenna.u_dut.UseMacro,
+              u_1r1w_antenna.u_dut.MacroDepth, u_1r1w_antenna.u_dut.MacroWidth,
+              u_1r1w_antenna.u_dut.Rows, u_1r1w_antenna.u_dut.Cols);
+    check_map("1r1w 256x4", 0, 0, 0, 0, 0, u_1r1w_deep.u_dut.UseMacro, u_1r1w_deep.u_dut.MacroDepth,
+              u_1r1w_deep.u_dut.MacroWidth, u_1r1w_deep.u_dut.Rows, u_1r1w_deep.u_dut.Cols);
   end
 
   initial begin

@@ -5,6 +5,7 @@ DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
   $(RTL_DIR)/ff_fft_pkg.sv \
   $(RTL_DIR)/ff_fft_twiddle_pkg.sv \
   $(RTL_DIR)/ff_clock_gate.sv \
+  $(RTL_DIR)/ff_ram_pkg.sv \
   $(RTL_DIR)/ff_ram_1r1w.sv \
   $(RTL_DIR)/ff_ram_1p.sv \
   $(wildcard $(RTL_DIR)/macros/*.sv) \

@@ -1,7 +1,8 @@
 FFT_BUILD := $(BUILD)/fft
 FFT_DIR := dv/unit/fft
 FFT_VECTORS := $(FFT_BUILD)/vectors
-FFT_COMMON_SRCS := $(RTL_DIR)/ff_clock_gate.sv $(RTL_DIR)/ff_ram_1r1w.sv
+FFT_COMMON_SRCS := $(RTL_DIR)/ff_clock_gate.sv $(RTL_DIR)/ff_ram_pkg.sv $(RTL_DIR)/ff_ram_1r1w.sv \
+  $(sort $(wildcard $(RTL_DIR)/macros/*.sv))
 FFT_SRCS := $(RTL_DIR)/ff_fft_pkg.sv \
   $(RTL_DIR)/ff_fft_twiddle_pkg.sv \
   $(RTL_DIR)/ff_fft_butterfly.sv \

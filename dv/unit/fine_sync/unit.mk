@@ -6,6 +6,7 @@ FS_RTL := $(RTL_DIR)/ff_cordic_pkg.sv \
   $(RTL_DIR)/ff_fine_sync_rotator.sv \
   $(RTL_DIR)/ff_fine_sync_corr.sv \
   $(RTL_DIR)/ff_fine_sync_cp.sv \
+  $(RTL_DIR)/ff_ram_pkg.sv \
   $(RTL_DIR)/ff_ram_1r1w.sv \
   $(RTL_DIR)/ff_fine_sync_power.sv \
   $(RTL_DIR)/ff_fine_sync_divider.sv \

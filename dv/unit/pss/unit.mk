@@ -5,6 +5,7 @@ PSS_RTL := $(RTL_DIR)/ff_pss_pkg.sv \
   $(RTL_DIR)/ff_fft_pkg.sv \
   $(RTL_DIR)/ff_fft_twiddle_pkg.sv \
   $(RTL_DIR)/ff_clock_gate.sv \
+  $(RTL_DIR)/ff_ram_pkg.sv \
   $(RTL_DIR)/ff_ram_1r1w.sv \
   $(wildcard $(RTL_DIR)/macros/*.sv) \
   $(RTL_DIR)/ff_fifo.sv \

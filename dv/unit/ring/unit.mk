@@ -1,6 +1,7 @@
 RING_BUILD := $(BUILD)/ring
 RING_DIR := dv/unit/ring
 RING_RTL := $(RTL_DIR)/ff_fifo.sv \
+  $(RTL_DIR)/ff_ram_pkg.sv \
   $(RTL_DIR)/ff_ram_1p.sv \
   $(sort $(wildcard $(RTL_DIR)/macros/*.sv)) \
   $(RTL_DIR)/ff_ring_pkg.sv \
