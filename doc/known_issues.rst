@@ -15,9 +15,10 @@ Checks outside CI
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - ``make test`` took 15.7 minutes with two jobs on a shared machine before the unit testbenches were compiled at -O0 and ccache was put in front of the builds, above the ten minutes aimed at. It has not been timed alone since. Most of the time goes to the Verilator builds of the unit testbenches and of the three top-level builds.
 - The initial-search tests at every numerology, review cases 3, 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
-- ``make synth`` now builds the whole block from one run per unit, a run of the top with its units as black boxes and one timing run of the linked netlists, but it has not run from start to end (estimated at two and a half hours with ``-j2``, most of it in ABC). ``make sta`` on the linked netlists gives −526.5 ps, all in the DMRS detector, and +899.8 ps on the worst path between units. Five of the linked netlists (FFT engine, demodulator, ingress, SSS detector and DMRS detector) come from earlier runs. The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
+- ``make synth`` now builds the whole block from one run per unit, a run of the top with its units as black boxes and one timing run of the linked netlists, but it has not run from start to end (estimated at two and a half hours with ``-j2``, most of it in ABC). ``make sta`` on the linked netlists gives −526.5 ps, all in the DMRS detector, and +899.8 ps on the worst path between units. Five of the linked netlists (FFT engine, demodulator, ingress, SSS detector and DMRS detector) come from earlier runs, and that of the PSS search predates the RAM wrappers' choice by footprint. The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
 - The DMRS detector fails setup at the slow corner on its own (``make synth-dmrs``): −526.5 ps from ``best_hyp_q`` into its CORDIC, −101.2 ps from the pilot correlations into ``corr_shift_q`` and −71.0 ps from ``best_hyp_q`` through the Gold-sequence multiplexer into the channel estimator. All three paths have been changed in the RTL since that run (a registered CORDIC input, a two-stage width search and a channel sweep on the first Gold generator pair), and the unit has not been timed again, because its next run stopped when the build disk ran full.
-- Small arrays below 4,096 bits are built from flops by the RAM wrappers, and they dominate the area (the PSS search's spectrum banks take about 1,500 µm² each against 234 µm² for a ``fakeregfile_64x64``).
+- The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice has been synthesized only in ``make synth-pss_search`` and ``make synth-fft``, and no layout has placed the 30 macros it adds.
+- The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 
 Targets
 -------

@@ -145,7 +145,7 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make sta`` has linked the netlists of the top and all 15 units without a message and timed the whole block. The netlists of the top, fine sync, the PSS search, the candidate manager, the sequencer, the result DMA, the register file, the stream interface, the RE buffer, the capture ring and the measurement unit come from ``synth-top`` and ``synth-UNIT`` runs on the current sources. Those of the FFT engine, the demodulator, the ingress, the SSS detector and the DMRS detector are from earlier ``synth-UNIT`` runs, and the DMRS netlist is the one without the registered CORDIC vector input. ``make synth`` has not been run from start to end.
+``make sta`` has linked the netlists of the top and all 15 units without a message and timed the whole block. The netlists of the top, fine sync, the PSS search, the candidate manager, the sequencer, the result DMA, the register file, the stream interface, the RE buffer, the capture ring and the measurement unit come from ``synth-top`` and ``synth-UNIT`` runs on the sources before the RAM wrappers chose macros by footprint, which has since changed the PSS search and the FFT engine alone (see Small arrays). The whole-block figures below therefore hold both units with their small arrays in flops. Those of the FFT engine, the demodulator, the ingress, the SSS detector and the DMRS detector are from earlier ``synth-UNIT`` runs, and the DMRS netlist is the one without the registered CORDIC vector input. ``make synth`` has not been run from start to end.
 
 .. list-table:: Whole block (``make sta``)
    :header-rows: 1
@@ -222,10 +222,10 @@ A unit run uses the default parameters of the module, which are those the top le
      - 966.9
      - 29.8
    * - ``ff_pss_search``
-     - 222,133
-     - 32,088.4
-     - 2,293.2
-     - 728.5
+     - 115,146
+     - 19,455.4
+     - 4,617.7
+     - 747.7
      - 15.0
    * - ``ff_cand_mgr``
      - 117,122
@@ -286,6 +286,14 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``fakeram7_256x256``
      - 3
      - 8,260.0
+   * - ``ff_pss_search``
+     - ``fakeregfile_64x64``
+     - 18
+     - 4,127.8
+   * - ``ff_pss_search``
+     - ``fakeregfile_32x46``
+     - 6
+     - 494.5
 
 .. list-table:: Worst setup path of each unit (``make synth-UNIT``)
    :header-rows: 1
@@ -388,21 +396,72 @@ The first path runs from the best hypothesis through the drift mux, the drift su
 
 None of these changes moves the latency of the unit.
 
-The figures of the PSS search and the candidate manager are from earlier runs of their targets, which were not repeated in this round. The worst setup path of the PSS search runs from the FFT output beat (``fft_out_beat_i``) into the squares of ``ff_pss_lag``, and that of the candidate manager from ``period_i`` into the block phase of ``ff_cand_lag``. Of the units that meet the clock, the capture ring has the least slack, in its window bookkeeping (``ff_ring_windows``) from the window-open port to the flags of bad windows.
+The figures of the candidate manager are from an earlier run of its target, which was not repeated in this round. The worst setup path of the PSS search runs from the FFT output beat (``fft_out_beat_i``) into the squares of ``ff_pss_lag`` (747.7 ps), and that of the candidate manager from ``period_i`` into the block phase of ``ff_cand_lag``. Of the units that meet the clock, the capture ring has the least slack, in its window bookkeeping (``ff_ring_windows``) from the window-open port to the flags of bad windows.
 
-Area
-~~~~
+Small arrays
+~~~~~~~~~~~~
 
-Small arrays in flops take most of the area. ``ff_ram_1r1w`` builds every array of at most 4,096 bits from flops. In ``ff_pss_search`` the eight spectrum banks (``g_spectrum``, 64 by 32 bits each) hold 16,640 of the unit's flops, and with their write enables and read multiplexers they make up most of the 12,141.6 µm² of its top level, about 1,500 µm² per bank. A ``fakeregfile_64x64`` macro holds the same bank in a footprint of 234 µm². The FFT engine has 16 banks of the same shape, eight in its input frame buffer (``ff_fft_in``, 13,195.8 µm²) and eight in its output frame buffer (``ff_fft_out``, 13,315.4 µm²).
+Small arrays in flops took most of the area while ``ff_ram_1r1w`` built every array of at most 4,096 bits from flops. In ``ff_pss_search`` the eight spectrum banks (``g_spectrum``, 64 by 32 bits each) held 16,640 of the unit's flops, and with their write enables and read multiplexers they made up most of the 12,141.6 µm² of its top level, about 1,500 µm² per bank. The FFT engine has 16 banks of the same shape, eight in its input frame buffer (``ff_fft_in``, 13,195.8 µm²) and eight in its output frame buffer (``ff_fft_out``, 13,315.4 µm²). These figures are from the unit runs in the table above.
 
-The wrapper should choose by footprint rather than by a fixed bit count. A macro should be taken when its area is below that of the flop array, which for ``ff_ram_1r1w`` is the case from about 512 bits (a ``fakeregfile_32x46`` holds 1,472 bits in 102 µm²). From the figures above, moving the eight spectrum banks and the 16 FFT frame buffer banks to ``fakeregfile_64x64`` would save an estimated 10,000 µm² in the PSS search and 20,000 µm² in the FFT engine. The macros keep the wrapper's read timing, so no unit changes. The cost is 24 more macros to place, each with its halo, and the macro read path (clock to output of the register file) must be timed against the unit logic behind it.
+The RAM wrappers now choose flops or macros by estimated footprint (Common cells, Macro mapping), with 0.73 µm² per bit in flops taken from the spectrum banks. The arrays below change. The estimated change is the Liberty area of the macros less the flop estimate, without the wrapper's hold register of ``Width`` flops that comes with every macro array.
+
+.. list-table:: Arrays moved from flops to macros
+   :header-rows: 1
+   :widths: 14 26 12 8 22 18
+
+   * - Unit
+     - Instance
+     - Depth × width
+     - Before
+     - After
+     - Estimated change (µm²)
+   * - ``ff_fft``
+     - ``u_in.g_bank[0..7].u_ram``
+     - 64 × 32
+     - flops
+     - 1 × ``fakeregfile_64x64`` each
+     - −1,266 each, −10,125 in all
+   * - ``ff_fft``
+     - ``u_out.g_bank[0..7].u_ram``
+     - 64 × 32
+     - flops
+     - 1 × ``fakeregfile_64x64`` each
+     - −1,266 each, −10,125 in all
+   * - ``ff_pss_search``
+     - ``g_spectrum[0..7].u_bank``
+     - 64 × 32
+     - flops
+     - 1 × ``fakeregfile_64x64`` each
+     - −1,266 each, −10,125 in all
+   * - ``ff_pss_search``
+     - ``u_result.u_lag.g_store.u_antenna``
+     - 16 × 256
+     - flops
+     - 6 × ``fakeregfile_32x46``
+     - −2,496
+   * - ``ff_pss_search``, reduced build
+     - ``g_spectrum[0..7].u_bank``
+     - 32 × 32
+     - flops
+     - 1 × ``fakeregfile_32x46`` each
+     - −665 each, −5,321 in all
+
+The estimate is −20,250 µm² for the FFT engine and −12,621 µm² for the PSS search (−5,321 µm² in the reduced build, which has no antenna buffer). No other array changes. The lag power banks of fine sync (eight of 16 × 34 bits) stay in flops below the floor of 1,024 bits, and every array above 4,096 bits keeps the macro it had. The 30 new macros bring the macro count of the PSS search to 24 and that of the FFT engine to 16, and each needs its halo in the floorplan.
+
+The read timing at the wrapper's ports does not change. Read data still appears in the cycle after the read, held until the next read, and a read and a write of one address in one cycle still return the old word. In the netlist, however, the read data of a macro array leaves the register file 218 ps after the clock at the slow corner (Liberty of ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and passes the wrapper's row and hold multiplexers, where a flop array starts from a flop.
+
+``make synth-pss_search`` on the new wrappers gives 115,146 cells and 19,455.4 µm², against 222,133 cells and 32,088.4 µm² before. That is 12,633 µm² less, against the estimate of 12,621 µm². The top level of the unit, which holds the spectrum banks, fell from 12,141.6 µm² to 1,982.1 µm². The worst setup slack is 747.7 ps (728.5 ps before), still from ``fft_out_beat_i`` into the squares of ``ff_pss_lag``, and the worst hold slack stays at 15.0 ps. The worst path through a read port of a new macro has 2,188.0 ps of slack, from a spectrum bank into the issuer's bin registers (``u_issue/bin2_q``), and the worst from the antenna buffer has 2,109.0 ps, into ``u_lag.stored3_q``. These two figures come from an OpenSTA run on the netlist of the target, with its libraries and constraints, that reports the worst path through the ``rdata_out`` pins of each array's macros.
+
+The report takes the macro area of each unit from the cell statistics of the flow, which print some areas with three significant digits. The eight spectrum macros appear there as 1.83E+03 µm², so the report gives 4,617.7 µm² of macros for the PSS search, while the Liberty areas of its 24 macros add up to 4,622.3 µm².
+
+``make synth-fft`` on the new wrappers has not finished yet, so the FFT engine keeps the figures of its earlier run in the tables above.
 
 The candidate list (``ff_cand_list``, 75,171 cells) holds its sorted entries as one wide register that every operation rewrites, and the check pass of Yosys takes about three minutes on it.
 
 Layout
 ------
 
-The whole block is far past 40,000 cells, the size to which a layout run is held here, so ``make pnr`` lays it out unit by unit from the same configuration and constraints. ``pnr-UNIT`` refuses a unit above 40,000 cells after synthesis. Of the units measured, the stream interface, the register file, the capture ring, the RE buffer and the result DMA are below that size. The sequencer, the ingress, the FFT engine, the PSS search, the candidate manager, the demodulator, the SSS detector, the DMRS detector and the measurement unit are above it, so they must be split further (each of their kept submodules can be the top of a layout run) or shrink first, for example through the macro change above. The reduced build (define ``FF_BUILD_MIN``), which drops the second antenna, FR2 and tracking, runs through the same configuration with ``FF_FLIST=rtl/ff_cell_search_min.f`` on the make command line, and its units have not been measured yet.
+The whole block is far past 40,000 cells, the size to which a layout run is held here, so ``make pnr`` lays it out unit by unit from the same configuration and constraints. ``pnr-UNIT`` refuses a unit above 40,000 cells after synthesis. Of the units measured, the stream interface, the register file, the capture ring, the RE buffer and the result DMA are below that size. The sequencer, the ingress, the FFT engine, the PSS search, the candidate manager, the demodulator, the SSS detector, the DMRS detector and the measurement unit are above it, so they must be split further (each of their kept submodules can be the top of a layout run) or shrink first. The reduced build (define ``FF_BUILD_MIN``), which drops the second antenna, FR2 and tracking, runs through the same configuration with ``FF_FLIST=rtl/ff_cell_search_min.f`` on the make command line, and its units have not been measured yet.
 
 Not run
 -------

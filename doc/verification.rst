@@ -700,9 +700,6 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
    * - Lines
      - Kind
      - Reason
-   * - ``ff_ram_1p.sv`` 25 to 88, ``ff_ram_1r1w.sv`` 22 to 73
-     - elaboration
-     - the macro choice functions set localparams only
    * - ``ff_dmrs_sss.sv`` 34 to 54
      - elaboration
      - the state tables of the two m-sequences are localparams

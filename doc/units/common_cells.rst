@@ -54,88 +54,147 @@ RAM wrappers
      - out
      - read data
 
-Read data appears in the cycle after the read request and is held until the next read, whatever writes happen in between. Before the first read ``rdata_o`` is undefined. In ``ff_ram_1r1w`` a read and a write of the same address in one cycle return the old word, and the new word can be read from the next cycle on. The flop implementation and the macro models behave the same way, so a unit sees no difference when its array crosses the macro threshold. An address at or beyond ``Depth`` is an error, and an assertion reports it when ``Depth`` is not a power of two.
+Read data appears in the cycle after the read request and is held until the next read, whatever writes happen in between. Before the first read ``rdata_o`` is undefined. In ``ff_ram_1r1w`` a read and a write of the same address in one cycle return the old word, and the new word can be read from the next cycle on. The flop implementation and the macro models behave the same way, so a unit sees no difference whichever the wrapper chooses. An address at or beyond ``Depth`` is an error, and an assertion reports it when ``Depth`` is not a power of two.
 
 Macro mapping
 ~~~~~~~~~~~~~
 
-An array of at most 4,096 bits (``Depth`` × ``Width``) is built from flops. A larger array is tiled from one kind of ASAP7 macro, because the flow refuses inferred memories above that size. The wrapper evaluates each candidate macro of its type, counts the tiles it needs (``ceil(Depth / macro depth)`` rows times ``ceil(Width / macro width)`` columns), and takes the candidate with the smallest total footprint. On equal footprint the candidate with fewer tiles wins, and on a further tie the earlier entry of the table below. A capture ring bank (256 by 160) therefore takes five fakeram7_256x32, which need about 1,756 um2 against 2,793 um2 for one fakeram7_256x256, and an RE buffer (256 by 256) takes one fakeram7_256x256.
+Each wrapper chooses between flops and one kind of ASAP7 macro by estimated footprint. The macro tables and the choice are functions of ``ff_ram_pkg``, which ``ff_ram_1p`` calls for its single-port RAMs and ``ff_ram_1r1w`` for its register files.
 
-.. list-table:: Macro candidates (footprint from the platform LEF)
+For every candidate of its kind, the wrapper counts the tiles it needs (``ceil(Depth / macro depth)`` rows times ``ceil(Width / macro width)`` columns) and multiplies the count by the candidate's footprint with its placement halo. That footprint is the LEF size widened by 2 µm on each side, the halo the flow keeps free around every macro. The candidate with the smallest total wins. On equal totals the candidate with fewer tiles wins, and on a further tie the earlier entry of the table below.
+
+With bits = ``Depth`` × ``Width``, the array is then built
+
+- from the chosen macro above 4,096 bits (``FlopMaxBits``), because the flow refuses inferred memories above that size,
+- from flops below 1,024 bits (``MacroMinBits``),
+- otherwise from the chosen macro when its total footprint is below the flop estimate of 0.73 µm² per bit, and from flops when it is not.
+
+The flop estimate comes from the PSS search's spectrum banks, which took about 1,500 µm² each for 64 × 32 bits in flops, write enables and read multiplexers included (Physical design, Small arrays). The floor keeps small register arrays in flops. A macro would save at most about 540 µm² there and would add a block to place, with its halo, among the unit's logic.
+
+A capture ring bank (256 by 160) therefore takes five ``fakeram7_256x32`` (2,843 µm² with halos, against 3,278 µm² for one ``fakeram7_256x256``), and a spectrum bank of the PSS search (64 by 32) takes one ``fakeregfile_64x64`` (396 µm², against 419 µm² for two ``fakeregfile_32x46`` and about 1,495 µm² in flops).
+
+.. list-table:: Macro candidates (size from the platform LEF)
    :header-rows: 1
-   :widths: 16 30 14 14 26
+   :widths: 14 24 10 10 20 22
 
    * - Wrapper
      - Macro
      - Depth
      - Width
-     - Footprint (µm²)
+     - Size (µm)
+     - Footprint with halo (µm²)
    * - ``ff_ram_1p``
      - ``fakeram7_256x256``
      - 256
      - 256
-     - 2,793.00
+     - 33.25 × 84.00
+     - 3,278.00
    * - ``ff_ram_1p``
      - ``fakeram7_2048x39``
      - 2,048
      - 39
-     - 3,386.98
+     - 20.33 × 166.60
+     - 4,150.69
    * - ``ff_ram_1p``
      - ``fakeram7_128x64``
      - 128
      - 64
-     - 361.15
+     - 16.72 × 21.60
+     - 530.43
    * - ``ff_ram_1p``
      - ``fakeram7_256x32``
      - 256
      - 32
-     - 351.12
+     - 8.36 × 42.00
+     - 568.56
    * - ``ff_ram_1p``
      - ``fakeram7_256x34``
      - 256
      - 34
-     - 375.06
+     - 8.93 × 42.00
+     - 594.78
    * - ``ff_ram_1p``
      - ``fakeram_256x128``
      - 256
      - 128
-     - 1,404.48
+     - 16.72 × 84.00
+     - 1,823.36
    * - ``ff_ram_1p``
      - ``fakeram_256x64``
      - 256
      - 64
-     - 702.24
+     - 16.72 × 42.00
+     - 953.12
    * - ``ff_ram_1r1w``
      - ``fakeregfile_128x64``
      - 128
      - 64
-     - 280.90
+     - 8.36 × 33.60
+     - 464.73
    * - ``ff_ram_1r1w``
      - ``fakeregfile_64x64``
      - 64
      - 64
-     - 234.08
+     - 8.36 × 28.00
+     - 395.52
    * - ``ff_ram_1r1w``
      - ``fakeregfile_32x46``
      - 32
      - 46
-     - 102.14
+     - 6.08 × 16.80
+     - 209.66
 
-``fakeram7_64x256`` is not a candidate, because four ``fakeram7_128x64`` cover the same shape in less area. Tiles of one row share the row's chip enable (``ce_in``, or ``wen_in`` and ``ren_in``), which decodes the address bits above the macro address. Columns take consecutive slices of the data, and unused bits of the last column are written as zero. The register files have their ``wmask_in`` tied to all ones, since no unit writes partial words. The ``rclk`` and ``wclk`` pins both take ``clk_i``.
+The candidates are the macros of the flow configuration (Physical design, Flow settings). Other macros of the platform, such as ``fakeram7_64x256``, are not candidates. Tiles of one row share the row's chip enable (``ce_in``, or ``wen_in`` and ``ren_in``), which decodes the address bits above the macro address. Columns take consecutive slices of the data, and unused bits of the last column are written as zero. The register files have their ``wmask_in`` tied to all ones, since no unit writes partial words. The ``rclk`` and ``wclk`` pins both take ``clk_i``.
 
-.. list-table:: Mapping of the arrays known in the design
+.. list-table:: Mapping of the arrays in the design
    :header-rows: 1
-   :widths: 30 26 44
+   :widths: 18 20 22 10 30
 
    * - Array
+     - Unit
      - Shape
-     - Macros
+     - Count
+     - Realization
    * - capture ring bank
+     - capture ring
      - 256 × 160, one port
-     - 5 × ``fakeram7_256x32`` side by side
+     - 4 (2 without RX2)
+     - 5 × ``fakeram7_256x32``
    * - RE buffer
+     - RE buffer
      - 256 × 256, one port
+     - 3
      - 1 × ``fakeram7_256x256``
+   * - sample ring
+     - PSS search
+     - 64 × 320 (64 × 160 without RX2)
+     - 1
+     - 5 × ``fakeregfile_64x64`` (3 without RX2)
+   * - best buffer
+     - PSS search
+     - 48 × 280
+     - 1
+     - 5 × ``fakeregfile_64x64``
+   * - spectrum bank
+     - PSS search
+     - 64 × 32 (32 × 32 without RX2)
+     - 8
+     - 1 × ``fakeregfile_64x64`` (1 × ``fakeregfile_32x46`` without RX2)
+   * - antenna buffer
+     - PSS search, RX2 only
+     - 16 × 256
+     - 1
+     - 6 × ``fakeregfile_32x46``
+   * - frame buffer bank
+     - FFT engine, input and output
+     - 64 × 32
+     - 16
+     - 1 × ``fakeregfile_64x64``
+   * - lag power bank
+     - fine sync
+     - 16 × 34
+     - 8
+     - flops, below the floor
 
 The macros do not keep their output after a cycle without a read, as the platform's own model shows. The macro implementation therefore remembers whether the previous cycle was a read and which row it addressed, and keeps a copy of ``rdata_o`` in a hold register that drives the output after every other cycle. These three registers have no reset because they only steer read data, which is undefined until the first read.
 
@@ -285,7 +344,7 @@ The unit tests are in ``dv/unit/common`` and run through ``make test-common`` (V
    * - Test
      - Checks
    * - ``test-common-ram``
-     - nine ``ff_ram_1p`` and five ``ff_ram_1r1w`` shapes, flops and every mapped macro, with 2,000 cycles of random reads and writes against a reference array, read data held across idle and write cycles, same-address read and write in the register files, and the mapping of each shape against the rule above
+     - eleven ``ff_ram_1p`` and eleven ``ff_ram_1r1w`` shapes, flops and every mapped macro, the shapes of the design, arrays on either side of the floor, with 2,000 cycles of random reads and writes against a reference array, read data held across idle and write cycles, same-address read and write in the register files, and the mapping of each shape against the rule above
    * - ``test-common-fifo``
      - ``ff_fifo`` at depths 1, 2, 4, 5 and 16 (one with a struct type) and ``ff_skid`` with two types, each with random valid and ready in balanced, filling, draining and streaming phases, random flushes, and an asynchronous reset in mid-traffic followed by a write attempt in the first cycle after it, compared against a queue model every cycle
    * - ``test-common-gate``

@@ -203,7 +203,7 @@ After rank 8 the lanes hold bins with bits k6, k7 and k5 in lane bits 2, 1 and 0
 Buffers
 -------
 
-The input and output buffers each hold two frames in 8 banks of 64 words of 32 bits through ``ff_ram_1r1w`` (2,048 bits per bank, so the wrapper uses flops). Banks are skewed so that 8 samples of one beat always fall into 8 different banks on both sides:
+The input and output buffers each hold two frames in 8 banks of 64 words of 32 bits through ``ff_ram_1r1w`` (2,048 bits per bank, one ``fakeregfile_64x64`` each). Banks are skewed so that 8 samples of one beat always fall into 8 different banks on both sides:
 
 .. list-table::
    :header-rows: 1

@@ -225,7 +225,7 @@ The spectrum buffer has 8 banks (``ff_ram_1r1w``, 32 bits wide and 32 words per 
 Result side
 ~~~~~~~~~~~
 
-Result beats are accepted at one per cycle and, once accepted, pass through a pipeline that never stalls. The lag pipeline squares the 8 lanes (two 16 × 16 multipliers per lane), adds, aligns and combines. With RX2, the antenna 0 powers of the current hypothesis wait in an antenna buffer of 16 words of 8 powers (flops). The running maximum of each N_ID2 is kept in a best buffer of three regions, one per N_ID2, each 16 words of 8 lags of 35 bits (``ff_ram_1r1w``, 48 × 280 bits, mapped to register-file macros). Each pass over a region reads a word 4 cycles before it writes it back, and two passes over the same word are at least 32 cycles apart, so no bypass is needed.
+Result beats are accepted at one per cycle and, once accepted, pass through a pipeline that never stalls. The lag pipeline squares the 8 lanes (two 16 × 16 multipliers per lane), adds, aligns and combines. With RX2, the antenna 0 powers of the current hypothesis wait in an antenna buffer of 16 words of 8 powers (``ff_ram_1r1w``, 16 × 256 bits, mapped to register-file macros). The running maximum of each N_ID2 is kept in a best buffer of three regions, one per N_ID2, each 16 words of 8 lags of 35 bits (``ff_ram_1r1w``, 48 × 280 bits, mapped to register-file macros). Each pass over a region reads a word 4 cycles before it writes it back, and two passes over the same word are at least 32 cycles apart, so no bypass is needed.
 
 When the last pass of a region has been written, the region is read out in free read cycles of the best buffer into a 4-entry output FIFO. A region that has not been read out blocks the next block's first write to it by holding ``fft_out_ready_o`` low, which stalls the engine. Nothing is dropped on the result side.
 
@@ -273,10 +273,10 @@ The unit uses 48 multipliers (32 of 16 × 12 bits in the issuer and 16 of 16 × 
      - ``ff_ram_1r1w``, register-file macros
    * - spectrum buffer
      - 8 banks of 64 × 32 (32 × 32 without RX2)
-     - ``ff_ram_1r1w``, flops
+     - ``ff_ram_1r1w``, register-file macros
    * - antenna buffer (RX2)
      - 16 × 256
-     - ``ff_ram_1r1w``, flops
+     - ``ff_ram_1r1w``, register-file macros
    * - best buffer
      - 48 × 280
      - ``ff_ram_1r1w``, register-file macros
