@@ -216,11 +216,11 @@ A unit run uses the default parameters of the module, which are those the top le
      - 459.4
      - 16.3
    * - ``ff_fft``
-     - 370,354
-     - 50,013.0
-     - 0
-     - 966.9
-     - 29.8
+     - 196,677
+     - 29,610.6
+     - 3,660.0
+     - 1,028.0
+     - 35.5
    * - ``ff_pss_search``
      - 115,146
      - 19,455.4
@@ -286,6 +286,10 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``fakeram7_256x256``
      - 3
      - 8,260.0
+   * - ``ff_fft``
+     - ``fakeregfile_64x64``
+     - 16
+     - 3,669.2
    * - ``ff_pss_search``
      - ``fakeregfile_64x64``
      - 18
@@ -331,9 +335,9 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``u_windows/bad_q[0]$_DFFE_PN0P_/D``
    * - ``ff_fft``
      - ``ff_fft``
-     - 966.9
-     - ``g_stage[0].u_stage.g_twiddle.u_twiddle.g_lane[7].g_mult.twiddle_q[5]$_DFF_P_/Q``
-     - ``g_stage[0].u_stage.g_twiddle.u_twiddle.g_lane[7].g_mult.rr_q[31]$_DFF_P_/D``
+     - 1,028.0
+     - ``g_stage[2].u_stage.g_twiddle.u_twiddle.data_q[116]$_DFF_P_/Q``
+     - ``g_stage[2].u_stage.g_twiddle.u_twiddle.g_lane[3].g_mult.ir_q[30]$_DFF_P_/D``
    * - ``ff_demod``
      - ``u_extract``
      - 752.3
@@ -401,9 +405,9 @@ The figures of the candidate manager are from an earlier run of its target, whic
 Small arrays
 ~~~~~~~~~~~~
 
-Small arrays in flops took most of the area while ``ff_ram_1r1w`` built every array of at most 4,096 bits from flops. In ``ff_pss_search`` the eight spectrum banks (``g_spectrum``, 64 by 32 bits each) held 16,640 of the unit's flops, and with their write enables and read multiplexers they made up most of the 12,141.6 µm² of its top level, about 1,500 µm² per bank. The FFT engine has 16 banks of the same shape, eight in its input frame buffer (``ff_fft_in``, 13,195.8 µm²) and eight in its output frame buffer (``ff_fft_out``, 13,315.4 µm²). These figures are from the unit runs in the table above.
+Small arrays in flops took most of the area while ``ff_ram_1r1w`` built every array of at most 4,096 bits from flops. In ``ff_pss_search`` the eight spectrum banks (``g_spectrum``, 64 by 32 bits each) held 16,640 of the unit's flops, and with their write enables and read multiplexers they made up most of the 12,141.6 µm² of its top level, about 1,500 µm² per bank. The FFT engine had 16 banks of the same shape in flops, eight in its input frame buffer (``ff_fft_in``, 13,195.8 µm²) and eight in its output frame buffer (``ff_fft_out``, 13,315.4 µm²). These figures are from the unit runs before the change.
 
-The RAM wrappers now choose flops or macros by estimated footprint (Common cells, Macro mapping), with 0.73 µm² per bit in flops taken from the spectrum banks. The arrays below change. The estimated change is the Liberty area of the macros less the flop estimate, without the wrapper's hold register of ``Width`` flops that comes with every macro array.
+The RAM wrappers now choose flops or macros by estimated footprint (Common cells, Macro mapping), with 0.73 µm² per bit in flops taken from the spectrum banks. The arrays below change, and no other array of either build does. The estimated change is the Liberty area of the macros less the flop estimate, without the wrapper's hold register of ``Width`` flops that comes with every macro array.
 
 .. list-table:: Arrays moved from flops to macros
    :header-rows: 1
@@ -446,15 +450,15 @@ The RAM wrappers now choose flops or macros by estimated footprint (Common cells
      - 1 × ``fakeregfile_32x46`` each
      - −665 each, −5,321 in all
 
-The estimate is −20,250 µm² for the FFT engine and −12,621 µm² for the PSS search (−5,321 µm² in the reduced build, which has no antenna buffer). No other array changes. The lag power banks of fine sync (eight of 16 × 34 bits) stay in flops below the floor of 1,024 bits, and every array above 4,096 bits keeps the macro it had. The 30 new macros bring the macro count of the PSS search to 24 and that of the FFT engine to 16, and each needs its halo in the floorplan.
+The estimate is −20,250 µm² for the FFT engine and −12,621 µm² for the PSS search (−5,321 µm² in the reduced build, which has no antenna buffer and has not been synthesized). The lag power banks of fine sync (eight of 16 × 34 bits) stay in flops below the floor of 1,024 bits, and every array above 4,096 bits keeps the macro it had. The 30 new macros bring the macro count of the PSS search to 24 and that of the FFT engine to 16, and each needs its halo in the floorplan.
 
 The read timing at the wrapper's ports does not change. Read data still appears in the cycle after the read, held until the next read, and a read and a write of one address in one cycle still return the old word. In the netlist, however, the read data of a macro array leaves the register file 218 ps after the clock at the slow corner (Liberty of ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and passes the wrapper's row and hold multiplexers, where a flop array starts from a flop.
 
-``make synth-pss_search`` on the new wrappers gives 115,146 cells and 19,455.4 µm², against 222,133 cells and 32,088.4 µm² before. That is 12,633 µm² less, against the estimate of 12,621 µm². The top level of the unit, which holds the spectrum banks, fell from 12,141.6 µm² to 1,982.1 µm². The worst setup slack is 747.7 ps (728.5 ps before), still from ``fft_out_beat_i`` into the squares of ``ff_pss_lag``, and the worst hold slack stays at 15.0 ps. The worst path through a read port of a new macro has 2,188.0 ps of slack, from a spectrum bank into the issuer's bin registers (``u_issue/bin2_q``), and the worst from the antenna buffer has 2,109.0 ps, into ``u_lag.stored3_q``. These two figures come from an OpenSTA run on the netlist of the target, with its libraries and constraints, that reports the worst path through the ``rdata_out`` pins of each array's macros.
+``make synth-pss_search`` on the new wrappers gives 115,146 cells and 19,455.4 µm², against 222,133 cells and 32,088.4 µm² before. That is 12,633 µm² less, against the estimate of 12,621 µm². The top level of the unit, which holds the spectrum banks, fell from 12,141.6 µm² to 1,982.1 µm². The worst setup slack is 747.7 ps (728.5 ps before), still from ``fft_out_beat_i`` into the squares of ``ff_pss_lag``, and the worst hold slack stays at 15.0 ps. The worst path through a read port of a new macro has 2,188.0 ps of slack, from a spectrum bank into the issuer's bin registers (``u_issue/bin2_q``), and the worst from the antenna buffer has 2,109.0 ps, into ``u_lag.stored3_q``. The figures of the macro read paths here and below come from a separate OpenSTA run on the netlist of the target, with its libraries and constraints, that reports the worst path through the ``rdata_out`` pins of each array's macros. No make target runs it.
 
 The report takes the macro area of each unit from the cell statistics of the flow, which print some areas with three significant digits. The eight spectrum macros appear there as 1.83E+03 µm², so the report gives 4,617.7 µm² of macros for the PSS search, while the Liberty areas of its 24 macros add up to 4,622.3 µm².
 
-``make synth-fft`` on the new wrappers has not finished yet, so the FFT engine keeps the figures of its earlier run in the tables above.
+``make synth-fft`` gives 196,677 cells and 29,610.6 µm², against 370,354 cells and 50,013.0 µm² before. That is 20,402 µm² less, against the estimate of 20,250 µm². The input frame buffer fell from 13,195.8 µm² to 2,996.7 µm² and the output frame buffer from 13,315.4 µm² to 3,013.9 µm², each with eight macros. The worst setup slack is 1,028.0 ps (966.9 ps before), in the twiddle multipliers of the third stage, and the worst hold slack is 35.5 ps (29.8 ps before). The worst path through a macro read port has 2,084.5 ps of slack, from an input buffer bank into the input side's output register (``u_in/data_o``), and the worst from an output buffer bank has 2,281.1 ps, into the output FIFO. The report gives 3,660.0 µm² of macros, which the Liberty areas put at 3,669.2 µm² for the reason given above.
 
 The candidate list (``ff_cand_list``, 75,171 cells) holds its sorted entries as one wide register that every operation rewrites, and the check pass of Yosys takes about three minutes on it.
 
