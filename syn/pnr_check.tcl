@@ -89,8 +89,12 @@ foreach inst [$block getInsts] {
   incr cells
 }
 set die [$block getDieArea]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
 lappend lines [format "cells: %d, cell area %.1f um2, die %.1f x %.1f um" $cells $area \
   [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+lappend lines [format "core: %.1f um2, utilization %.1f %%" $core_area \
+  [expr {100.0 * $area / $core_area}]]
 lappend lines [expr {$failed ? "signoff: FAIL" : "signoff: PASS"}]
 
 set handle [open $report_file w]
