@@ -55,6 +55,7 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # Lift the resizer's cap on hold buffers in the two repairs after clock tree
-# synthesis (see the file for the reason). Synthesis does not read it.
+# synthesis and widen the legalization range behind them (see the file for the
+# reasons). Synthesis does not read it.
 export PRE_CTS_TCL = $(FF_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(FF_ROOT)/syn/pnr_repair.tcl

@@ -9,3 +9,18 @@ rename repair_timing_helper repair_timing_helper_flow
 proc repair_timing_helper {args} {
   repair_timing_helper_flow {*}$args -max_buffer_percent 100
 }
+
+# legalization range
+# Hold buffers on an input are inserted at its pin on the die edge. Where macros
+# line that edge, the nearest free row lies a whole macro height (42 um for a
+# fakeram7_256x32) away, past the default search of 100 rows (27 um), so the
+# search is widened to 2,000 um across and 400 um up and down, more than the die
+# of any unit laid out.
+rename detailed_placement detailed_placement_flow
+
+proc detailed_placement {args} {
+  if {[lsearch -exact $args -max_displacement] < 0} {
+    lappend args -max_displacement {2000 400}
+  }
+  detailed_placement_flow {*}$args
+}
