@@ -18,6 +18,8 @@ Checks outside CI
 - ``make synth`` now builds the whole block from one run per unit, a run of the top with its units as black boxes and one timing run of the linked netlists, but it has not run from start to end (estimated at two and a half hours with ``-j2``, most of it in ABC). ``make sta`` on the linked netlists gives −526.5 ps, all in the DMRS detector, and +899.8 ps on the worst path between units. Five of the linked netlists (FFT engine, demodulator, ingress, SSS detector and DMRS detector) come from earlier runs. The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
 - The DMRS detector fails setup at the slow corner on its own (``make synth-dmrs``): −526.5 ps from ``best_hyp_q`` into its CORDIC, −101.2 ps from the pilot correlations into ``corr_shift_q`` and −71.0 ps from ``best_hyp_q`` through the Gold-sequence multiplexer into the channel estimator. All three paths have been changed in the RTL since that run (a registered CORDIC input, a two-stage width search and a channel sweep on the first Gold generator pair), and the unit has not been timed again, because its next run stopped when the build disk ran full.
 - Small arrays below 4,096 bits are built from flops by the RAM wrappers, and they dominate the area (the PSS search's spectrum banks take about 1,500 µm² each against 234 µm² for a ``fakeregfile_64x64``).
+- The units are laid out one by one with the block's port constraints, whose minimum delays count from the ideal clock edge. After clock tree synthesis every input of a unit therefore needs hold buffers worth the unit's own insertion delay (151 ps at the slow corner in the stream interface, about 330 ps in the RE buffer and 380 ps in the capture ring), which the flow inserts by the thousand (402 in the stream interface of 844 cells, 5,791 in the RE buffer, 5,626 in the capture ring). The constraints would need the clock latency at the ports, for example through a virtual clock, which only the architecture owner can change.
+- ``make pnr`` has not run to the end. Only the stream interface has passed its layout (``make pnr-stream_in``). The RE buffer and the capture ring stopped when detailed placement could not place hold buffers behind a row of macros, and the RE buffer has not been run again with the wider legalization range. The capture ring's resumed flow, the register file's routing and the layouts of the result DMA and the CORDIC had not finished. ``make gate-dma`` and ``make gate-cordic`` have not been run on a netlist.
 
 Targets
 -------

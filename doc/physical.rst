@@ -404,9 +404,91 @@ Layout
 
 The whole block is far past 40,000 cells, the size to which a layout run is held here, so ``make pnr`` lays it out unit by unit from the same configuration and constraints. ``pnr-UNIT`` refuses a unit above 40,000 cells after synthesis. Of the units measured, the stream interface, the register file, the capture ring, the RE buffer and the result DMA are below that size. The sequencer, the ingress, the FFT engine, the PSS search, the candidate manager, the demodulator, the SSS detector, the DMRS detector and the measurement unit are above it, so they must be split further (each of their kept submodules can be the top of a layout run) or shrink first, for example through the macro change above. The reduced build (define ``FF_BUILD_MIN``), which drops the second antenna, FR2 and tracking, runs through the same configuration with ``FF_FLIST=rtl/ff_cell_search_min.f`` on the make command line, and its units have not been measured yet.
 
+A layout run takes the stock flow from floorplan to the final database with ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60`` and the macro halo above. The only addition is ``syn/pnr_repair.tcl``, which the flow sources before clock tree synthesis and before global routing (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``). It raises the resizer's limit on inserted buffers from 20 % to 100 % of the instance count, because hold repair at the unit ports needs more buffers than a small unit has cells (see the hold problem below). Synthesis does not read it, so ``synth-UNIT`` gives the same netlist.
+
+The sign-off check (``syn/pnr_check.tcl``) loads the final database, reads the extracted parasitics and sets the clock propagated. It writes ``signoff.txt`` in the unit's report folder with the figures below, and fails on a signal net without wires, a router DRC violation, or negative setup or hold slack at either corner. The slack includes the recovery and removal checks of the asynchronous resets. Cells and cell area leave out fillers, tap cells and decaps.
+
+Hold at the unit ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+The minimum port delays of the constraints (20 ps on inputs, −10 ps on outputs) count from the ideal clock edge. After clock tree synthesis every flop and macro of a unit sees the insertion delay of the unit's own tree, so a short path from an input port must be delayed by about that much. In the stream interface the tree has 151 ps of insertion delay at the slow corner and 78 ps at the fast corner, and before repair the worst hold slack was −105.2 ps (``rst_ni`` into a removal check) and −78.6 ps on the data inputs. The flow's repair inserted 402 hold buffers into a unit of 844 cells. In the RE buffer the tree is about 330 ps deep, and 5,791 hold buffers were inserted on 786 endpoints, most of them the write data pins of the macros.
+
+On the chip the register that drives a unit input sits on the same clock tree, so most of this repair is for a skew that does not exist. The constraints would have to carry the clock latency at the ports (for example through a virtual clock with the expected insertion delay) to avoid it, which is a change of the constraints and not of the layout settings.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Every figure below was measured by ``make pnr-UNIT`` with extracted parasitics and a propagated clock. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros.
+
+.. list-table:: Layout of the stream interface (``make pnr-stream_in``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - cells after synthesis
+     - 844
+   * - cells after layout
+     - 1,714 (402 of them hold buffers)
+   * - cell area
+     - 201.1 µm²
+   * - die, core area
+     - 22.5 × 22.5 µm, 333.1 µm²
+   * - utilization
+     - 60.4 %
+   * - worst setup and hold slack, slow corner (``WC``)
+     - 1,468.6 ps, 6.8 ps
+   * - worst setup and hold slack, fast corner (``BC``)
+     - 1,551.2 ps, 10.3 ps
+   * - router DRC violations
+     - 0
+   * - routed signal nets
+     - 1,792 of 1,792
+   * - sign-off
+     - pass
+
+The RE buffer (``make pnr-rebuf``, 4,567 cells after synthesis, 22,828.8 µm² of core) failed in the flow. After the hold repair of clock tree synthesis inserted 5,791 buffers, detailed placement could not place 25 of them, and the run stopped there. No setup violation was found at that point. The capture ring (``make pnr-ring``, 32,979 cells after synthesis) failed at the same step with 5,626 hold buffers, 3 of them left unplaced. Those three sat on input ports at the top edge of the die, behind a row of ``fakeram7_256x32`` macros whose height is beyond the default legalization range, which is why ``syn/pnr_repair.tcl`` widens that range. The capture ring's flow was resumed from its placement with the widened range, and clock tree synthesis then completed with every hold buffer placed and a worst hold slack of +2 ps before routing. Its routing had not finished when these results were written, and the RE buffer has not been run again with the wider range.
+
+The register file (``make pnr-csr``, 12,951 cells after synthesis) passed clock tree synthesis with 854 hold buffers and global routing, and its detailed routing had not finished when these results were written. It was started before the legalization range was widened. The result DMA and the CORDIC have not been laid out.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-UNIT`` compiles the synthesized netlist with the platform's standard-cell models and the macro models in Icarus. Every flop starts unknown and data inputs stay unknown. The testbenches of the stream interface, the RE buffer, the register file and the result DMA also pass against the RTL in Icarus.
+
+.. list-table:: Gate-level tests (``make gate-UNIT``)
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Unit
+     - Test
+     - Netlist and result
+   * - ``ff_stream_in``
+     - 200 cycles of input beats with a gap every third cycle, every control output known, the beat count and the timebase
+     - synthesis of ``make pnr-stream_in``, pass
+   * - ``ff_rebuf``
+     - 16 words written to each of the three buffers and read back on both read ports, every read compared
+     - synthesis of ``make pnr-rebuf``, pass
+   * - ``ff_csr``
+     - reads of ID and of JOB_BASE_LO after a write, with the status inputs at zero, every control output known
+     - synthesis of ``make pnr-csr``, pass
+   * - ``ff_fft``
+     - three frames of unknown samples, every control output known for 600 cycles, every beat out
+     - netlist of a ``synth-fft`` run on the same FFT sources, passed with ``GATE_NETLIST``, pass
+   * - ``ff_ring``
+     - one window of 1,400 samples, eight words read back, every control output known
+     - synthesis of ``make pnr-ring``, pass
+   * - ``ff_dma``
+     - two descriptor fetches from a memory model that returns zero words, every control output known
+     - not run on a netlist, passes against the RTL only
+   * - ``ff_cordic``
+     - rotations and vectoring with unknown data, every control output known
+     - not run, because no netlist of the unit exists yet
+
 Not run
 -------
 
 - ``make synth`` from start to end, and ``make sta`` on netlists of the current sources of every unit.
 - ``make synth-dmrs`` on the version with the three changes above. Its run stopped in the ABC mapping step when the build disk ran full.
-- ``make pnr`` and ``make gate-UNIT``. No layout has been run, and no synthesized netlist has been simulated. The three gate-level testbenches (``dv/gate``) pass against the RTL in Icarus.
+- ``make pnr`` from start to end. Of its units, only ``pnr-stream_in`` has passed. ``pnr-rebuf`` and ``pnr-ring`` stopped in clock tree synthesis before the legalization range was widened, and ``pnr-ring`` was only resumed from its placement since. ``pnr-csr`` was still routing at the time of writing, and ``pnr-dma`` and ``pnr-cordic`` have not been started.
+- ``make gate-dma`` and ``make gate-cordic`` have not been run on a netlist.

@@ -79,8 +79,9 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit but the DMRS detector +305.0 ps or more; DMRS detector −526.5 ps, missed | `make synth-UNIT` |
 | setup slack of the whole block, linked netlists, slow corner | 0 ps | −526.5 ps, in the DMRS detector only; +899.8 ps on the worst path between units | `make sta` |
 | cells and area of the whole block | — | 2,087,303 cells, 288,605 µm² (17,433 µm² of macros) | `make sta` |
+| layout of each unit below 40,000 cells with extracted parasitics at the slow and fast corners | every net routed, 0 router DRC violations, setup and hold slack of 0 ps or more | stream interface passes (setup +1,468.6 / +1,551.2 ps, hold +6.8 / +10.3 ps, slow / fast), RE buffer and capture ring stopped in clock tree synthesis, register file, result DMA and CORDIC not finished | `make pnr-UNIT` |
 
-The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. The whole-block timing links netlists of the current sources for ten units and the top, and earlier netlists for the FFT engine, the demodulator, the ingress, the SSS detector and the DMRS detector, whose three failing paths have been changed in the RTL since and not timed again. `make synth` has not run from start to end (estimated at two and a half hours with two jobs). The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`), and no layout has been run.
+The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. The whole-block timing links netlists of the current sources for ten units and the top, and earlier netlists for the FFT engine, the demodulator, the ingress, the SSS detector and the DMRS detector, whose three failing paths have been changed in the RTL since and not timed again. `make synth` has not run from start to end (estimated at two and a half hours with two jobs). The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit from one configuration and constraint file (`doc/physical.rst`).
 
 ## Known issues
 
