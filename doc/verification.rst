@@ -621,7 +621,7 @@ Mutants
 
 ``dv/mutants.tsv`` holds 30 one-line faults, deliberate test bugs that are never applied to the tree. ``scripts/mutants.py`` drew the lines with ``shuf`` across the units, each unit with a fixed share and half of them in control logic, and picked each fault from a fixed list of operators. ``make mutants`` first runs every named test on the unchanged RTL, then applies each row to a copy of ``rtl/`` and runs its test there. A fault is killed when the test fails by a check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is no kill. ``make mutant-proofs`` runs the eqy proofs of ``dv/mutants/``.
 
-Each copy is built in a work folder of its own, which holds the copy as ``rtl/`` and links to the rest of the tree. The generated C++ then names the same source paths as a build of the tree, and ccache serves every object that the fault leaves unchanged. Only the make target of the row's test is built. The variables below change how the target runs.
+Each copy is built in a work folder of its own, which holds the copy as ``rtl/`` and links to the rest of the tree. The generated C++ then names the same source paths as a build of the tree, so ccache serves the Verilator run-time objects. A unit testbench is compiled as one C++ file, so every copy compiles its own testbench again. Only the make target of the row's test is built. The variables below change how the target runs.
 
 .. list-table::
    :header-rows: 1
