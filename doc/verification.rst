@@ -716,7 +716,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
 Results
 ~~~~~~~
 
-The last coverage data came from the test step of ``.ci/run`` with four jobs on a shared machine (``make test-coverage``, then ``make coverage-report``). All 113 tests of ``make test`` passed, and all 51 coverage tests wrote data.
+The last coverage data came from the test step of ``.ci/run`` with four jobs on a shared machine (``make test-coverage``, then ``make coverage-report``). All 123 tests of ``make test`` passed.
 
 .. list-table::
    :header-rows: 1
@@ -728,11 +728,11 @@ The last coverage data came from the test step of ``.ci/run`` with four jobs on 
      - Make target
    * - line coverage
      - 90%
-     - 98.9% (7,021 of 7,096)
+     - 99.0% (6,983 of 7,057)
      - ``make coverage-report``
    * - branch coverage
      - 90%
-     - 97.0% (2,643 of 2,726)
+     - 97.0% (2,625 of 2,707)
      - ``make coverage-report``
    * - cover points
      - every point of the test plan
@@ -766,15 +766,15 @@ The target passed. ``c_malformed_window_length``, a neighbour job with WINDOW_LE
      - 86.7%
      - the clamp arms, which end in a return
    * - ``ff_fine_sync.sv``
-     - 95.2%
-     - 94.1%
-     - a positive angle wrap, CFO saturation, zero energy and a peak at or above the energy
+     - 96.1%
+     - 95.1%
+     - CFO saturation, zero energy, a peak at or above the energy and a beat after the last one requested
    * - ``ff_dmrs_eq.sv``
      - 95.9%
      - 86.2%
      - the saturation arms, which end in a return
 
-Of the 75 missed lines and 84 missed arms, 44 lines and 39 arms belong to arms that end in a return. The gaps below were read from the annotated sources of an earlier run and were not read again for this one, so their line numbers can be behind the RTL.
+Of the 74 missed lines and 82 missed arms, 44 lines and 39 arms belong to arms that end in a return. The gaps below were read from the list of uncovered lines and arms of this run (``build/coverage/report/uncovered.txt``).
 
 .. list-table:: Gaps
    :header-rows: 1
@@ -784,16 +784,13 @@ Of the 75 missed lines and 84 missed arms, 44 lines and 39 arms belong to arms t
      - Lines
      - What would reach them
    * - ``ff_fine_sync.sv``
-     - 542 to 543
-     - a fine-sync unit case whose split estimate leads the cyclic-prefix estimate by more than half a turn, the mirror of the case that reaches line 546
-   * - ``ff_fine_sync.sv``
-     - 552 to 555
+     - 562 to 565
      - a candidate whose coarse CFO lies near the 20-bit limit, which only the PSS search or a unit case can issue, because a tracking descriptor holds 16 bits
    * - ``ff_fine_sync.sv``
-     - 614 to 619
+     - 624 to 629
      - a fine-sync unit case with an all-zero window, and one whose correlation peak reaches the window energy
    * - ``ff_fine_sync.sv``, ``ff_demod.sv``
-     - 272, 322
+     - 280, 322
      - a beat after the last one requested, which the ring never sends, so no test reaches these default arms
    * - ``ff_demod_metric.sv``
      - 136 to 141
@@ -802,20 +799,20 @@ Of the 75 missed lines and 84 missed arms, 44 lines and 39 arms belong to arms t
      - 63 to 64
      - an ingress unit case with a full-scale block and the largest headroom, so that the exponent is clamped
    * - ``ff_meas.sv``
-     - 267
+     - 347 (one arm)
      - a measurement unit case that averages more than 255 SSBs of one cell
+   * - ``ff_seq_grid.sv``
+     - 241 (one arm)
+     - a job whose first occurrence lies a whole number of periods after the warm-up bound, so that no pad is added
    * - ``ff_seq_track.sv``
-     - 408
-     - a tracking job whose first occurrence lies a whole number of periods after the warm-up bound
-   * - ``ff_seq_track.sv``
-     - 491
+     - 409 (one arm)
      - a tracked occurrence that waits because no slot is free, as in the planned candidate-manager test
    * - ``ff_seq_track.sv``
-     - 561 to 562
+     - 479 to 480
      - an ABORT while a tracked candidate waits for its slot
-   * - ``ff_sss.sv``
-     - 171
-     - an SSS result held because the DMRS detector is not ready, from an SSS unit case with the result ready withheld
+   * - ``ff_seq_search.sv``
+     - 365
+     - the default arm of the point state case, which lists every state
 
 In the ring's own sample count, which includes the ingress delay, the late SSB of ``top_latency_15k`` and ``top_latency_30k`` ends in the first quarter of the next block. Only the 120 and 240 kHz latency tests end an SSB in the last quarter.
 
