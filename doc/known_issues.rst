@@ -15,9 +15,8 @@ Checks outside CI
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - ``make test`` took 20.7 minutes with two jobs on two cores of a shared machine, whose load was 15 to 22 on its eight cores, before the same ten tests were added. That is above the ten minutes aimed at. It used 33.3 minutes of CPU time, 13.5 of them in builds and 18.9 in test runs (8.3 in Icarus), so on two cores it cannot end below about 17 minutes. Before the unit testbenches were built as one C++ file and slow model code at -O0, a run on the same cores at a load of 10 to 13 took 24.5 minutes and 37.3 minutes of CPU time, 18.3 of them in builds.
 - The initial-search tests at every numerology, review cases 3, 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
-- ``make synth`` now builds the whole block from one run per unit, a run of the top with its units as black boxes and one timing run of the linked netlists, but it has not run from start to end (estimated at two and a half hours with ``-j2``, most of it in ABC). ``make sta`` on the linked netlists gives −526.5 ps, all in the DMRS detector, and +899.8 ps on the worst path between units. Six of the linked netlists (FFT engine, fine sync, demodulator, ingress, SSS detector and DMRS detector) come from earlier runs. Fine sync alone gives +293.4 ps on its current sources (``make synth-fine_sync``). The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
-- The DMRS detector fails setup at the slow corner on its own (``make synth-dmrs``): −526.5 ps from ``best_hyp_q`` into its CORDIC, −101.2 ps from the pilot correlations into ``corr_shift_q`` and −71.0 ps from ``best_hyp_q`` through the Gold-sequence multiplexer into the channel estimator. All three paths have been changed in the RTL since that run (a registered CORDIC input, a two-stage width search and a channel sweep on the first Gold generator pair), and the unit has not been timed again, because its next run stopped when the build disk ran full.
-- The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice has been synthesized only in ``make synth-pss_search`` and ``make synth-fft``, and no layout has placed the 30 macros it adds.
+- ``make synth`` has run from start to end only on the sources before the last changes of the sequencer, fine sync, the PSS search and the FFT engine. The whole-block figures (``make sta``, +293.4 ps) link the netlists of those four units from single ``make synth-UNIT`` runs on the current sources with the other netlists of that run. The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
+- The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 - The units are laid out one by one with the block's port constraints, whose minimum delays count from the ideal clock edge. After clock tree synthesis every input of a unit therefore needs hold buffers worth the unit's own insertion delay (151 ps at the slow corner in the stream interface, about 330 ps in the RE buffer and 380 ps in the capture ring), which the flow inserts by the thousand (402 in the stream interface of 844 cells, 5,791 in the RE buffer, 5,626 in the capture ring). The constraints would need the clock latency at the ports, for example through a virtual clock, which only the architecture owner can change.
 - ``make pnr`` has not run to the end. Only the stream interface has passed its layout (``make pnr-stream_in``). The RE buffer and the capture ring stopped when detailed placement could not place hold buffers behind a row of macros, and the RE buffer has not been run again with the wider legalization range. The capture ring's resumed flow, the register file's routing and the layouts of the result DMA and the CORDIC had not finished. ``make gate-dma`` and ``make gate-cordic`` have not been run on a netlist.

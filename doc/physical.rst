@@ -145,7 +145,7 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make sta`` has linked the netlists of the top and all 15 units without a message and timed the whole block. The netlists of the top, the PSS search, the candidate manager, the sequencer, the result DMA, the register file, the stream interface, the RE buffer, the capture ring and the measurement unit come from ``synth-top`` and ``synth-UNIT`` runs on the current sources. Those of the FFT engine, fine sync, the demodulator, the ingress, the SSS detector and the DMRS detector are from earlier ``synth-UNIT`` runs, the DMRS netlist is the one without the registered CORDIC vector input, and the fine sync netlist is the one before its CP read moved to the peak lag. ``make synth`` has not been run from start to end.
+``make synth`` ran from start to end on a clean clone (``make -j3 synth``, 2 hours 41 minutes on a shared machine, most of it in ABC) and met the clock at the slow corner, with +305.0 ps of setup slack for the whole block. Four units have changed since that run: the sequencer (its grid engine), fine sync (its CP read at the peak lag), and the PSS search and the FFT engine (their small arrays in register-file macros). Their netlists were made again with ``make synth-UNIT`` on the current sources and linked with the other netlists of that run by ``make sta``, which gives the figures below. The other units differ from that run only in where the RAM wrappers keep their choice functions, which makes the same choice for them.
 
 .. list-table:: Whole block (``make sta``)
    :header-rows: 1
@@ -154,26 +154,28 @@ Whole block
    * - Figure
      - Value
    * - cells
-     - 2,087,303 (90 of them in the top level)
+     - 1,802,342 (90 of them in the top level)
    * - area
-     - 288,605.1 µm², of which 17,432.9 µm² in macros
+     - 255,036.1 µm², of which 23,417.4 µm² in macros
    * - worst setup slack
-     - −526.5 ps, total −10,850.0 ps, all in the DMRS detector (see the units below)
+     - 293.4 ps, in fine sync's correlator (``u_fine_sync/cand_q[21]`` to ``u_fine_sync/u_corr/part1_re_q[2][31]``)
    * - worst hold slack
      - 34.8 ps, from ``apb_req_i[36]`` into the register file
    * - worst setup path between two units
-     - 899.8 ps, from ``u_seq/u_slots/win_open_o[41]`` to ``u_ring/u_windows/bad_q[0]``
+     - 900.5 ps, from ``u_seq/u_slots/win_open_o[41]`` to ``u_ring/u_windows/bad_q[0]``
    * - worst hold path between two units
      - 61.3 ps, from the demodulator into the RE buffer
    * - clock gates
      - 25 in RTL, 25 in the netlists
+   * - RAM macros
+     - 16 ``fakeregfile_64x64`` in the FFT engine, 18 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46`` in the PSS search, 20 ``fakeram7_256x32`` in the capture ring, 3 ``fakeram7_256x256`` in the RE buffer
 
-The timing run took 8.5 minutes. ``make synth-top`` takes 25 s. The Yosys time of all runs is 17,369 s, the longest being fine sync (3,177 s), the DMRS detector and the FFT engine (about 3,100 s each), so ``make -j2 synth`` is estimated at two and a half hours on this machine, most of it in ABC. Fine sync alone (``make synth-fine_sync``) has 359,116 cells, 44,529.7 µm² and 305.0 ps of setup slack, in its correlator.
+The timing run takes about 8 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 21,799 s, the longest being fine sync (4,665 s), the DMRS detector (4,132 s) and the FFT engine (3,614 s in the run before its arrays moved to macros).
 
 Units
 ~~~~~
 
-A unit run uses the default parameters of the module, which are those the top level passes.
+A unit run uses the default parameters of the module, which are those the top level passes. Every unit meets the clock at the slow corner on its own. Fine sync has the least slack, in its correlator, and of the control units the capture ring has the least, in its window bookkeeping (``ff_ring_windows``) from the window-open port to the flags of bad windows.
 
 .. list-table:: Synthesis of single units (``make synth-UNIT``)
    :header-rows: 1
@@ -198,10 +200,10 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,214.6
      - 34.5
    * - ``ff_seq``
-     - 60,477
-     - 8,477.3
+     - 62,259
+     - 8,667.5
      - 0
-     - 1,083.1
+     - 1,124.8
      - 5.3
    * - ``ff_ingress``
      - 218,573
@@ -233,6 +235,12 @@ A unit run uses the default parameters of the module, which are those the top le
      - 0
      - 732.3
      - 34.5
+   * - ``ff_fine_sync``
+     - 353,483
+     - 43,861.2
+     - 0
+     - 293.4
+     - 34.5
    * - ``ff_demod``
      - 217,390
      - 27,021.0
@@ -252,10 +260,10 @@ A unit run uses the default parameters of the module, which are those the top le
      - 845.4
      - 51.6
    * - ``ff_dmrs``
-     - 292,286
-     - 37,622.1
+     - 293,044
+     - 37,712.0
      - 0
-     - −526.5
+     - 768.1
      - 51.6
    * - ``ff_meas``
      - 61,710
@@ -264,40 +272,11 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,037.1
      - 30.8
    * - ``ff_dma``
-     - 15,944
-     - 2,276.5
+     - 16,335
+     - 2,320.0
      - 0
-     - 1,107.3
+     - 1,144.7
      - 21.2
-
-.. list-table:: RAM macros of single units (``make synth-UNIT``)
-   :header-rows: 1
-   :widths: 22 30 16 16
-
-   * - Module
-     - Macro
-     - Count
-     - Area (µm²)
-   * - ``ff_ring``
-     - ``fakeram7_256x32``
-     - 20
-     - 6,879.7
-   * - ``ff_rebuf``
-     - ``fakeram7_256x256``
-     - 3
-     - 8,260.0
-   * - ``ff_fft``
-     - ``fakeregfile_64x64``
-     - 16
-     - 3,669.2
-   * - ``ff_pss_search``
-     - ``fakeregfile_64x64``
-     - 18
-     - 4,127.8
-   * - ``ff_pss_search``
-     - ``fakeregfile_32x46``
-     - 6
-     - 494.5
 
 .. list-table:: Worst setup path of each unit (``make synth-UNIT``)
    :header-rows: 1
@@ -320,9 +299,9 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``ssb_offset_o[0]``
    * - ``ff_seq``
      - ``ff_seq``
-     - 1,083.1
-     - ``timebase_i[0]``
-     - ``g_track.u_track.time_low_q[4][32]$_DFFE_PP_/D``
+     - 1,124.8
+     - ``timebase_i[1]``
+     - ``g_track.u_track.time_low_q[1][30]$_DFFE_PP_/D``
    * - ``ff_ingress``
      - ``u_nco``
      - 887.8
@@ -338,6 +317,21 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,028.0
      - ``g_stage[2].u_stage.g_twiddle.u_twiddle.data_q[116]$_DFF_P_/Q``
      - ``g_stage[2].u_stage.g_twiddle.u_twiddle.g_lane[3].g_mult.ir_q[30]$_DFF_P_/D``
+   * - ``ff_pss_search``
+     - ``u_result``
+     - 747.7
+     - ``fft_out_beat_i[1]``
+     - ``u_result/u_lag.square_re_q[31]$_DFFE_PP_/D``
+   * - ``ff_cand_mgr``
+     - ``u_lag``
+     - 732.3
+     - ``period_i[1]``
+     - ``u_lag/block_phase_o[19]$_DFFE_PN0P_/D``
+   * - ``ff_fine_sync``
+     - ``u_corr``
+     - 293.4
+     - ``cand_q[21]$_DFFE_PN0P_/QN``
+     - ``u_corr/part2_im_q[6][31]$_DFF_P_/D``
    * - ``ff_demod``
      - ``u_extract``
      - 752.3
@@ -354,10 +348,10 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``u_prod/cur_pair_q[1]$_DFFE_PN0P_/QN``
      - ``u_prod/prod_q[0][31]$_DFF_P_/D``
    * - ``ff_dmrs``
-     - ``u_cordic``
-     - −526.5
-     - ``best_hyp_q[1]$_DFFE_PN0P_/QN``
-     - ``u_cordic/x_q[0][24]$_DFF_P_/D``
+     - ``u_chan``
+     - 768.1
+     - ``u_chan/h2_re_q[0][2]$_DFF_P_/Q``
+     - ``u_chan/square_q[0][38]$_DFF_P_/D``
    * - ``ff_meas``
      - ``ff_meas``
      - 1,037.1
@@ -365,42 +359,44 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``high_q[14]$_DFF_P_/D``
    * - ``ff_dma``
      - ``outputs``
-     - 1,107.3
+     - 1,144.7
      - ``kill_i[0]``
      - ``end_o[5]``
 
-The DMRS detector (``ff_dmrs``) fails the clock at the slow corner, with a total negative slack of −10,850.0 ps, on the three paths below. The other units measured meet it.
-
-.. list-table:: Failing setup paths of the DMRS detector (``make synth-dmrs``)
+.. list-table:: RAM macros of single units (``make synth-UNIT``)
    :header-rows: 1
-   :widths: 14 12 37 37
+   :widths: 22 30 16 16
 
-   * - Group
-     - Slack (ps)
-     - Start point
-     - End point
-   * - ``u_cordic``
-     - −526.5
-     - ``best_hyp_q[1]``
-     - ``u_cordic/x_q[0][24]``
-   * - ``ff_dmrs``
-     - −101.2
-     - ``u_pilot/corr_im_q[0][9]``
-     - ``corr_shift_q[2]``
-   * - ``u_chan``
-     - −71.0
-     - ``best_hyp_q[1]``
-     - ``u_chan/s1_op_q[0][16]``
+   * - Module
+     - Macro
+     - Count
+     - Area (µm²)
+   * - ``ff_ring``
+     - ``fakeram7_256x32``
+     - 20
+     - 6,879.7
+   * - ``ff_fft``
+     - ``fakeregfile_64x64``
+     - 16
+     - 3,660.0
+   * - ``ff_pss_search``
+     - ``fakeregfile_32x46``
+     - 6
+     - 494.5
+   * - ``ff_pss_search``
+     - ``fakeregfile_64x64``
+     - 18
+     - 4,123.2
+   * - ``ff_rebuf``
+     - ``fakeram7_256x256``
+     - 3
+     - 8,260.0
 
-The first path runs from the best hypothesis through the drift mux, the drift sum, the width search and the shift into the first CORDIC stage. The second runs from the pilot correlations through the width search of all hypotheses into the detection shift, and the third from the best hypothesis through the Gold sequence mux into the first channel estimate stage. All three have since been changed in the RTL, and ``make synth-dmrs`` has not been repeated to the end on the changed version, so the figures above are those of the earlier paths.
+The DMRS detector failed the clock in the first runs, by −526.5 ps from the best hypothesis through the drift mux, the drift sum, the width search and the shift into the first CORDIC stage, by −101.2 ps from the pilot correlations through the width search of all hypotheses into the detection shift, and by −71.0 ps from the best hypothesis through the Gold sequence mux into the first channel estimate stage. Three changes of the RTL closed these paths without moving the latency of the unit, and the unit now has +768.1 ps.
 
 - The CORDIC vector input is registered in the cycle before the vector state.
 - The magnitudes of the 16 correlation components are merged with an OR into one register, and the detection shift is formed from its leading one in the last pilot drain cycle. The correlations are final several cycles before that cycle, which the assertion ``a_corr_settled`` checks.
 - The channel sweep loads the x2 states of the selected hypothesis into the first pair of Gold generators, so the channel estimate takes its sequence bits without a hypothesis mux.
-
-None of these changes moves the latency of the unit.
-
-The figures of the candidate manager are from an earlier run of its target, which was not repeated in this round. The worst setup path of the PSS search runs from the FFT output beat (``fft_out_beat_i``) into the squares of ``ff_pss_lag`` (747.7 ps), and that of the candidate manager from ``period_i`` into the block phase of ``ff_cand_lag``. Of the units that meet the clock, the capture ring has the least slack, in its window bookkeeping (``ff_ring_windows``) from the window-open port to the flags of bad windows.
 
 Small arrays
 ~~~~~~~~~~~~
@@ -551,7 +547,7 @@ Gate-level simulation
 Not run
 -------
 
-- ``make synth`` from start to end, and ``make sta`` on netlists of the current sources of every unit.
-- ``make synth-dmrs`` on the version with the three changes above. Its run stopped in the ABC mapping step when the build disk ran full.
+- ``make synth`` from start to end on the current sources. It ran on the sources before the last changes of four units, whose netlists were made again one by one (see Whole block).
+- Synthesis of the reduced build.
 - ``make pnr`` from start to end. Of its units, only ``pnr-stream_in`` has passed. ``pnr-rebuf`` and ``pnr-ring`` stopped in clock tree synthesis before the legalization range was widened, and ``pnr-ring`` was only resumed from its placement since. ``pnr-csr`` was still routing at the time of writing, and ``pnr-dma`` and ``pnr-cordic`` have not been started.
 - ``make gate-dma`` and ``make gate-cordic`` have not been run on a netlist.
