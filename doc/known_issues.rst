@@ -25,7 +25,6 @@ Targets
 -------
 
 - Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
-- The quantization loss of 0.01 dB (``make perf-quant``) was measured before fine sync took its CP term at the peak lag. The change moved the calibrated thresholds at SEARCH_CFAR and SEARCH_DISPATCH 0x0380 by at most 10 register units (``make perf-detect`` runs the calibration), and ``make perf-quant`` has not been run since.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
 - At the reset SEARCH_DOMINANCE of 10 dB, a strong cell's own SSS and PBCH symbols correlate 9 to 10 dB below its PSS peak and pass the dominance mask, so a search creates many candidates that fail (67 of 69 in ``top_search_min_30k``). The search tests set 5 dB. Review case 3 (a cell 3 dB weaker with the same N_ID2) needs a ratio of about 7 dB or more, and at the top level it passes only with THR_SSS 0x0800, THR_DMRS 0x0700 and a ratio of 8 dB.
 

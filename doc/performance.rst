@@ -161,7 +161,7 @@ A trial is detected when one of its reports carries the N_ID that was sent. Both
 
 The points lie below those of the earlier measurement at the reset search registers (−3 dB to 0 dB), because the search now dispatches weaker peaks and the candidate thresholds decide.
 
-The last run of ``make perf-quant`` took 37 minutes on three workers, after a calibration of 17 minutes.
+The last run of ``make perf-quant`` took 41 minutes on two workers, after a calibration of 33 minutes, on a shared machine.
 
 .. list-table:: Detection at 1% false alarm per window, two antennas, 2,000 streams per point (``make perf-quant``)
    :header-rows: 1
@@ -172,27 +172,27 @@ The last run of ``make perf-quant`` took 37 minutes on three workers, after a ca
      - Floating-point
      - Difference
    * - −6.00 dB
-     - 66.70%
-     - 66.75%
-     - −0.05%
+     - 68.60%
+     - 68.60%
+     - 0.00%
    * - −5.25 dB
-     - 83.05%
-     - 83.25%
-     - −0.20%
+     - 84.55%
+     - 84.90%
+     - −0.35%
    * - −4.50 dB
-     - 93.45%
-     - 93.60%
-     - −0.15%
+     - 94.40%
+     - 94.40%
+     - 0.00%
    * - −3.75 dB
-     - 97.65%
-     - 97.75%
-     - −0.10%
+     - 98.20%
+     - 98.25%
+     - −0.05%
    * - −3.00 dB
      - 99.70%
      - 99.70%
      - 0.00%
 
-The fitted 90% points are −4.81 dB in the bit-accurate mode and −4.82 dB in the floating-point mode, a loss of 0.01 dB. The bit-accurate thresholds (PSS quality, SSS, DMRS) are 1813, 1745 and 834, with a false alarm of 0.99% per window, and noise alone dispatches in 37.93% of the windows.
+The fitted 90% points are −4.90 dB in the bit-accurate mode and −4.91 dB in the floating-point mode, a loss of 0.01 dB. The bit-accurate thresholds (PSS quality, SSS, DMRS) are 1803, 1735 and 829, with a false alarm of 1.00% per window, and noise alone dispatches in 37.93% of the windows.
 
 Detection accuracy and residual CFO
 -----------------------------------
