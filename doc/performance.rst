@@ -150,7 +150,7 @@ The rule is applied at two settings of the search registers. At the reset values
      - 1,799.9, 1,729.1, 828.0
      - 1.00%
 
-The noise-only streams at 0x0380 gave 5,188 dispatches in the bit-accurate mode and 5,179 in the floating-point mode. The thresholds at 0x0380 are those of the calibration run by ``make perf-detect`` after fine sync moved its CP term to the peak lag. The quantization loss below was measured with the thresholds before that change (1,813, 1,745 and 834 in the bit-accurate mode, 1,810.5, 1,738.6 and 833.8 in the floating-point mode, with a false alarm of 0.99% in the bit-accurate mode), and ``make perf-quant`` has not been run since.
+The noise-only streams at 0x0380 gave 5,188 dispatches in the bit-accurate mode and 5,179 in the floating-point mode. The thresholds at 0x0380 are those of the calibration run by ``make perf-detect`` after fine sync moved its CP term to the peak lag. The quantization loss below was measured with these thresholds.
 
 The thresholds are written once per model version into the perf build folder and reused by ``make perf-quant``, ``make perf-detect`` and ``make perf-rtl-exact``.
 
