@@ -539,10 +539,10 @@ Gate-level simulation
      - synthesis of ``make pnr-ring``, pass
    * - ``ff_dma``
      - two descriptor fetches from a memory model that returns zero words, every control output known
-     - not run on a netlist, passes against the RTL only
+     - netlist of ``make synth-dma`` (the whole-block run), passed with ``GATE_NETLIST``, pass
    * - ``ff_cordic``
      - rotations and vectoring with unknown data, every control output known
-     - not run, because no netlist of the unit exists yet
+     - netlist of ``make synth-cordic`` (17,929 cells, +1,463.2 ps), passed with ``GATE_NETLIST``, pass
 
 Not run
 -------
@@ -550,4 +550,3 @@ Not run
 - ``make synth`` from start to end on the current sources. It ran on the sources before the last changes of four units, whose netlists were made again one by one (see Whole block).
 - Synthesis of the reduced build.
 - ``make pnr`` from start to end. Of its units, only ``pnr-stream_in`` has passed. ``pnr-rebuf`` and ``pnr-ring`` stopped in clock tree synthesis before the legalization range was widened, and ``pnr-ring`` was only resumed from its placement since. ``pnr-csr`` was still routing at the time of writing, and ``pnr-dma`` and ``pnr-cordic`` have not been started.
-- ``make gate-dma`` and ``make gate-cordic`` have not been run on a netlist.
