@@ -533,7 +533,7 @@ Gate-level simulation
      - synthesis of ``make pnr-csr``, pass
    * - ``ff_fft``
      - three frames of unknown samples, every control output known for 600 cycles, every beat out
-     - netlist of a ``synth-fft`` run on the same FFT sources, passed with ``GATE_NETLIST``, pass
+     - netlist of ``make synth-fft`` with the frame buffers in register-file macros, passed with ``GATE_NETLIST``, pass (the netlist with flop frame buffers passed too)
    * - ``ff_ring``
      - one window of 1,400 samples, eight words read back, every control output known
      - synthesis of ``make pnr-ring``, pass
