@@ -506,7 +506,7 @@ Every figure below was measured by ``make pnr-UNIT`` with extracted parasitics a
    * - sign-off
      - pass
 
-The RE buffer (``make pnr-rebuf``, 4,567 cells after synthesis, 22,828.8 µm² of core) failed in the flow. After the hold repair of clock tree synthesis inserted 5,791 buffers, detailed placement could not place 25 of them, and the run stopped there. No setup violation was found at that point. The capture ring (``make pnr-ring``, 32,979 cells after synthesis) failed at the same step with 5,626 hold buffers, 3 of them left unplaced. Those three sat on input ports at the top edge of the die, behind a row of ``fakeram7_256x32`` macros whose height is beyond the default legalization range, which is why ``syn/pnr_repair.tcl`` widens that range. The capture ring's flow was resumed from its placement with the widened range, and clock tree synthesis then completed with every hold buffer placed and a worst hold slack of +2 ps before routing. After global routing the flow's repair left no hold violation and +0.9 ps of setup slack on its estimated wires. Detailed routing had not finished when these results were written, and the RE buffer has not been run again with the wider range.
+The RE buffer (``make pnr-rebuf``, 4,567 cells after synthesis, 22,828.8 µm² of core) failed in the flow. After the hold repair of clock tree synthesis inserted 5,791 buffers, detailed placement could not place 25 of them, and the run stopped there. No setup violation was found at that point. The capture ring (``make pnr-ring``, 32,979 cells after synthesis) failed at the same step with 5,626 hold buffers, 3 of them left unplaced. Those three sat on input ports at the top edge of the die, behind a row of ``fakeram7_256x32`` macros whose height is beyond the default legalization range, which is why ``syn/pnr_repair.tcl`` widens that range. The capture ring's flow was resumed from its placement with the widened range, and clock tree synthesis then completed with every hold buffer placed and a worst hold slack of +2 ps before routing. After global routing the flow's repair left no hold violation and +0.9 ps of setup slack on its estimated wires. Detailed routing had not finished when these results were written. The RE buffer was run again from the start with the widened range, and every hold buffer was then placed. Clock tree synthesis (5,791 hold buffers) and global routing completed, and detailed routing still had 2,018 violations at 40% of its first iteration when the results were written, so that run has no sign-off either.
 
 The register file (``make pnr-csr``, 12,951 cells after synthesis) passed clock tree synthesis with 854 hold buffers and global routing. Its detailed routing had 3,815 violations after the first of the router's iterations and had not finished when these results were written. It was started before the legalization range was widened. The result DMA and the CORDIC have not been laid out.
 
@@ -549,4 +549,4 @@ Not run
 
 - ``make synth`` from start to end on the current sources. It ran on the sources before the last changes of four units, whose netlists were made again one by one (see Whole block).
 - Synthesis of the reduced build.
-- ``make pnr`` from start to end. Of its units, only ``pnr-stream_in`` has passed. ``pnr-rebuf`` and ``pnr-ring`` stopped in clock tree synthesis before the legalization range was widened, and ``pnr-ring`` was only resumed from its placement since. ``pnr-csr`` was still routing at the time of writing, and ``pnr-dma`` and ``pnr-cordic`` have not been started.
+- ``make pnr`` from start to end. Of its units, only ``pnr-stream_in`` has passed. ``pnr-rebuf`` and ``pnr-ring`` stopped in clock tree synthesis before the legalization range was widened. Since then ``pnr-ring`` was resumed from its placement and ``pnr-rebuf`` run again from the start, and both were still in detailed routing at the time of writing. ``pnr-csr`` was still routing, and ``pnr-dma`` and ``pnr-cordic`` have not finished.
