@@ -4,18 +4,33 @@ set clk_port [get_ports clk_i]
 
 create_clock -name clk_i -period $clk_period $clk_port
 
+# neighbour clock
+# A port of a unit meets a register of a neighbouring unit, whose clock arrives
+# after that unit's own insertion delay. The ports are timed against a virtual
+# clock of the same period whose source latency stands for that delay. The
+# 330 ps are the slow-corner insertion delay of the RE buffer's tree, the middle
+# one of the three unit trees built so far (151 ps in the stream interface,
+# 330 ps in the RE buffer, 380 ps in the capture ring). The latency is given as
+# source latency because a virtual clock loses its network latency once the
+# clocks are propagated. Before clock tree synthesis clk_i carries the same
+# figure as ideal network latency, so that synthesis sees the port budgets
+# below unchanged.
+set neighbour_latency 330.0
+create_clock -name clk_neighbour -period $clk_period
+set_clock_latency -source $neighbour_latency [get_clocks clk_neighbour]
+set_clock_latency $neighbour_latency [get_clocks clk_i]
+
 # port budgets
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
-# Inputs and outputs of a unit meet registers of its neighbours, so a fifth of
-# the period is left outside on either side. The minimum delays stand for the
-# fast-corner clock-to-output of the driving register and the hold time of the
-# receiving one.
-set_input_delay -max [expr {0.20 * $clk_period}] -clock clk_i $inputs
-set_input_delay -min 20 -clock clk_i $inputs
-set_output_delay -max [expr {0.20 * $clk_period}] -clock clk_i $outputs
-set_output_delay -min -10 -clock clk_i $outputs
+# A fifth of the period is left outside the unit on either side. The minimum
+# delays stand for the fast-corner clock-to-output of the driving register and
+# the hold time of the receiving one.
+set_input_delay -max [expr {0.20 * $clk_period}] -clock clk_neighbour $inputs
+set_input_delay -min 20 -clock clk_neighbour $inputs
+set_output_delay -max [expr {0.20 * $clk_period}] -clock clk_neighbour $outputs
+set_output_delay -min -10 -clock clk_neighbour $outputs
 
 # The reset reaches thousands of flops and is buffered only in layout. Driven
 # by one BUFx2 it would have a slew of tens of nanoseconds after synthesis,
