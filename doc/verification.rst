@@ -819,7 +819,7 @@ In the ring's own sample count, which includes the ingress delay, the late SSB o
 Continuous integration
 ----------------------
 
-``.ci/run`` checks a clean clone with an empty HOME. It looks for every tool it uses, installs gcc and ccache with apt-get when they are missing, creates a Python environment in ``build/venv`` from ``dv/requirements.txt``, and then runs the six steps below as one ``make ci`` with ``CI_JOBS`` jobs (2 by default). A missing tool fails the run before the first step. The steps share the jobserver of that make, so a core that one step leaves idle is taken by another. Coverage and mutants start after the test step, because they read its results and reuse its objects, and the other steps start at once. Each step writes its output to ``build/ci/STEP.log`` and prints a line when it ends, and a failed step never stops the others. After the last step the logs are printed in the order of the table, then the verdict and wall time of every step, and the last line reads ``N passed, N failed`` over the six steps.
+``.ci/run`` checks a clean clone with an empty HOME. It looks for every tool it uses, installs gcc and ccache with apt-get when they are missing, creates a Python environment in ``build/venv`` from ``dv/requirements.txt``, and then runs the six steps below as one ``make ci`` with ``CI_JOBS`` jobs (by default as many as the machine has cores, from ``nproc``). A missing tool fails the run before the first step. The steps share the jobserver of that make, so a core that one step leaves idle is taken by another. Coverage and mutants start after the test step, because they read its results and reuse its objects, and the other steps start at once. Each step writes its output to ``build/ci/STEP.log`` and prints a line when it ends, and a failed step never stops the others. After the last step the logs are printed in the order of the table, then the verdict and wall time of every step, and the last line reads ``N passed, N failed`` over the six steps.
 
 .. list-table::
    :header-rows: 1
