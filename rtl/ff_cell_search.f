@@ -6,6 +6,7 @@ rtl/ff_dmrs_gold_pkg.sv
 rtl/ff_fft_pkg.sv
 rtl/ff_fft_twiddle_pkg.sv
 rtl/ff_fine_sync_tables_pkg.sv
+rtl/ff_phasor_pkg.sv
 rtl/ff_ingress_hb_pkg.sv
 rtl/ff_ingress_nco_pkg.sv
 rtl/ff_ingress_pkg.sv

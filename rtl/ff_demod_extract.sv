@@ -29,11 +29,11 @@ module ff_demod_extract #(
 );
 
   localparam int unsigned DataW = 16;
-  localparam int unsigned SineW = ff_fine_sync_tables_pkg::SineW;
+  localparam int unsigned SineW = ff_phasor_pkg::TrigW;
   localparam int unsigned ProductW = DataW + SineW;
   localparam int unsigned RotW = ProductW + 1;
   localparam int unsigned Frac = 11;
-  localparam int unsigned IndexW = 10;
+  localparam int unsigned IndexW = ff_phasor_pkg::IndexW;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned WordW = ff_pkg::ReWordW;
   localparam int unsigned Stages = 6;
@@ -42,7 +42,6 @@ module ff_demod_extract #(
   localparam int unsigned EnergyTermW = 2 * DataW;
 
   typedef logic signed [DataW-1:0] data_t;
-  typedef logic signed [SineW-1:0] trig_t;
 
   data_t in_re[Lanes];
   data_t in_im[Lanes];
@@ -118,39 +117,17 @@ module ff_demod_extract #(
   end
 
   // stage 2, phasor
-  trig_t cos_q[Lanes];
-  trig_t sin_q[Lanes];
+  ff_phasor_pkg::trig_t cos_q[Lanes];
+  ff_phasor_pkg::trig_t sin_q[Lanes];
   logic [ShiftW-1:0] shift2_q;
 
   always_ff @(posedge clk_i) begin
     shift2_q <= shift_q;
     for (int i = 0; i < Lanes; i++) begin
-      logic [1:0] quarter;
-      logic [8:0] offset;
-      trig_t rising;
-      trig_t falling;
-      quarter = index_q[i][IndexW-1-:2];
-      offset  = {1'b0, index_q[i][7:0]};
-      rising  = trig_t'(ff_fine_sync_tables_pkg::quarter_sine(offset));
-      falling = trig_t'(ff_fine_sync_tables_pkg::quarter_sine(9'd256 - offset));
-      case (quarter)
-        2'd0: begin
-          sin_q[i] <= rising;
-          cos_q[i] <= falling;
-        end
-        2'd1: begin
-          sin_q[i] <= falling;
-          cos_q[i] <= -rising;
-        end
-        2'd2: begin
-          sin_q[i] <= -rising;
-          cos_q[i] <= -falling;
-        end
-        default: begin
-          sin_q[i] <= -falling;
-          cos_q[i] <= rising;
-        end
-      endcase
+      ff_phasor_pkg::phasor_t phasor;
+      phasor = ff_phasor_pkg::phasor(index_q[i]);
+      cos_q[i] <= phasor.re;
+      sin_q[i] <= phasor.im;
       x_re_q[1][i] <= x_re_q[0][i];
       x_im_q[1][i] <= x_im_q[0][i];
     end

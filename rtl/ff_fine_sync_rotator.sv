@@ -21,15 +21,14 @@ module ff_fine_sync_rotator #(
   localparam int unsigned InW = ff_pkg::RingSampleW;
   localparam int unsigned PhaseAccW = 20;
   localparam int unsigned RelW = 13;
-  localparam int unsigned IndexW = 10;
-  localparam int unsigned SineW = ff_fine_sync_tables_pkg::SineW;
+  localparam int unsigned IndexW = ff_phasor_pkg::IndexW;
+  localparam int unsigned SineW = ff_phasor_pkg::TrigW;
   localparam int unsigned ProductW = InW + SineW;
   localparam int unsigned SumW = ProductW + 1;
   localparam int unsigned Frac = 10;
   localparam int unsigned Stages = 6;
 
   typedef logic [PhaseAccW-1:0] phase_acc_t;
-  typedef logic signed [SineW-1:0] trig_t;
 
   // pipeline registers
   logic [Stages-1:0] valid_q;
@@ -40,8 +39,8 @@ module ff_fine_sync_rotator #(
   phase_acc_t base_q;
   phase_acc_t lane_offset_q[SampleLanes];
   logic [IndexW-1:0] index_q[SampleLanes];
-  trig_t cos_q[SampleLanes];
-  trig_t sin_q[SampleLanes];
+  ff_phasor_pkg::trig_t cos_q[SampleLanes];
+  ff_phasor_pkg::trig_t sin_q[SampleLanes];
   logic signed [ProductW-1:0] re_cos_q[NumAnt][SampleLanes];
   logic signed [ProductW-1:0] im_sin_q[NumAnt][SampleLanes];
   logic signed [ProductW-1:0] im_cos_q[NumAnt][SampleLanes];
@@ -109,32 +108,10 @@ module ff_fine_sync_rotator #(
   // quarter-wave lookup
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < SampleLanes; i++) begin
-      logic [1:0] quarter;
-      logic [8:0] offset;
-      trig_t rising;
-      trig_t falling;
-      quarter = index_q[i][IndexW-1-:2];
-      offset  = {1'b0, index_q[i][7:0]};
-      rising  = trig_t'(ff_fine_sync_tables_pkg::quarter_sine(offset));
-      falling = trig_t'(ff_fine_sync_tables_pkg::quarter_sine(9'd256 - offset));
-      case (quarter)
-        2'd0: begin
-          sin_q[i] <= rising;
-          cos_q[i] <= falling;
-        end
-        2'd1: begin
-          sin_q[i] <= falling;
-          cos_q[i] <= -rising;
-        end
-        2'd2: begin
-          sin_q[i] <= -rising;
-          cos_q[i] <= -falling;
-        end
-        default: begin
-          sin_q[i] <= -falling;
-          cos_q[i] <= rising;
-        end
-      endcase
+      ff_phasor_pkg::phasor_t phasor;
+      phasor = ff_phasor_pkg::phasor(index_q[i]);
+      cos_q[i] <= phasor.re;
+      sin_q[i] <= phasor.im;
     end
   end
 

@@ -1,6 +1,7 @@
 DM_BUILD := $(BUILD)/demod
 DM_DIR := dv/unit/demod
 DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
+  $(RTL_DIR)/ff_phasor_pkg.sv \
   $(RTL_DIR)/ff_demod_tables_pkg.sv \
   $(RTL_DIR)/ff_fft_pkg.sv \
   $(RTL_DIR)/ff_fft_twiddle_pkg.sv \

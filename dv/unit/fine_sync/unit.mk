@@ -2,6 +2,7 @@ FS_BUILD := $(BUILD)/fine_sync
 FS_DIR := dv/unit/fine_sync
 FS_RTL := $(RTL_DIR)/ff_cordic_pkg.sv \
   $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
+  $(RTL_DIR)/ff_phasor_pkg.sv \
   $(RTL_DIR)/ff_cordic.sv \
   $(RTL_DIR)/ff_fine_sync_rotator.sv \
   $(RTL_DIR)/ff_fine_sync_corr.sv \
