@@ -706,7 +706,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
    * - ``ff_fft_twiddle.sv`` 32 to 44
      - elaboration
      - ``lane_factor`` sets a localparam of each lane
-   * - ``ff_demod.sv`` 257
+   * - ``ff_demod_read.sv`` 153
      - unreachable
      - a request fires only in the three request states that the case lists
    * - ``ff_dmrs.sv`` 729, ``ff_meas.sv`` 435, ``ff_seq_track.sv`` 303, ``ff_seq_grid.sv`` 202

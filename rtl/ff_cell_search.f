@@ -43,6 +43,9 @@ rtl/ff_csr.sv
 rtl/ff_demod.sv
 rtl/ff_demod_extract.sv
 rtl/ff_demod_metric.sv
+rtl/ff_demod_read.sv
+rtl/ff_demod_align.sv
+rtl/ff_demod_feed.sv
 rtl/ff_dma.sv
 rtl/ff_dma_build.sv
 rtl/ff_dma_fetch.sv

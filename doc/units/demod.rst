@@ -185,6 +185,32 @@ Kill
 
 A kill of the held slot frees the buffer and stops the unit. Ring requests stop at once and beats still arriving are discarded. A frame that has been partly sent to the FFT engine is completed with zero samples and the same tag, because the engine's framing needs 32 beats with constant frame fields, and every spectrum whose tag carries an older candidate count is consumed and discarded. No write, release or result follows for the killed candidate. The unit accepts the next candidate 16 cycles after the kill, once its pipeline has drained and the padding has finished.
 
+Structure
+~~~~~~~~~
+
+``ff_demod`` holds the RE buffer ownership, the window geometry, the control state machine, the count of spectra and the result. The datapath is split into the submodules below, in the order in which a sample passes through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``ff_demod_read``
+     - exponent probes, first and frame read requests, the credits of the frame FIFO and the count of returned beats
+   * - ``ff_demod_align``
+     - exponent alignment, realignment to 32 beats from s_l, and the RSSI energy
+   * - ``ff_fine_sync_rotator``
+     - derotation by the CFO, the same module as in fine sync
+   * - ``ff_demod_feed``
+     - shift counts S_{l,a} from the first read, the frame FIFO, and the FFT input with its zero padding after a kill
+   * - ``ff_demod_extract``
+     - phase correction, PSS sign removal, RE buffer writes and the PSS sums
+   * - ``ff_demod_metric``
+     - PSS metric
+
+The rotator and ``ff_demod_extract`` take C(k) and S(k) from the phasor function of ``ff_phasor_pkg``, which reads the quarter-wave table of ``ff_fine_sync_tables_pkg``.
+
 RE buffer
 ---------
 

@@ -22,6 +22,9 @@ DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
   $(RTL_DIR)/ff_fine_sync_divider.sv \
   $(RTL_DIR)/ff_demod_extract.sv \
   $(RTL_DIR)/ff_demod_metric.sv \
+  $(RTL_DIR)/ff_demod_read.sv \
+  $(RTL_DIR)/ff_demod_align.sv \
+  $(RTL_DIR)/ff_demod_feed.sv \
   $(RTL_DIR)/ff_demod.sv \
   $(RTL_DIR)/ff_rebuf.sv
 DM_SRCS := $(PKG_SRCS) $(DM_RTL) $(DM_DIR)/tb_ff_demod.sv
