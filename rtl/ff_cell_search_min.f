@@ -76,6 +76,8 @@ rtl/ff_fine_sync_cp.sv
 rtl/ff_fine_sync_divider.sv
 rtl/ff_fine_sync_power.sv
 rtl/ff_fine_sync_rotator.sv
+rtl/ff_fine_sync_read.sv
+rtl/ff_fine_sync_freq.sv
 rtl/ff_halfband.sv
 rtl/ff_ingress.sv
 rtl/ff_ingress_bfp.sv

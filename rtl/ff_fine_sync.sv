@@ -41,16 +41,10 @@ module ff_fine_sync #(
   localparam int unsigned PassW = 5;
   localparam int unsigned RelW = 12;
   localparam int unsigned WordW = 6;
-  localparam int unsigned CordicW = 18;
   localparam int unsigned QualityW = 16;
-  localparam int unsigned AngleW = 22;
-  localparam int unsigned PassWords = 34;
-  localparam int unsigned CpLen = 18;
-  localparam int unsigned SsbLen = 1096;
   localparam int unsigned FlushCycles = 31;
-  localparam int unsigned ProbeW = 4;
-  localparam int unsigned AlignW = RingSampleW + 16;
   localparam int unsigned FlushW = 5;
+  localparam int unsigned ProbeW = 4;
 
   typedef struct packed {
     logic cp;
@@ -70,25 +64,7 @@ module ff_fine_sync #(
     FsFlush
   } fs_state_e;
 
-  typedef enum logic [2:0] {
-    ReqIdle,
-    ReqProbe,
-    ReqPass,
-    ReqWaitCp,
-    ReqCp,
-    ReqDone
-  } req_state_e;
-
-  typedef enum logic [1:0] {
-    RxProbe,
-    RxPass,
-    RxCp,
-    RxDone
-  } rx_state_e;
-
   fs_state_e state_q;
-  req_state_e req_state_q;
-  rx_state_e rx_state_q;
   cand_t cand_q;
   logic [5:0] half_q;
   logic [7:0] fraction_q;
@@ -120,7 +96,7 @@ module ff_fine_sync #(
 
   assign held_killed = state_q != FsIdle && state_q != FsFlush && kill_i[cand_q.slot];
 
-  // fine lag, and the CP read at the peak lag
+  // fine lag and peak lag
   logic power_done;
   logic [PowerW-1:0] peak;
   logic [SpanIndexW-1:0] peak_index;
@@ -129,222 +105,57 @@ module ff_fine_sync #(
   logic signed [ZW-1:0] zs_im;
   ff_sidx_t fine_timing;
   ff_sidx_t peak_timing;
-  ff_sidx_t cp_origin;
-  ff_sidx_t cp_start;
-  logic [7:0] cp_words;
 
   assign fine_timing = lag_origin + ff_sidx_t'(fine_index);
   assign peak_timing = lag_origin + ff_sidx_t'(peak_index);
-  assign cp_origin   = peak_timing - ff_sidx_t'(CpLen);
-  assign cp_start    = {cp_origin[SampleIndexW-1:3], 3'b000};
-  assign cp_words    = 8'((11'(cp_origin[2:0]) + 11'(SsbLen) + 11'd7) >> 3);
 
-  // read requests
-  logic [ProbeW-1:0] probe_req_q;
-  logic [ PassW-1:0] pass_req_q;
-
-  always_comb begin
-    rd_req_o       = '0;
-    rd_req_o.slot  = cand_q.slot;
-    rd_req_valid_o = 1'b0;
-    case (req_state_q)
-      ReqProbe: begin
-        rd_req_valid_o = !held_killed;
-        rd_req_o.words = 8'd1;
-        if (probe_req_q == '0) begin
-          rd_req_o.start = {cand_q.window_first[SampleIndexW-1:3], 3'b000};
-        end else begin
-          rd_req_o.start = {first_block + 24'(probe_req_q), 8'h00};
-        end
-      end
-      ReqPass: begin
-        rd_req_valid_o = !held_killed;
-        rd_req_o.words = 8'(PassWords);
-        rd_req_o.start = {pass_origin[SampleIndexW-1:3], 3'b000} + SampleIndexW'({pass_req_q, 3'b000});
-      end
-      ReqCp: begin
-        rd_req_valid_o = !held_killed;
-        rd_req_o.words = cp_words;
-        rd_req_o.start = cp_start;
-      end
-      default: begin
-      end
-    endcase
-  end
-
+  // ring reads and exponent alignment
   logic accept;
-  logic req_fire;
+  logic active;
+  logic align_valid;
+  ff_sidx_t align_index;
+  beat_meta_t align_meta;
+  ff_iq10_t [NumAnt-1:0][Lanes-1:0] align_sample;
 
-  assign accept   = cand_valid_i && cand_ready_o;
-  assign req_fire = rd_req_valid_o && rd_req_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_state_q <= ReqIdle;
-      probe_req_q <= '0;
-      pass_req_q  <= '0;
-    end else if (held_killed) begin
-      req_state_q <= ReqIdle;
-    end else if (accept) begin
-      req_state_q <= ReqProbe;
-      probe_req_q <= '0;
-      pass_req_q  <= '0;
-    end else begin
-      case (req_state_q)
-        ReqProbe: begin
-          if (req_fire) begin
-            probe_req_q <= probe_req_q + ProbeW'(1);
-            if (probe_req_q + ProbeW'(1) == num_probes) begin
-              req_state_q <= ReqPass;
-            end
-          end
-        end
-        ReqPass: begin
-          if (req_fire) begin
-            pass_req_q <= pass_req_q + PassW'(1);
-            if (pass_req_q + PassW'(1) == num_passes) begin
-              req_state_q <= ReqWaitCp;
-            end
-          end
-        end
-        ReqWaitCp: begin
-          if (power_done) begin
-            req_state_q <= ReqCp;
-          end
-        end
-        ReqCp: begin
-          if (req_fire) begin
-            req_state_q <= ReqDone;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // returned beats
-  logic [ProbeW-1:0] probe_rx_q;
-  logic [PassW-1:0] pass_rx_q;
-  logic [7:0] beat_rx_q;
-  ff_bexp_t exp_max_q;
-  logic beat_fire;
-  logic beat_last_of_pass;
-  logic beat_last_of_cp;
-
+  assign accept     = cand_valid_i && cand_ready_o;
+  assign active     = state_q != FsIdle && state_q != FsFlush;
   assign rd_ready_o = 1'b1;
-  assign beat_fire         = rd_valid_i && state_q != FsIdle && state_q != FsFlush && !held_killed
-                          && rd_beat_i.slot == cand_q.slot;
-  assign beat_last_of_pass = beat_rx_q == 8'(PassWords - 1);
-  assign beat_last_of_cp = beat_rx_q + 8'd1 == cp_words;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_state_q <= RxProbe;
-      probe_rx_q <= '0;
-      pass_rx_q  <= '0;
-      beat_rx_q  <= '0;
-      exp_max_q  <= '0;
-    end else if (accept) begin
-      rx_state_q <= RxProbe;
-      probe_rx_q <= '0;
-      pass_rx_q  <= '0;
-      beat_rx_q  <= '0;
-      exp_max_q  <= '0;
-    end else if (beat_fire) begin
-      case (rx_state_q)
-        RxProbe: begin
-          probe_rx_q <= probe_rx_q + ProbeW'(1);
-          if (rd_beat_i.exp[0] > exp_max_q) begin
-            exp_max_q <= rd_beat_i.exp[0];
-          end
-          if (probe_rx_q + ProbeW'(1) == num_probes) begin
-            rx_state_q <= RxPass;
-          end
-        end
-        RxPass: begin
-          beat_rx_q <= beat_last_of_pass ? '0 : beat_rx_q + 8'd1;
-          if (beat_last_of_pass) begin
-            pass_rx_q <= pass_rx_q + PassW'(1);
-            if (pass_rx_q + PassW'(1) == num_passes) begin
-              rx_state_q <= RxCp;
-            end
-          end
-        end
-        RxCp: begin
-          beat_rx_q <= beat_rx_q + 8'd1;
-          if (beat_last_of_cp) begin
-            rx_state_q <= RxDone;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // exponent alignment
-  function automatic logic signed [RingSampleW-1:0] align(logic signed [RingSampleW-1:0] value,
-                                                          logic [BlockExpW-1:0] shift);
-    logic signed [AlignW-1:0] wide;
-    wide = AlignW'(value);
-    if (shift != '0) begin
-      wide = wide + (AlignW'(1) << (shift - 1));
-    end
-    return RingSampleW'(wide >>> shift);
-  endfunction
-
-  logic align_valid_q;
-  ff_sidx_t align_index_q;
-  beat_meta_t align_meta_q;
-  ff_iq10_t [NumAnt-1:0][Lanes-1:0] align_sample_q;
-  ff_sidx_t beat_index;
-  beat_meta_t beat_meta;
-
-  always_comb begin
-    beat_meta = '0;
-    if (rx_state_q == RxCp) begin
-      beat_index      = cp_start + SampleIndexW'({beat_rx_q, 3'b000});
-      beat_meta.cp    = 1'b1;
-      beat_meta.first = beat_rx_q == '0;
-      beat_meta.last  = beat_last_of_cp;
-      beat_meta.rel   = RelW'(beat_index - cp_origin);
-    end else begin
-      beat_index       = {pass_origin[SampleIndexW-1:3], 3'b000} + SampleIndexW'({pass_rx_q, 3'b000})
-                       + SampleIndexW'({beat_rx_q, 3'b000});
-      beat_meta.energy = pass_rx_q == energy_pass;
-      beat_meta.first = beat_rx_q == '0;
-      beat_meta.last = beat_last_of_pass;
-      beat_meta.word = WordW'(beat_rx_q);
-      beat_meta.rel = RelW'(beat_index - cand_q.coarse_timing);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    align_index_q <= beat_index;
-    align_meta_q  <= beat_meta;
-  end
-
-  for (genvar a = 0; a < NumAnt; a++) begin : g_align_ant
-    for (genvar i = 0; i < Lanes; i++) begin : g_align_lane
-      logic [BlockExpW-1:0] shift;
-
-      assign shift = exp_max_q - rd_beat_i.exp[i];
-
-      always_ff @(posedge clk_i) begin
-        align_sample_q[a][i].re <= align(rd_beat_i.sample[a][i].re, shift);
-        align_sample_q[a][i].im <= align(rd_beat_i.sample[a][i].im, shift);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      align_valid_q <= 1'b0;
-    end else begin
-      align_valid_q <= beat_fire && (rx_state_q == RxPass || rx_state_q == RxCp);
-    end
-  end
+  ff_fine_sync_read #(
+      .NumAnt(NumAnt),
+      .req_t (rd_req_t),
+      .beat_t(rd_beat_t)
+  ) u_read (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (accept),
+      .flush_i        (held_killed),
+      .active_i       (active),
+      .slot_i         (cand_q.slot),
+      .window_base_i  ({cand_q.window_first[SampleIndexW-1:3], 3'b000}),
+      .first_block_i  (first_block),
+      .num_probes_i   (num_probes),
+      .coarse_timing_i(cand_q.coarse_timing),
+      .pass_start_i   ({pass_origin[SampleIndexW-1:3], 3'b000}),
+      .num_passes_i   (num_passes),
+      .energy_pass_i  (energy_pass),
+      .peak_timing_i  (peak_timing),
+      .power_done_i   (power_done),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_valid_i     (rd_valid_i),
+      .rd_beat_i      (rd_beat_i),
+      .valid_o        (align_valid),
+      .index_o        (align_index),
+      .cp_o           (align_meta.cp),
+      .energy_o       (align_meta.energy),
+      .first_o        (align_meta.first),
+      .last_o         (align_meta.last),
+      .word_o         (align_meta.word),
+      .rel_o          (align_meta.rel),
+      .sample_o       (align_sample)
+  );
 
   // derotation by the coarse CFO, phase zero at the coarse timing
   logic rot_valid;
@@ -358,12 +169,12 @@ module ff_fine_sync #(
   ) u_rotator (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (align_valid_q),
-      .index_i (align_index_q),
+      .valid_i (align_valid),
+      .index_i (align_index),
       .ref_i   (cand_q.coarse_timing),
       .cfo_i   (cand_q.coarse_cfo),
-      .sample_i(align_sample_q),
-      .meta_i  (align_meta_q),
+      .sample_i(align_sample),
+      .meta_i  (align_meta),
       .valid_o (rot_valid),
       .re_o    (rot_re),
       .im_o    (rot_im),
@@ -454,9 +265,10 @@ module ff_fine_sync #(
   logic [QualityW-1:0] quality_q;
   logic quality_valid_q;
   logic power_done_q;
+  logic search_done;
 
-  assign quality_start = power_done && !power_done_q && state_q == FsSearch
-                      && energy != '0 && peak < energy;
+  assign search_done   = power_done && !power_done_q && state_q == FsSearch;
+  assign quality_start = search_done && energy != '0 && peak < energy;
 
   ff_fine_sync_divider #(
       .Width(PowerW),
@@ -471,102 +283,25 @@ module ff_fine_sync #(
       .quot_o (quality_quot)
   );
 
-  // angles of the split-half and CP products
-  function automatic logic [5:0] cordic_shift(logic signed [ZW-1:0] x, logic signed [ZW-1:0] y);
-    logic [ZW-1:0] mag;
-    logic [5:0] length;
-    mag    = (x[ZW-1] ? ~x : x) | (y[ZW-1] ? ~y : y);
-    length = '0;
-    for (int b = 0; b < ZW; b++) begin
-      if (mag[b]) begin
-        length = 6'(b + 1);
-      end
-    end
-    return (length > 6'(CordicW - 1)) ? length - 6'(CordicW - 1) : 6'd0;
-  endfunction
-
-  logic cordic_in_valid;
-  logic cordic_in_tag;
-  logic signed [ZW-1:0] cordic_x;
-  logic signed [ZW-1:0] cordic_y;
-  logic [5:0] cordic_sigma;
-  logic signed [CordicW-1:0] cordic_in_x;
-  logic signed [CordicW-1:0] cordic_in_y;
-  logic cordic_out_valid;
-  logic cordic_out_tag;
-  ff_phase_t cordic_phase;
-  logic signed [CordicW:0] cordic_mag_x;
-  logic signed [CordicW:0] cordic_mag_y;
-
-  assign cordic_in_valid = (power_done && !power_done_q && state_q == FsSearch)
-                        || (cp_done && state_q == FsCp);
-  assign cordic_in_tag = state_q == FsCp;
-  assign cordic_x = (state_q == FsCp) ? ZW'(zcp_re) : zs_re;
-  assign cordic_y = (state_q == FsCp) ? ZW'(zcp_im) : zs_im;
-  assign cordic_sigma = cordic_shift(cordic_x, cordic_y);
-  assign cordic_in_x = CordicW'(cordic_x >>> cordic_sigma);
-  assign cordic_in_y = CordicW'(cordic_y >>> cordic_sigma);
-
-  ff_cordic #(
-      .InW (CordicW),
-      .TagW(1)
-  ) u_cordic (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cordic_in_valid),
-      .in_vector_i(1'b1),
-      .in_x_i     (cordic_in_x),
-      .in_y_i     (cordic_in_y),
-      .in_phase_i ('0),
-      .in_tag_i   (cordic_in_tag),
-      .out_valid_o(cordic_out_valid),
-      .out_x_o    (cordic_mag_x),
-      .out_y_o    (cordic_mag_y),
-      .out_phase_o(cordic_phase),
-      .out_tag_o  (cordic_out_tag)
-  );
-
-  logic signed [PhaseW-1:0] theta_split_q;
-  logic signed [PhaseW-1:0] theta_cp_q;
-  logic split_valid_q;
-  logic cp_valid_q;
-
-  // frequency combination in units of 2^-16 subcarrier
-  logic signed [AngleW-1:0] est_split;
-  logic signed [AngleW-1:0] est_cp_raw;
-  logic signed [AngleW-1:0] est_cp;
-  logic signed [AngleW-1:0] est_delta;
-  logic signed [AngleW-1:0] est_sum;
-  logic signed [AngleW-1:0] est_fine;
-  logic signed [CfoW:0] cfo_wide;
+  // frequency estimate
+  logic angles_done;
   ff_cfo_t cfo_total;
 
-  logic signed [PhaseW-1:0] theta_split;
-
-  assign theta_split = theta_split_q - ff_fine_sync_tables_pkg::split_bias(cand_q.nid2);
-  assign est_split   = AngleW'(theta_split) <<< 1;
-  assign est_cp_raw  = AngleW'(theta_cp_q);
-  assign est_delta   = est_split - est_cp_raw;
-
-  always_comb begin
-    if (est_delta > AngleW'(32768)) begin
-      est_cp = est_cp_raw + AngleW'(65536);
-    end else if (est_delta < -AngleW'(32768)) begin
-      est_cp = est_cp_raw - AngleW'(65536);
-    end else begin
-      est_cp = est_cp_raw;
-    end
-    est_sum  = est_split + est_cp + (est_cp <<< 1) + AngleW'(32);
-    est_fine = est_sum >>> 6;
-    cfo_wide = (CfoW + 1)'(cand_q.coarse_cfo) + (CfoW + 1)'(est_fine);
-    if (cfo_wide > (CfoW + 1)'(2 ** (CfoW - 1) - 1)) begin
-      cfo_total = {1'b0, {(CfoW - 1) {1'b1}}};
-    end else if (cfo_wide < -(CfoW + 1)'(2 ** (CfoW - 1))) begin
-      cfo_total = {1'b1, {(CfoW - 1) {1'b0}}};
-    end else begin
-      cfo_total = CfoW'(cfo_wide);
-    end
-  end
+  ff_fine_sync_freq u_freq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (accept),
+      .valid_i     (search_done || (cp_done && state_q == FsCp)),
+      .cp_i        (state_q == FsCp),
+      .zs_re_i     (zs_re),
+      .zs_im_i     (zs_im),
+      .zcp_re_i    (zcp_re),
+      .zcp_im_i    (zcp_im),
+      .nid2_i      (cand_q.nid2),
+      .coarse_cfo_i(cand_q.coarse_cfo),
+      .done_o      (angles_done),
+      .cfo_o       (cfo_total)
+  );
 
   // main control
   logic [FlushW-1:0] flush_q;
@@ -576,7 +311,7 @@ module ff_fine_sync #(
   logic idle_q;
   logic finished;
 
-  assign finished     = split_valid_q && cp_valid_q && quality_valid_q;
+  assign finished     = angles_done && quality_valid_q;
   assign cand_ready_o = state_q == FsIdle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -590,10 +325,6 @@ module ff_fine_sync #(
       power_done_q    <= 1'b0;
       quality_q       <= '0;
       quality_valid_q <= 1'b0;
-      theta_split_q   <= '0;
-      theta_cp_q      <= '0;
-      split_valid_q   <= 1'b0;
-      cp_valid_q      <= 1'b0;
       res_valid_q     <= 1'b0;
       res_q           <= '0;
       end_q           <= '0;
@@ -614,8 +345,6 @@ module ff_fine_sync #(
               fraction_q      <= thr_i.fine_peak_fraction;
               quality_min_q   <= thr_i.pss_quality_min;
               quality_valid_q <= 1'b0;
-              split_valid_q   <= 1'b0;
-              cp_valid_q      <= 1'b0;
             end
           end
           FsSearch: begin
@@ -671,14 +400,6 @@ module ff_fine_sync #(
         quality_q       <= quality_quot;
         quality_valid_q <= 1'b1;
       end
-      if (cordic_out_valid && !cordic_out_tag) begin
-        theta_split_q <= cordic_phase;
-        split_valid_q <= 1'b1;
-      end
-      if (cordic_out_valid && cordic_out_tag) begin
-        theta_cp_q <= cordic_phase;
-        cp_valid_q <= 1'b1;
-      end
     end
   end
 
@@ -697,7 +418,7 @@ module ff_fine_sync #(
 
   // unused inputs
   logic unused;
-  assign unused = ^{job_i, thr_i, cordic_mag_x, cordic_mag_y, est_fine};
+  assign unused = ^{job_i, thr_i};
 
   // assertions
   // the sequencer withdraws a killed candidate in the cycle of the kill
@@ -719,32 +440,13 @@ module ff_fine_sync #(
   )))
   else $error("result withdrawn or changed before it was taken");
 
-  a_req_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      rd_req_valid_o && !rd_req_ready_i && !held_killed
-  ) || (rd_req_valid_o && $stable(
-      rd_req_o
-  )))
-  else $error("ring request withdrawn or changed before it was taken");
-
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(end_o.valid && res_valid_o))
   else $error("candidate ended and produced a result");
-
-  a_exponent_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(beat_fire && rx_state_q != RxProbe)
-      || (rd_beat_i.exp[0] <= exp_max_q && rd_beat_i.exp[Lanes-1] <= exp_max_q))
-  else $error("ring beat exponent above the window maximum");
 
   a_probe_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(state_q == FsSearch) || (num_probes != '0 && num_probes <= ProbeW'(8)))
   else $error("window spans more blocks than the probe counter allows");
-
-  a_beat_ends_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(beat_fire && rx_state_q == RxPass) || (rd_beat_i.last == beat_last_of_pass))
-  else $error("ring beat count disagrees with the last flag");
 
 endmodule

@@ -11,6 +11,8 @@ FS_RTL := $(RTL_DIR)/ff_cordic_pkg.sv \
   $(RTL_DIR)/ff_ram_1r1w.sv \
   $(RTL_DIR)/ff_fine_sync_power.sv \
   $(RTL_DIR)/ff_fine_sync_divider.sv \
+  $(RTL_DIR)/ff_fine_sync_read.sv \
+  $(RTL_DIR)/ff_fine_sync_freq.sv \
   $(RTL_DIR)/ff_fine_sync.sv
 FS_SRCS := $(PKG_SRCS) $(FS_RTL) $(FS_DIR)/tb_ff_fine_sync.sv
 FS_PY := $(FS_DIR)/fs_vectors.py $(FS_DIR)/ssb_cases.py $(wildcard dv/py/ffmodel/*.py)
