@@ -4,6 +4,7 @@ rtl/ff_cordic_pkg.sv
 rtl/ff_demod_tables_pkg.sv
 rtl/ff_dma_pkg.sv
 rtl/ff_dmrs_gold_pkg.sv
+rtl/ff_dmrs_pkg.sv
 rtl/ff_fft_pkg.sv
 rtl/ff_fft_twiddle_pkg.sv
 rtl/ff_fine_sync_tables_pkg.sv
@@ -62,6 +63,10 @@ rtl/ff_dmrs_pilot.sv
 rtl/ff_dmrs_read.sv
 rtl/ff_dmrs_smooth.sv
 rtl/ff_dmrs_sss.sv
+rtl/ff_dmrs_sequences.sv
+rtl/ff_dmrs_detect.sv
+rtl/ff_dmrs_drift.sv
+rtl/ff_dmrs_ctrl.sv
 rtl/ff_fft.sv
 rtl/ff_fft_butterfly.sv
 rtl/ff_fft_commutator.sv

@@ -27,55 +27,25 @@ module ff_dmrs #(
     output logic                         idle_o
 );
 
+  import ff_dmrs_pkg::*;
+
   localparam bit Rx2 = ff_pkg::cfg_rx2(Cfg);
   localparam int unsigned NumAnt = ff_pkg::cfg_num_ant(Cfg);
-  localparam int unsigned NumHyp = 8;
   localparam int unsigned NumBufs = ff_pkg::NumReBufs;
   localparam int unsigned ValW = 16;
   localparam int unsigned CorrW = 26;
   localparam int unsigned EnergyW = 44;
   localparam int unsigned PowerW = 44;
   localparam int unsigned RotW = 19;
-  localparam int unsigned CordicInW = 18;
-  localparam int unsigned GoldW = 31;
   localparam int unsigned SlotCntW = 8;
-  localparam int unsigned PilotSlots = 208;
-  localparam int unsigned ChanLastPos = 29;
-  localparam int unsigned EdgeLow = 6;
-  localparam int unsigned EdgeHigh = 24;
-  localparam int unsigned DenseLast = 22;
+  localparam int unsigned PosW = 7;
+  localparam int unsigned PhaseW = 3;
+  localparam int unsigned HypW = 4;
   localparam int unsigned SumW = 20;
-  localparam int unsigned EqPositions = 72;
-  localparam int unsigned EqPeriod = 8;
-  localparam int unsigned DrainCycles = 16;
-  localparam int unsigned KW = 17;
-  localparam int unsigned HypPowerW = 2 * KW;
-  localparam int unsigned RatioNumW = 56;
-  localparam int unsigned RatioDenW = 48;
   localparam int unsigned SoftW = ff_pkg::SoftBitW;
   localparam int unsigned ValuesPerPosition = 12;
-  localparam int unsigned CfoMult = 7654;
-  localparam int unsigned CfoShift = 18;
   localparam int unsigned PowerExpBias = 32;
   localparam int unsigned FieldW = 32;
-  localparam int unsigned RotUnit = 16384;
-
-  typedef enum logic [3:0] {
-    StIdle,
-    StSetup,
-    StScan,
-    StScanDrain,
-    StPilot,
-    StPilotDrain,
-    StDetect,
-    StRatio,
-    StVector,
-    StRotate,
-    StChan,
-    StChanDrain,
-    StEqual,
-    StEqDrain
-  } state_e;
 
   localparam logic [1:0] SweepScan = 2'd0;
   localparam logic [1:0] SweepPilot = 2'd1;
@@ -83,7 +53,6 @@ module ff_dmrs #(
   localparam logic [1:0] SweepEqual = 2'd3;
 
   typedef logic [7:0][1:0][ValW-1:0] nword_t;
-  typedef logic signed [CorrW-1:0] corr_t;
 
   function automatic logic [5:0] bitlen_value(logic [PowerW-1:0] value);
     logic [5:0] len;
@@ -96,41 +65,39 @@ module ff_dmrs #(
     return len;
   endfunction
 
-  function automatic logic [CorrW-2:0] magnitude_bits(corr_t value);
-    return value[CorrW-2:0] ^ {(CorrW - 1) {value[CorrW-1]}};
-  endfunction
-
-  function automatic logic [4:0] bitlen_magnitude(logic [CorrW-2:0] bits);
-    logic [4:0] len;
-    len = '0;
-    for (int unsigned b = 0; b < CorrW - 1; b++) begin
-      if (bits[b]) begin
-        len = 5'(b + 1);
-      end
-    end
-    return len;
-  endfunction
-
-
   state_e state_q;
   state_e state_d;
   sss_res_t cand_q;
   logic [SlotCntW-1:0] slot_q;
-  logic [6:0] pos_q;
-  logic [2:0] phase_q;
-  logic [4:0] wait_q;
-  logic [3:0] hyp_q;
-  logic [2:0] best_hyp_q;
+  logic [PosW-1:0] pos_q;
+  logic [PhaseW-1:0] phase_q;
+  logic [WaitW-1:0] wait_q;
+  logic [HypW-1:0] hyp_q;
+  logic [2:0] best_hyp;
   logic kill_cand;
   logic kill_now;
   logic accept;
   logic [1:0] v;
   logic unused;
 
-  assign accept    = in_valid_i && in_ready_o;
-  assign v         = cand_q.nid[1:0];
-  assign kill_cand = state_q != StIdle && kill_i[cand_q.demod.sync.cand.slot];
-  assign kill_now  = kill_cand;
+  // The decodes that feed submodule ports are wired by name, because Icarus evaluates
+  // a comparison with a package enum value inside a port connection as X.
+  logic setup;
+  logic scan_drain;
+  logic pilot_drain;
+  logic vector;
+  logic rotate;
+
+  assign setup       = state_q == StSetup;
+  assign scan_drain  = state_q == StScanDrain;
+  assign pilot_drain = state_q == StPilotDrain;
+  assign vector      = state_q == StVector;
+  assign rotate      = state_q == StRotate;
+
+  assign accept      = in_valid_i && in_ready_o;
+  assign v           = cand_q.nid[1:0];
+  assign kill_cand   = state_q != StIdle && kill_i[cand_q.demod.sync.cand.slot];
+  assign kill_now    = kill_cand;
 
   // reads, scan and normalization
   logic [1:0] rd_sweep;
@@ -199,93 +166,34 @@ module ff_dmrs #(
   end
 
   // sequences of the eight hypotheses
-  logic [GoldW-1:0] jump_sym1;
-  logic [GoldW-1:0] jump_sym2;
-  logic [GoldW-1:0] jump_sym3;
-  logic [2:0] jump_hyp;
-  logic [GoldW-1:0] x2_sym1_q[NumHyp];
-  logic [GoldW-1:0] x2_sym3_q[NumHyp];
   logic gen_load;
-  logic gen_step_sym1;
-  logic gen_step_sym2;
-  logic gen_step_sym3;
-  logic [GoldW-1:0] gen_x2_sym1[NumHyp];
-  logic [GoldW-1:0] gen_x2_sym3[NumHyp];
+  logic pilot_valid;
+  logic chan_valid;
   logic [NumHyp-1:0][3:0] gen_sym1;
   logic [NumHyp-1:0][3:0] gen_sym3;
   logic [3:0] gen_sym2;
 
-  // the symbol-2 generator of the channel sweep starts from the selected hypothesis
-  assign jump_hyp = (state_q == StSetup) ? hyp_q[2:0] : best_hyp_q;
-
-  ff_dmrs_jump u_jump (
-      .nid_i    (cand_q.nid),
-      .issb_i   (jump_hyp),
-      .sym1_x2_o(jump_sym1),
-      .sym2_x2_o(jump_sym2),
-      .sym3_x2_o(jump_sym3)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == StSetup) begin
-      x2_sym1_q[hyp_q[2:0]] <= jump_sym1;
-      x2_sym3_q[hyp_q[2:0]] <= jump_sym3;
-    end
-  end
-
   assign gen_load = (state_q == StScanDrain && wait_q == '0)
       || (state_q == StRotate && state_d == StChan);
-  assign gen_step_sym1 = nw_valid_q && !gen_load && ((nw_sweep_q == SweepPilot
-      && ((nw_part_q == 2'd0 && nw_slot_q == 2'd3) || (nw_part_q == 2'd1 && nw_slot_q == 2'd1)))
-      || (nw_sweep_q == SweepChan && nw_part_q == 2'd0 && nw_slot_q == 2'd3));
-  assign gen_step_sym3 = nw_valid_q && !gen_load && (nw_sweep_q == SweepPilot
-      || nw_sweep_q == SweepChan) && nw_part_q == 2'd0 && nw_slot_q == 2'd3;
-  assign gen_step_sym2 = nw_valid_q && !gen_load && nw_sweep_q == SweepChan && nw_part_q == 2'd1
-      && nw_slot_q == 2'd1;
+  assign pilot_valid = nw_valid_q && nw_sweep_q == SweepPilot;
+  assign chan_valid = nw_valid_q && nw_sweep_q == SweepChan;
 
-  // the channel sweep runs the selected hypothesis on generator 0, so no
-  // hypothesis mux sits between the generators and u_chan
-  always_comb begin
-    for (int h = 0; h < NumHyp; h++) begin
-      gen_x2_sym1[h] = x2_sym1_q[h];
-      gen_x2_sym3[h] = x2_sym3_q[h];
-    end
-    if (state_q == StRotate) begin
-      gen_x2_sym1[0] = x2_sym1_q[best_hyp_q];
-      gen_x2_sym3[0] = x2_sym3_q[best_hyp_q];
-    end
-  end
-
-  for (genvar h = 0; h < NumHyp; h++) begin : g_gen
-    ff_dmrs_gold u_sym1 (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .load_i(gen_load),
-        .x1_i  (ff_dmrs_gold_pkg::GoldX1At1600),
-        .x2_i  (gen_x2_sym1[h]),
-        .step_i(gen_step_sym1),
-        .bits_o(gen_sym1[h])
-    );
-
-    ff_dmrs_gold u_sym3 (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .load_i(gen_load),
-        .x1_i  (ff_dmrs_gold_pkg::GoldX1At1768),
-        .x2_i  (gen_x2_sym3[h]),
-        .step_i(gen_step_sym3),
-        .bits_o(gen_sym3[h])
-    );
-  end
-
-  ff_dmrs_gold u_sym2 (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .load_i(gen_load),
-      .x1_i  (ff_dmrs_gold_pkg::GoldX1At1720),
-      .x2_i  (jump_sym2),
-      .step_i(gen_step_sym2),
-      .bits_o(gen_sym2)
+  ff_dmrs_sequences u_sequences (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .nid_i        (cand_q.nid),
+      .setup_i      (setup),
+      .rotate_i     (rotate),
+      .hyp_i        (hyp_q[2:0]),
+      .best_hyp_i   (best_hyp),
+      .load_i       (gen_load),
+      .pilot_valid_i(pilot_valid),
+      .chan_valid_i (chan_valid),
+      .part_i       (nw_part_q),
+      .slot_i       (nw_slot_q),
+      .sym1_o       (gen_sym1),
+      .sym3_o       (gen_sym3),
+      .sym2_o       (gen_sym2)
   );
 
   // hypothesis test and phase drift terms
@@ -297,9 +205,9 @@ module ff_dmrs #(
   ff_dmrs_pilot u_pilot (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (state_q == StScanDrain),
+      .clear_i    (scan_drain),
       .nid_i      (cand_q.nid),
-      .in_valid_i (nw_valid_q && nw_sweep_q == SweepPilot),
+      .in_valid_i (pilot_valid),
       .in_part_i  (nw_part_q),
       .in_slot_i  (nw_slot_q),
       .in_pos_i   (nw_pos_q),
@@ -312,234 +220,66 @@ module ff_dmrs #(
       .energy_o   (pair_energy)
   );
 
-  // detection, one hypothesis per cycle
-  logic [4:0] corr_width;
-  logic [CorrW-2:0] hyp_bits[NumHyp];
-  logic [CorrW-2:0] corr_bits;
-  logic [CorrW-2:0] corr_bits_q;
-  logic [4:0] corr_shift_q;
+  // detection and DMRS metric
   logic pilot_drain_last;
-  logic det_valid_q;
-  logic [2:0] det_hyp_q;
-  logic signed [KW-1:0] det_re_q;
-  logic signed [KW-1:0] det_im_q;
-  logic sq_valid_q;
-  logic [2:0] sq_hyp_q;
-  logic [HypPowerW-1:0] sq_re_q;
-  logic [HypPowerW-1:0] sq_im_q;
-  logic [HypPowerW:0] best_power_q;
-  logic best_valid_q;
-  logic [NumHyp-1:0] allowed;
-  logic [HypPowerW:0] sq_power;
-  logic [1:0][CorrW-1:0] sel_corr;
-  logic [1:0][CorrW-1:0] best_drift;
-  corr_t sel_re;
-  corr_t sel_im;
-
-  // widest correlation, merged magnitudes then leading one
-  for (genvar h = 0; h < NumHyp; h++) begin : g_width
-    logic [1:0][CorrW-1:0] value;
-
-    assign value       = corr[h];
-    assign hyp_bits[h] = magnitude_bits($signed(value[0])) | magnitude_bits($signed(value[1]));
-  end
-
-  always_comb begin
-    corr_bits = '0;
-    for (int h = 0; h < NumHyp; h++) begin
-      corr_bits = corr_bits | hyp_bits[h];
-    end
-  end
-
-  // the shift lags the correlations by a cycle, which holds because they settle
-  // several cycles before the last drain cycle (a_corr_settled)
-  always_ff @(posedge clk_i) begin
-    corr_bits_q <= corr_bits;
-  end
-
-  assign corr_width = bitlen_magnitude(corr_bits_q);
-  assign pilot_drain_last = state_q == StPilotDrain && wait_q == 5'(DrainCycles - 1);
-
-  always_comb begin
-    allowed = '1;
-    if (cand_q.demod.sync.cand.ssb_index_known) begin
-      allowed = '0;
-      if (job_i.lmax == ff_pkg::Lmax4) begin
-        allowed[{1'b0, cand_q.demod.sync.cand.ssb_index[1:0]}] = 1'b1;
-        allowed[{1'b1, cand_q.demod.sync.cand.ssb_index[1:0]}] = 1'b1;
-      end else begin
-        allowed[cand_q.demod.sync.cand.ssb_index[2:0]] = 1'b1;
-      end
-    end
-  end
-
-  assign sel_corr = corr[hyp_q[2:0]];
-  assign sel_re   = $signed(sel_corr[0]);
-  assign sel_im   = $signed(sel_corr[1]);
-  assign sq_power = (HypPowerW + 1)'(sq_re_q) + (HypPowerW + 1)'(sq_im_q);
-
-  always_ff @(posedge clk_i) begin
-    if (pilot_drain_last) begin
-      corr_shift_q <= (corr_width > 5'd16) ? corr_width - 5'd16 : '0;
-    end
-    det_re_q  <= KW'(sel_re >>> corr_shift_q);
-    det_im_q  <= KW'(sel_im >>> corr_shift_q);
-    det_hyp_q <= hyp_q[2:0];
-    sq_re_q   <= HypPowerW'(det_re_q * det_re_q);
-    sq_im_q   <= HypPowerW'(det_im_q * det_im_q);
-    sq_hyp_q  <= det_hyp_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      det_valid_q  <= 1'b0;
-      sq_valid_q   <= 1'b0;
-      best_valid_q <= 1'b0;
-      best_power_q <= '0;
-      best_hyp_q   <= '0;
-    end else begin
-      det_valid_q <= state_q == StDetect && !hyp_q[3] && !kill_cand;
-      sq_valid_q  <= det_valid_q && !kill_cand;
-      if (state_q == StPilotDrain) begin
-        best_valid_q <= 1'b0;
-      end else if (sq_valid_q && allowed[sq_hyp_q]
-                   && (!best_valid_q || sq_power > best_power_q)) begin
-        best_valid_q <= 1'b1;
-        best_power_q <= sq_power;
-        best_hyp_q   <= sq_hyp_q;
-      end
-    end
-  end
-
-  // DMRS metric
+  logic detect;
+  logic lmax4;
+  logic ratio_start;
   logic ratio_valid;
   logic [15:0] ratio;
-  logic [15:0] metric_q;
+  logic [15:0] metric;
   logic fail;
 
-  ff_sss_ratio #(
-      .NumW(RatioNumW),
-      .DenW(RatioDenW)
-  ) u_ratio (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (state_q == StRatio && wait_q == '0 && !kill_cand),
-      .num_i      (RatioNumW'(best_power_q) << {corr_shift_q, 1'b0}),
-      .den_i      (RatioDenW'(pair_energy)),
-      .out_valid_o(ratio_valid),
-      .ratio_o    (ratio)
-  );
+  assign pilot_drain_last = state_q == StPilotDrain && wait_q == 5'(DrainCycles - 1);
+  assign detect = state_q == StDetect && !hyp_q[3];
+  assign lmax4 = job_i.lmax == ff_pkg::Lmax4;
+  assign ratio_start = state_q == StRatio && wait_q == '0 && !kill_cand;
 
-  always_ff @(posedge clk_i) begin
-    if (ratio_valid) begin
-      metric_q <= ratio;
-    end
-  end
+  ff_dmrs_detect u_detect (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_i       (kill_cand),
+      .drain_i      (pilot_drain),
+      .drain_last_i (pilot_drain_last),
+      .detect_i     (detect),
+      .hyp_i        (hyp_q[2:0]),
+      .index_known_i(cand_q.demod.sync.cand.ssb_index_known),
+      .ssb_index_i  (cand_q.demod.sync.cand.ssb_index[2:0]),
+      .lmax4_i      (lmax4),
+      .corr_i       (corr),
+      .ratio_start_i(ratio_start),
+      .energy_i     (pair_energy),
+      .best_hyp_o   (best_hyp),
+      .ratio_valid_o(ratio_valid),
+      .ratio_o      (ratio),
+      .metric_o     (metric)
+  );
 
   assign fail = ratio < thr_i.dmrs_metric_min;
 
-  // phase drift angle and the half-drift rotator
-  logic signed [CorrW:0] drift_re;
-  logic signed [CorrW:0] drift_im;
-  logic [4:0] drift_width;
-  logic [4:0] drift_shift;
-  logic cordic_valid;
-  logic cordic_vector;
-  logic signed [CordicInW-1:0] vector_x;
-  logic signed [CordicInW-1:0] vector_y;
-  logic signed [CordicInW-1:0] vector_x_q;
-  logic signed [CordicInW-1:0] vector_y_q;
-  logic signed [CordicInW-1:0] cordic_x;
-  logic signed [CordicInW-1:0] cordic_y;
-  ff_pkg::ff_phase_t cordic_phase;
+  // phase drift angle and the rotators
   logic cordic_out_valid;
-  logic signed [RotW-1:0] cordic_out_x;
-  logic signed [RotW-1:0] cordic_out_y;
-  ff_pkg::ff_phase_t cordic_out_phase;
   logic cordic_tag;
-  logic cordic_tag_in;
-  ff_pkg::ff_phase_t angle_q;
-  logic [1:0][RotW-1:0] rot_q;
-  logic [1:0][RotW-1:0] rot0_q;
-  logic signed [FieldW-1:0] cfo_product;
-  ff_pkg::ff_cfo_t cfo_q;
+  logic [1:0][RotW-1:0] rot;
+  logic [1:0][RotW-1:0] rot0;
+  ff_pkg::ff_cfo_t cfo;
 
-  assign best_drift = drift[best_hyp_q];
-  assign drift_re   = (CorrW + 1)'($signed(best_drift[0])) + (CorrW + 1)'($signed(sss_drift[0]));
-  assign drift_im   = (CorrW + 1)'($signed(best_drift[1])) + (CorrW + 1)'($signed(sss_drift[1]));
-
-  always_comb begin
-    logic [CorrW-1:0] bits_re;
-    logic [CorrW-1:0] bits_im;
-    bits_re = drift_re[CorrW-1:0] ^ {CorrW{drift_re[CorrW]}};
-    bits_im = drift_im[CorrW-1:0] ^ {CorrW{drift_im[CorrW]}};
-    drift_width = '0;
-    for (int unsigned b = 0; b < CorrW; b++) begin
-      if (bits_re[b] || bits_im[b]) begin
-        drift_width = 5'(b + 1);
-      end
-    end
-  end
-
-  assign drift_shift = (drift_width > 5'(CordicInW - 1)) ? drift_width - 5'(CordicInW - 1) : '0;
-  // the rotation state issues w (tag 0) and then w0 (tag 1)
-  assign cordic_valid = ((state_q == StVector && wait_q == '0)
-      || (state_q == StRotate && wait_q < 5'd2)) && !kill_cand;
-  assign cordic_tag_in = wait_q[0];
-  assign cordic_vector = state_q == StVector;
-  assign vector_x = CordicInW'(drift_re >>> drift_shift);
-  assign vector_y = CordicInW'(drift_im >>> drift_shift);
-
-  // The drift and the best hypothesis settle before the ratio state, which
-  // always precedes the vector state, so the vector input is registered a cycle
-  // early to take the hypothesis mux and the width search off the CORDIC path.
-  always_ff @(posedge clk_i) begin
-    vector_x_q <= vector_x;
-    vector_y_q <= vector_y;
-  end
-
-  assign cordic_x = (state_q == StVector) ? vector_x_q : CordicInW'(RotUnit);
-  assign cordic_y = (state_q == StVector) ? vector_y_q : '0;
-  assign cordic_phase = (wait_q == '0) ? ff_pkg::ff_phase_t'($signed(angle_q) >>> 1) : angle_q;
-
-  ff_cordic #(
-      .InW (CordicInW),
-      .OutW(RotW),
-      .TagW(1)
-  ) u_cordic (
+  ff_dmrs_drift u_drift (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cordic_valid),
-      .in_vector_i(cordic_vector),
-      .in_x_i     (cordic_x),
-      .in_y_i     (cordic_y),
-      .in_phase_i (cordic_phase),
-      .in_tag_i   (cordic_tag_in),
+      .kill_i     (kill_cand),
+      .vector_i   (vector),
+      .rotate_i   (rotate),
+      .wait_i     (wait_q),
+      .best_hyp_i (best_hyp),
+      .drift_i    (drift),
+      .sss_drift_i(sss_drift),
       .out_valid_o(cordic_out_valid),
-      .out_x_o    (cordic_out_x),
-      .out_y_o    (cordic_out_y),
-      .out_phase_o(cordic_out_phase),
-      .out_tag_o  (cordic_tag)
+      .out_tag_o  (cordic_tag),
+      .rot_o      (rot),
+      .rot0_o     (rot0),
+      .cfo_o      (cfo)
   );
-
-  assign cfo_product = FieldW'($signed(
-      angle_q
-  )) * $signed(
-      FieldW'(CfoMult)
-  ) + FieldW'(1 << (CfoShift - 1));
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == StVector && cordic_out_valid) begin
-      angle_q <= cordic_out_phase;
-    end
-    if (state_q == StRotate && cordic_out_valid && !cordic_tag) begin
-      rot_q <= {cordic_out_y, cordic_out_x};
-      cfo_q <= ff_pkg::ff_cfo_t'(cfo_product >>> CfoShift);
-    end
-    if (state_q == StRotate && cordic_out_valid && cordic_tag) begin
-      rot0_q <= {cordic_out_y, cordic_out_x};
-    end
-  end
 
   // channel estimate and powers
   logic [1:0][59:0][1:0][ValW-1:0] h_est;
@@ -560,9 +300,9 @@ module ff_dmrs #(
       .clear_i     (chan_start),
       .v_i         (v),
       .nid_i       (cand_q.nid),
-      .rot_i       (rot_q),
-      .rot0_i      (rot0_q),
-      .in_valid_i  (nw_valid_q && nw_sweep_q == SweepChan),
+      .rot_i       (rot),
+      .rot0_i      (rot0),
+      .in_valid_i  (chan_valid),
       .in_part_i   (nw_part_q),
       .in_slot_i   (nw_slot_q),
       .in_pos_i    (nw_pos_q),
@@ -623,9 +363,9 @@ module ff_dmrs #(
   always_ff @(posedge clk_i) begin
     if (set_result) begin
       res_q.sss <= cand_q;
-      res_q.issb <= best_hyp_q;
-      res_q.residual_cfo <= cfo_q;
-      res_q.dmrs_metric <= metric_q;
+      res_q.issb <= best_hyp;
+      res_q.residual_cfo <= cfo;
+      res_q.dmrs_metric <= metric;
       res_q.signal_power <= FieldW'(signal_excess >> (kappa + 6'd1));
       res_q.noise_power <= FieldW'(noise_sum >> kappa);
       res_q.power_exp <= ff_pkg::ff_fexp_t'(6'(kappa) - 6'({norm_shift, 1'b0}) + 6'(PowerExpBias));
@@ -647,7 +387,7 @@ module ff_dmrs #(
       .rst_ni       (rst_ni),
       .flush_i      (kill_cand),
       .v_i          (v),
-      .rot_i        (rot_q),
+      .rot_i        (rot),
       .scale_shift_i(scale_shift_q),
       .scale_recip_i(scale_recip_q),
       .h_i          (h_est),
@@ -678,100 +418,29 @@ module ff_dmrs #(
       .done_o      (pack_done)
   );
 
-  // last slot of each channel sweep group
-  logic [2:0] chan_group_last;
-
-  always_comb begin
-    if (pos_q < 7'(EdgeLow) || pos_q >= 7'(EdgeHigh)) begin
-      chan_group_last = 3'd5;
-    end else if (pos_q <= 7'(DenseLast)) begin
-      chan_group_last = 3'd7;
-    end else begin
-      chan_group_last = 3'd3;
-    end
-  end
-
   // control
-  always_comb begin
-    state_d = state_q;
-    if (kill_cand) begin
-      state_d = StIdle;
-    end else begin
-      unique case (state_q)
-        StIdle: if (accept) state_d = StSetup;
-        StSetup: if (hyp_q == 4'(NumHyp - 1)) state_d = StScan;
-        StScan: if (slot_q == SlotCntW'(PilotSlots - 1)) state_d = StScanDrain;
-        StScanDrain: if (wait_q == 5'd3) state_d = StPilot;
-        StPilot: if (slot_q == SlotCntW'(PilotSlots - 1)) state_d = StPilotDrain;
-        StPilotDrain: if (wait_q == 5'(DrainCycles - 1)) state_d = StDetect;
-        StDetect: if (hyp_q == 4'(NumHyp + 2)) state_d = StRatio;
-        StRatio: begin
-          if (ratio_valid && fail) begin
-            state_d = StIdle;
-          end else if (ratio_valid) begin
-            state_d = StVector;
-          end
-        end
-        StVector: if (cordic_out_valid) state_d = StRotate;
-        StRotate: if (cordic_out_valid && cordic_tag) state_d = StChan;
-        StChan: if (pos_q == 7'(ChanLastPos) && phase_q == chan_group_last) state_d = StChanDrain;
-        StChanDrain: if (chan_done) state_d = StEqual;
-        StEqual: begin
-          if (pos_q == 7'(EqPositions - 1) && phase_q == 3'(EqPeriod - 1)) begin
-            state_d = StEqDrain;
-          end
-        end
-        StEqDrain: begin
-          if (pack_done && !res_valid_q) begin
-            state_d = StIdle;
-          end
-        end
-        default: state_d = StIdle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= StIdle;
-      slot_q  <= '0;
-      pos_q   <= '0;
-      phase_q <= '0;
-      wait_q  <= '0;
-      hyp_q   <= '0;
-    end else begin
-      state_q <= state_d;
-      if (state_d != state_q) begin
-        slot_q  <= '0;
-        pos_q   <= '0;
-        phase_q <= '0;
-        wait_q  <= '0;
-        hyp_q   <= '0;
-      end else begin
-        if (rd_active && state_q != StEqual) begin
-          slot_q <= slot_q + SlotCntW'(1);
-        end
-        if (state_q == StChan) begin
-          phase_q <= (phase_q == chan_group_last) ? '0 : phase_q + 3'd1;
-          if (phase_q == chan_group_last) begin
-            pos_q <= pos_q + 7'd1;
-          end
-        end
-        if (state_q == StEqual && (phase_q != 3'd0 || credit_ok)) begin
-          phase_q <= phase_q + 3'd1;
-          if (phase_q == 3'(EqPeriod - 1)) begin
-            pos_q <= pos_q + 7'd1;
-          end
-        end
-        if (state_q == StSetup || state_q == StDetect) begin
-          hyp_q <= hyp_q + 4'd1;
-        end
-        if (wait_q != 5'h1f) begin
-          wait_q <= wait_q + 5'd1;
-        end
-      end
-    end
-  end
+  ff_dmrs_ctrl u_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .accept_i      (accept),
+      .kill_i        (kill_cand),
+      .rd_active_i   (rd_active),
+      .credit_ok_i   (credit_ok),
+      .ratio_valid_i (ratio_valid),
+      .fail_i        (fail),
+      .cordic_valid_i(cordic_out_valid),
+      .cordic_tag_i  (cordic_tag),
+      .chan_done_i   (chan_done),
+      .pack_done_i   (pack_done),
+      .res_valid_i   (res_valid_q),
+      .state_o       (state_q),
+      .next_o        (state_d),
+      .slot_o        (slot_q),
+      .pos_o         (pos_q),
+      .phase_o       (phase_q),
+      .wait_o        (wait_q),
+      .hyp_o         (hyp_q)
+  );
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -824,7 +493,7 @@ module ff_dmrs #(
   assign end_o = end_q;
   assign rebuf_free_o = free_q;
   assign idle_o = idle_q;
-  assign unused = ^{thr_i, job_i, kill_now, drift_width};
+  assign unused = ^{thr_i, job_i, kill_now};
 
   // assertions
   a_res_stable :
@@ -843,22 +512,8 @@ module ff_dmrs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_q & (free_q - NumBufs'(1))) == '0)
   else $error("more than one RE buffer freed");
 
-  a_chan_drain_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StChanDrain || wait_q != 5'h1f)
-  else $error("channel estimate not finished within 31 cycles of the last read");
-
   a_ready_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !in_ready_o || state_q == StIdle)
   else $error("input ready while a candidate is held");
-
-  a_corr_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pilot_drain_last || corr == $past(corr))
-  else $error("pilot correlations changed in the last drain cycle");
-
-  a_vector_input_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(cordic_valid && cordic_vector)
-                   || (vector_x_q == vector_x && vector_y_q == vector_y))
-  else $error("vector input of the CORDIC changed after the ratio state");
 
 endmodule

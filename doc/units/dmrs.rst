@@ -246,7 +246,35 @@ A kill whose mask names the held slot discards the candidate within one cycle, i
 Assertions
 ~~~~~~~~~~
 
-The module checks that ``res_o`` and ``soft_o`` are held until taken, that no soft-bit beat is offered before the result has been taken, that exactly 54 beats follow a result with ``last`` on the final one, that ``in_ready_o`` is low while a candidate is held, that a free pulse names the held buffer, and that the estimate is complete within 31 cycles of the last channel-sweep read. The channel datapath checks that the symbol-3 pilots of an antenna follow its symbol-1 pilots and that the positions reach the smoothing filter in order.
+The unit checks that ``res_o`` and ``soft_o`` are held until taken, that no soft-bit beat is offered before the result has been taken, that exactly 54 beats follow a result with ``last`` on the final one, that ``in_ready_o`` is low while a candidate is held, that a free pulse names the held buffer, and that the estimate is complete within 31 cycles of the last channel-sweep read. The channel datapath checks that the symbol-3 pilots of an antenna follow its symbol-1 pilots and that the positions reach the smoothing filter in order.
+
+Structure
+~~~~~~~~~
+
+``ff_dmrs`` holds the candidate, the sweep selection, the powers, the result and the handshakes. The state type and the constants shared by its submodules are in ``ff_dmrs_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``ff_dmrs_ctrl``
+     - control state machine and the slot, position, phase, wait and hypothesis counters
+   * - ``ff_dmrs_read``
+     - RE buffer reads and normalization
+   * - ``ff_dmrs_sequences``
+     - jumped x2 states and the Gold generators of the eight hypotheses
+   * - ``ff_dmrs_pilot``
+     - pair correlations, phase drift terms and E_D
+   * - ``ff_dmrs_detect``
+     - allowed hypotheses, the selection of î and the DMRS metric
+   * - ``ff_dmrs_drift``
+     - drift angle, the rotators w and w_0 and the residual CFO
+   * - ``ff_dmrs_chan``, ``ff_dmrs_smooth``
+     - channel estimate, smoothing and the signal and noise sums
+   * - ``ff_dmrs_eq``, ``ff_dmrs_pack``
+     - equalization and soft-bit beats
 
 Performance
 -----------

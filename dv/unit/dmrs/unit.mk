@@ -8,6 +8,7 @@ DMRS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
   $(RTL_DIR)/ff_cordic.sv \
   $(RTL_DIR)/ff_fifo.sv \
   $(RTL_DIR)/ff_dmrs_gold_pkg.sv \
+  $(RTL_DIR)/ff_dmrs_pkg.sv \
   $(RTL_DIR)/ff_dmrs_jump.sv \
   $(RTL_DIR)/ff_dmrs_gold.sv \
   $(RTL_DIR)/ff_dmrs_pack.sv \
@@ -17,6 +18,10 @@ DMRS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
   $(RTL_DIR)/ff_dmrs_chan.sv \
   $(RTL_DIR)/ff_dmrs_smooth.sv \
   $(RTL_DIR)/ff_dmrs_eq.sv \
+  $(RTL_DIR)/ff_dmrs_sequences.sv \
+  $(RTL_DIR)/ff_dmrs_detect.sv \
+  $(RTL_DIR)/ff_dmrs_drift.sv \
+  $(RTL_DIR)/ff_dmrs_ctrl.sv \
   $(RTL_DIR)/ff_dmrs.sv
 DMRS_ALL_SRCS := $(PKG_SRCS) $(DMRS_SRCS) $(DMRS_DIR)/tb_ff_dmrs.sv
 DMRS_PY := $(DMRS_DIR)/dmrs_vectors.py dv/unit/sss/re_stim.py $(wildcard dv/py/ffmodel/*.py)
