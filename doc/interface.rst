@@ -547,6 +547,8 @@ Each cell keeps its own timing estimate. After a candidate of the cell is report
 
 HALF_FRAME must lie within 2^47 input samples of the timebase. A window that cannot be opened because its first block has already been overwritten yields no candidate. It is counted in the completion's SKIPPED field.
 
+The capture ring serves a window only with samples of the run in which they were captured. When no SSB-rate sample has reached the ring for 2^30 input samples of the timebase, the ring drops every open window, whose candidate ends as dropped, and forgets its samples. A window that is then opened over samples from before that stop is skipped like an overwritten one, and a window opened ahead of the stream waits for the new samples. A stop shorter than 2^30 input samples keeps the ring's samples. The ring measures the stop where the samples enter it, less than 2^12 input samples after their input, so the bound holds to within that.
+
 Every reported tracking candidate writes a cell record. The duplicate rule applies to search jobs only.
 
 Search jobs
@@ -786,6 +788,8 @@ Cell record
      - its SSS metric
 
 Words and bits not listed are zero.
+
+RSRP, RSSI and SINR are running averages over MEAS_COUNT SSBs of one beam of the cell. An average continues only with SSBs of the same N_ID, the same SSB index (or, with L_max of 64 in search jobs, the same timing phase), the same subcarrier spacing and DEC_STAGES, and a last SSB less than 2^28 to 2^29 SSB-rate samples back, by the rule of the microarchitecture specification (Measurement engine, Table). Any other SSB starts a new average with a count of 1. The averages are kept across jobs and cleared only by reset.
 
 Completion record
 ~~~~~~~~~~~~~~~~~

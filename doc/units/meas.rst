@@ -21,7 +21,11 @@ Ports
    * - ``job_i``
      - in
      - ``ff_job_par_t``
-     - ``scs``, ``lmax``, ``period_code``
+     - ``scs``, ``lmax``, ``period_code``, ``dec_stages``
+   * - ``timebase_i``
+     - in
+     - ``ff_time_t``
+     - the timebase of the stream interface, in input samples
    * - ``in_valid_i``, ``in_ready_o``, ``in_i``
      - in, out, in
      - ``dmrs_res_t`` (``ff_dmrs_res_t``)
@@ -70,26 +74,28 @@ RSRP and RSSI are −32,768 when their power is zero. The SINR is −32,768 when
 Table
 -----
 
-An entry holds a valid bit, the key, the two MSBs of the fine timing of its last SSB, and the three averages with their count. The key is the N_ID and one of two forms:
+An entry holds a valid bit, the key, the epoch of its last SSB (below), and the three averages with their count. The key is the N_ID, the numerology of the job (its ``scs`` code and ``dec_stages``) and one of two forms:
 
 - The full SSB index, in tracking candidates (``ssb_index_known``: the candidate's ``ssb_index``) and in search jobs with L_max of 4 (i_SSB mod 4) or 8 (i_SSB).
 - The three LSBs of the index together with the timing phase, in search jobs with L_max of 64, where the DMRS gives only those LSBs. With s = 8 + μ + ``period_code`` and P = 75 × 2^s the burst period in SSB-rate samples (μ is 0, 1, 3 and 4 for 15, 30, 120 and 240 kHz, so P is the period of 5 × 2^``period_code`` ms), the phase of the fine timing t is t mod P, computed as ((t >> s) mod 75) × 2^s + (t mod 2^s). The mod 75 uses a multiplication by 28,633,116 = ⌈2^31 / 75⌉, a shift by 31 and one correcting subtraction, exact for every t.
 
-An SSB matches an entry when both are valid with the same N_ID, the same key form and the same index, and for the phase form when its phase lies within 64 SSB-rate samples of the entry's phase. Beams of one cell are at least one SSB apart, far more than the tolerance, and the phase of one beam moves only by the timing estimate's jitter from burst to burst. The lowest matching entry is used.
+An SSB matches an entry when the entry is valid and not too old (below), with the same N_ID, numerology, key form and index, and for the phase form when the SSB's phase lies within 64 SSB-rate samples of the entry's phase. The fine timing counts SSB-rate samples, whose relation to the timebase changes with D, so an entry of another ``dec_stages`` is never matched even at the same subcarrier spacing. Beams of one cell are at least one SSB apart, far more than the tolerance, and the phase of one beam moves only by the timing estimate's jitter from burst to burst. The lowest matching entry is used.
 
-Because 2^32 is not a multiple of P, the phase of a timing jumps by W = 2^32 mod P where the index wraps. The SSB's phase p is therefore first moved to the entry's side of the wrap, using the two MSBs of both timings:
+An entry ages by the timebase, so that it is never matched across a wrap of the 32-bit index that the phase rule below cannot see. With t = timebase >> D taken when the SSB is accepted and d the fine timing n minus t modulo 2^32, read as a signed number, the extended timing of the SSB is N = t + d modulo 2^48. This is the extension that the result DMA applies for TIMING, so N = ((TIMING + G(D)) mod 2^48) >> D for the SSB's record. The epoch of the SSB is N >> 28, 20 bits, and an entry keeps the epoch of its last SSB. The entry is too old when its epoch differs from the SSB's by more than one, modulo 2^20. An entry whose last SSB lies less than 2^28 SSB-rate samples before the SSB is therefore always eligible, and one whose last SSB lies 2^29 or more before it (and less than 2^48 − 2^29) never is. In between, the result depends on the epoch boundaries. An entry that is too old stays in the table until the allocation pointer reaches it.
+
+Because 2^32 is not a multiple of P, the phase of a timing jumps by W = 2^32 mod P where the index wraps. The SSB's phase p is therefore first moved to the entry's side of the wrap, using the two MSBs of both timings (bits 3 and 2 of the entry's epoch):
 
 - (p + W) mod P when the entry's MSBs are 3 and the SSB's are 0, so the index wrapped after the entry's last SSB,
 - (p − W) mod P when the entry's MSBs are 0 and the SSB's are 3, so the SSB comes before a wrap that the entry's last SSB followed,
 - p otherwise.
 
-The SSB matches when min(d, P − d) ≤ 64, with d the absolute difference of the moved phase and the entry's phase. W is 2^s × (2^(32 − s) mod 75). While the two timings are less than 2^30 SSB-rate samples apart (17 s at 240 kHz, 35 s at 120 kHz), the match is exactly that of (t − t_e) mod P for the SSB's timing t and the entry's last timing t_e counted without the wrap. An entry last updated longer ago than that can be judged on a phase that is off by W, so the SSB starts a new entry or, by a chance of about 129 in P, matches a wrong one.
+The SSB matches when min(d, P − d) ≤ 64, with d the absolute difference of the moved phase and the entry's phase. W is 2^s × (2^(32 − s) mod 75). The age rule keeps an eligible entry's last timing less than 2^29 SSB-rate samples from the SSB's, so the match is exactly that of (N − N_e) mod P for the SSB's extended timing N and the entry's last one N_e.
 
-With c the count of the matched entry, each average A of RSRP, RSSI and SINR becomes A + ((x − A) >> k) for the instant value x, with k = 1 for c = 1, 2 for c of 2 or 3, and 3 from 4 on, and the count becomes min(c + 1, 255). The average thus takes the mean of the first two SSBs and then settles to a step of 1/8. Without a match the instant values and a count of 1 go into the entry at the allocation pointer, which then advances modulo 64, so the entry allocated longest ago is replaced once the table is full. The output carries the new averages and count.
+With c the count of the matched entry, each average A of RSRP, RSSI and SINR becomes A + ((x − A) >> k) for the instant value x, with k = 1 for c = 1, 2 for c of 2 or 3, and 3 from 4 on, and the count becomes min(c + 1, 255). The average thus takes the mean of the first two SSBs and then settles to a step of 1/8. Without a match the instant values, the key, the epoch and a count of 1 go into the entry at the allocation pointer, which then advances modulo 64, so the entry allocated longest ago is replaced once the table is full. The output carries the new averages and count.
 
 The table is written in the cycle in which the output is taken, so an SSB killed before that leaves the table unchanged. The table is kept across jobs and cleared only by reset.
 
-The comparison with an entry's phase is an interval test. The moved phase for each of the three cases and the bounds 64 below and above it modulo P are formed in the key steps, so that the 64 entries need only a choice of bounds by their MSBs and two 24-bit compares each.
+The comparison with an entry's phase is an interval test. The moved phase for each of the three cases and the bounds 64 below and above it modulo P are formed in the key steps, so that the 64 entries need only a choice of bounds by their MSBs and two 24-bit compares each. The extended timing is formed in the same steps, and each entry compares its epoch for equality with the SSB's epoch and its two neighbours.
 
 Kill
 ~~~~
@@ -108,7 +114,7 @@ The bit-accurate model should offer a class ``MeasTable(antennas)`` with the met
 
 ``update(ssb, job, commit) -> (rsrp, rssi, sinr, count)``
 
-where ``ssb`` holds the ints ``nid``, ``issb``, ``fine_timing``, ``index_known``, ``ssb_index``, ``signal_power``, ``noise_power``, ``power_exp``, ``re_exp``, ``rssi_energy`` and ``rssi_exp``, ``job`` holds ``lmax`` (4, 8 or 64), ``scs_code`` (0, 1, 3 or 4) and ``period_code``, and ``commit`` is false for an SSB that is killed, which leaves the table unchanged. A function ``db(x, e) -> int`` serves the logarithm alone.
+where ``ssb`` holds the ints ``nid``, ``issb``, ``fine_timing``, ``extended_timing`` (N), ``index_known``, ``ssb_index``, ``signal_power``, ``noise_power``, ``power_exp``, ``re_exp``, ``rssi_energy`` and ``rssi_exp``, ``job`` holds ``lmax`` (4, 8 or 64), ``scs_code`` (0, 1, 3 or 4), ``period_code`` and ``dec_stages``, and ``commit`` is false for an SSB that is killed, which leaves the table unchanged. A function ``db(x, e) -> int`` serves the logarithm alone.
 
 Verification
 ------------

@@ -5,7 +5,7 @@ The capture ring keeps the last 4,096 SSB-rate samples per antenna, 16 blocks of
 
 Each antenna has two ``ff_ram_1p`` banks of 256 words by 160 bits, one for the even and one for the odd 8-sample words. Ring word w (the SSB-rate indices 8w to 8w + 7) is held in bank w mod 2 at address (w >> 1) mod 256. Sample i of a word occupies bits 20i + 19 to 20i as ``ff_iq10_t``. Because two consecutive words are always in different banks, an unaligned read of 8 samples takes one word from each bank in the same cycle. Writes are gathered 8 samples at a time and have priority over reads.
 
-A slot table in flops holds, for each of the 16 block slots, the absolute number of the block it holds (index >> 8, 24 bits), the block exponent, a bad flag and a valid flag. Every check against a block compares with this stored number, never with a number derived from the write index, so the ring stays correct after the ingress was stopped for any number of blocks.
+A slot table in flops holds, for each of the 16 block slots, the absolute number of the block it holds (index >> 8, 24 bits), the block exponent, a bad flag and a valid flag. Every check against a block compares with this stored number, never with a number derived from the write index. A valid slot always holds one of the 16 blocks up to the last received one, because a gap empties the slots of the blocks it skips and a restart empties them all, so a stored number is never taken for the block 2^24 blocks later.
 
 Besides the write index, the ring keeps the received index, one past the last sample that has been entered in the slot table. The samples between the two lie in the word being gathered.
 
@@ -36,6 +36,10 @@ Ports
      - in
      - ``ff_ssb_sample_t``
      - index, exponent, bad flag and one sample per antenna
+   * - ``timebase_i``
+     - in
+     - ``ff_time_t``
+     - the timebase of the stream interface, in input samples
    * - ``win_open_valid_i``
      - in
      - pulse
@@ -102,7 +106,9 @@ Writing
 
 A sample is registered on entry. The block of a sample is taken over (claimed) when the first received sample of that block arrives, which happens at least 7 samples before the first word of the block is written. At that point the slot's stored block number, exponent, valid flag and bad flag are replaced, and every open window that covers the block previously stored in the slot is dropped. The block about to be overwritten is therefore found from eight parallel range compares against its stored number.
 
-A sample whose index lies 4,096 samples (the ring length) or more after the expected index, or behind it, restarts the ring, and so does the first sample after reset. A restart clears the valid flag of every slot before the sample claims its own, drops every held window and every open window that starts before the sample, and keeps the windows that start at or after it. A stop of more than 2^31 samples reads as a step back, which is why a step back also restarts the ring. Because the slot table is emptied, a stored block number is never mistaken for a block 2^24 blocks later after a restart. A slot that gaps skip keeps its old block number, which could be mistaken only if gaps skipped that slot in 2^20 laps of the ring in a row.
+A sample whose index lies 4,096 samples (the ring length) or more after the expected index, or behind it, restarts the ring, and so do the first sample after reset and the first sample after a long stop (see Stops). A restart clears the valid flag of every slot before the sample claims its own, drops every held window and every open window that starts before the sample, and keeps the windows that start at or after it.
+
+A gap is a sample that is not the expected one and does not restart the ring. It takes over every block that it skips, which are the blocks after the last received block and before the block of the new sample, as the writer would have done on its way. The slot of each skipped block b is emptied, and every open window that covers block b − 16 is dropped. A gap skips at most 15 blocks, so the slots are found by 16 parallel compares of slot offsets and the windows by one range compare each.
 
 The samples of a word are gathered in a register and written to the bank when the sample in position 7 arrives. ``write_index_o`` then becomes the index after that word. A word that is not completed, because the ingress stopped or skipped samples, is never written. The sequencer must therefore keep the ingress running until the word that contains a window's last sample is complete. A window completes at most 4 cycles after the sample that completes its last word. A gap or a restart moves ``write_index_o`` to the start of the word of the new sample, so it never trails the received index by more than a word, and the samples it passes over lie in blocks that are bad, skipped or emptied by the restart.
 
@@ -120,21 +126,29 @@ A window is opened with its slot, first and last index, and the ring answers one
 The window is stale, and is not opened, when:
 
 - its first block lies at or below the last received block and its slot does not hold it (it was overwritten, or skipped by a gap or a restart),
-- the block being taken over in the cycle of the request is one that the window covers, or
+- a block that the window covers is taken over in the cycle of the request, by its claim or by a gap that skips the block 16 after it, or
 - a restart happens in the cycle of the request and the window starts before the restarting sample.
 
 A window may span at most 16 blocks, and the sequencer's windows span at most 6. A window opened ahead of the received index holds nothing until its own samples arrive, so a window opened a period ahead is never dropped by the blocks written before it.
 
-An open window is marked bad when it is opened over a block that is already bad or over a block at or below the last received block that is not stored, or when later a bad sample arrives in a block it covers or a gap in the received indices meets its range. A window completes when ``write_index_o`` has passed its last index, except in the cycle of a restart. At that moment ``win_complete_o`` pulses if the window is not bad, and ``win_drop_o`` pulses otherwise. A dropped window is closed by the ring. A completed window stays open (held) until it is released or closed, and an overwrite of any block it covers drops it with a ``win_drop_o`` pulse, so a drop can follow a completion but not the other way round. A kill cancels the reads of its slot at once, and a close, release or drop cancels them from the next cycle. A kill does not close the window.
+An open window is marked bad when it is opened over a block that is already bad or over a block at or below the last received block that is not stored, or when later a bad sample arrives in a block it covers or a gap in the received indices meets its range. A window completes when ``write_index_o`` has passed its last index, except in the cycle of a restart or an expiry. At that moment ``win_complete_o`` pulses if the window is not bad, and ``win_drop_o`` pulses otherwise. A dropped window is closed by the ring. A completed window stays open (held) until it is released or closed, and an overwrite of any block it covers drops it with a ``win_drop_o`` pulse, so a drop can follow a completion but not the other way round. A kill cancels the reads of its slot at once, and a close, release or drop cancels them from the next cycle. A kill does not close the window.
 
 When events meet in one cycle, a drop wins over a completion, and an open in the cycle in which one of the window's blocks is taken over is stale. A slot may be opened only while its window is closed, and not in the cycle in which it is closed or released.
+
+Stops
+~~~~~
+
+The received index stands still while the ingress is stopped, but the timebase (``timebase_i``) runs on, and the ring uses it to tell a long stop from a short one. It keeps the timebase value T of the last cycle in which a sample was presented on ``sample_valid_i`` or in which the ring expired. A cycle in which the timebase has reached T + 2^30 (modulo 2^48) ends a long stop:
+
+- A sample presented in such a cycle restarts the ring.
+- If no sample was presented in the two cycles before, the ring expires. It empties the slot table, drops every open window with a ``win_drop_o`` pulse, sets T to the timebase and returns to its state after reset, so the next sample restarts it and no window is answered stale or completes until then. An open in the cycle of the expiry is judged as after it. ``write_index_o`` keeps its value until the next sample.
+
+The bound of 2^30 input samples is 2^(30 − D) SSB-rate samples. A shorter stop keeps the ring's contents, and the compares below stay exact across it. A stop of a multiple of 2^32 SSB-rate samples is therefore never taken for a continuous stream, and a window opened during a long stop waits for the new samples. A window opened during the stop is itself dropped at the next expiry, 2^30 input samples later, if no sample has arrived by then. The ring measures the stop at its own input, which trails the input samples by the ingress latency of less than 2^12 input samples, so a test should keep its stops at least that far from the bound.
 
 Index wrap
 ~~~~~~~~~~
 
-The 32-bit SSB-rate index wraps after about 70 seconds at 240 kHz and 19 minutes at 15 kHz, and the 24-bit block number wraps with it. Every order of two indices is taken from the sign of their 32-bit difference, every order of two block numbers from the sign of their 24-bit difference, and every test of whether a window covers a block from the block's offset to the window's first block modulo 2^24. The ring therefore behaves the same across a wrap, provided that every window is opened less than 2^31 samples from the received index. Stored block numbers are compared only for equality.
-
-The received index does not advance while the ingress is stopped. After a stop of more than 2^31 samples, a window opened before the ingress delivers its first sample lies at a random distance from the received index, and in about half the cases it reads as lying behind the stream and is answered stale although it lies ahead. A stop of a whole multiple of 2^32 samples, to within a ring length, looks like no stop at all.
+The 32-bit SSB-rate index wraps after about 70 seconds at 240 kHz and 19 minutes at 15 kHz, and the 24-bit block number wraps with it. Every order of two indices is taken from the sign of their 32-bit difference, every order of two block numbers from the sign of their 24-bit difference, and every test of whether a window covers a block from the block's offset to the window's first block modulo 2^24. Stored block numbers are compared only for equality. The ring therefore behaves the same across a wrap, provided that every window is opened within 2^30 SSB-rate samples of the current SSB-rate index (timebase >> D). Because a long stop expires the ring, the received index then lies less than 2^31 samples from every window it is compared with.
 
 Reads
 -----
@@ -146,7 +160,7 @@ The read engine serves one request at a time. It accepts a request only when it 
 Assertions
 ----------
 
-The ring checks that a window is opened only on a free slot and spans less than 16 blocks, that no window completes and is dropped in the same cycle, that a release names an open window, that the exponent does not change within a block, that no sample index steps back by less than a ring length, that no read is issued in a write cycle or reaches past the write index, and that a stalled read beat is held.
+The ring checks that a valid slot holds one of the 16 blocks up to the last received one, that a window is opened only on a free slot and spans less than 16 blocks, that no window completes and is dropped in the same cycle, that a release names an open window, that the exponent does not change within a block, that no sample index steps back by less than a ring length, that no read is issued in a write cycle or reaches past the write index, and that a stalled read beat is held.
 
 Verification
 ------------
