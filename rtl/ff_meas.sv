@@ -6,6 +6,7 @@ module ff_meas #(
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  ff_pkg::ff_job_par_t   job_i,
+    input  ff_pkg::ff_time_t      timebase_i,
     input  logic                  in_valid_i,
     output logic                  in_ready_o,
     input  dmrs_res_t             in_i,
@@ -28,8 +29,12 @@ module ff_meas #(
   localparam int unsigned PeriodBaseShift = 8;
   localparam int unsigned BarrettMult = 28633116;
   localparam int unsigned BarrettShift = 31;
-  localparam int unsigned TimingW = 32;
+  localparam int unsigned TimingW = ff_pkg::SampleIndexW;
+  localparam int unsigned HighW = ff_pkg::TimebaseW - TimingW;
+  localparam int unsigned EpochShift = 28;
+  localparam int unsigned EpochW = ff_pkg::TimebaseW - EpochShift;
   localparam int unsigned QuadrantW = 2;
+  localparam int unsigned QuadrantLsb = TimingW - EpochShift - QuadrantW;
   localparam int unsigned NumCenters = 3;
   localparam logic [2:0] KeyPhaseStep = 3'd2;
   localparam logic [2:0] KeyLastStep = 3'd6;
@@ -53,6 +58,13 @@ module ff_meas #(
 
   typedef logic signed [MeasW-1:0] meas_t;
   typedef logic [PhaseW-1:0] phase_t;
+  typedef logic [EpochW-1:0] epoch_t;
+
+  // the timing's relation to the timebase depends on both
+  typedef struct packed {
+    ff_pkg::ff_scs_e scs;
+    logic [2:0] dec_stages;
+  } numerology_t;
 
   // the phase an SSB is compared at, by the side of an index wrap the entry lies on
   typedef enum logic [1:0] {
@@ -231,6 +243,34 @@ module ff_meas #(
     end
   end
 
+  // timing extended by the timebase at acceptance, as the record's TIMING is
+  ff_pkg::ff_time_t reference_q;
+  logic [TimingW:0] timing_compare;
+  logic wrap_borrow_q;
+  logic wrap_sign_q;
+  epoch_t epoch_q;
+  epoch_t epoch_before_q;
+  epoch_t epoch_after_q;
+  numerology_t numerology;
+
+  assign timing_compare = {1'b0, timing} - {1'b0, reference_q[TimingW-1:0]};
+  assign numerology.scs = job_i.scs;
+  assign numerology.dec_stages = job_i.dec_stages;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      reference_q <= timebase_i >> job_i.dec_stages;
+    end
+    wrap_borrow_q <= timing_compare[TimingW];
+    wrap_sign_q <= timing_compare[TimingW-1];
+    epoch_q <= {
+      reference_q[ff_pkg::TimebaseW-1:TimingW] + HighW'(wrap_borrow_q) - HighW'(wrap_sign_q),
+      timing[TimingW-1:EpochShift]
+    };
+    epoch_before_q <= epoch_q - epoch_t'(1);
+    epoch_after_q <= epoch_q + epoch_t'(1);
+  end
+
   // the phase as seen from an entry on the other side of an index wrap, then the tolerance
   // bounds around each of the three centers
   logic [PhaseW:0] later_sum_q;
@@ -267,9 +307,10 @@ module ff_meas #(
   logic entry_valid_q[Entries];
   logic entry_phase_key_q[Entries];
   logic [9:0] entry_nid_q[Entries];
+  numerology_t entry_numerology_q[Entries];
   logic [5:0] entry_index_q[Entries];
   phase_t entry_phase_q[Entries];
-  logic [QuadrantW-1:0] entry_quadrant_q[Entries];
+  epoch_t entry_epoch_q[Entries];
   meas_t entry_rsrp_q[Entries];
   meas_t entry_rssi_q[Entries];
   meas_t entry_sinr_q[Entries];
@@ -285,18 +326,23 @@ module ff_meas #(
   assign quadrant = timing[TimingW-1-:QuadrantW];
 
   // the top two timing bits tell whether the index wrapped between an entry's last SSB and this
-  // one, which is exact while the two are less than 2^30 samples apart
+  // one, which is exact because an entry of a neighbouring epoch is less than 2^29 samples away
   for (genvar e = 0; e < Entries; e++) begin : g_compare
+    logic [QuadrantW-1:0] entry_quadrant;
     center_e center;
     phase_t low;
     phase_t high;
     logic near;
+    logic recent;
+    logic same_key;
+
+    assign entry_quadrant = entry_epoch_q[e][QuadrantLsb+:QuadrantW];
 
     always_comb begin
       center = CenterSame;
-      if (entry_quadrant_q[e] == '1 && quadrant == '0) begin
+      if (entry_quadrant == '1 && quadrant == '0) begin
         center = CenterEarlier;
-      end else if (entry_quadrant_q[e] == '0 && quadrant == '1) begin
+      end else if (entry_quadrant == '0 && quadrant == '1) begin
         center = CenterLater;
       end
     end
@@ -305,9 +351,11 @@ module ff_meas #(
     assign high = high_q[center];
     assign near = around_q[center] ? (entry_phase_q[e] >= low || entry_phase_q[e] <= high)
         : (entry_phase_q[e] >= low && entry_phase_q[e] <= high);
-    assign hit[e] = entry_valid_q[e] && entry_nid_q[e] == cand_q.sss.nid
-        && entry_phase_key_q[e] == phase_key && entry_index_q[e] == key_index
-        && (!phase_key || near);
+    assign recent = entry_epoch_q[e] == epoch_q || entry_epoch_q[e] == epoch_before_q ||
+        entry_epoch_q[e] == epoch_after_q;
+    assign same_key = entry_nid_q[e] == cand_q.sss.nid && entry_numerology_q[e] == numerology &&
+        entry_phase_key_q[e] == phase_key && entry_index_q[e] == key_index;
+    assign hit[e] = entry_valid_q[e] && recent && same_key && (!phase_key || near);
   end
 
   always_comb begin
@@ -365,15 +413,16 @@ module ff_meas #(
 
   always_ff @(posedge clk_i) begin
     if (out_valid_q && out_ready_i && !kill_cand) begin
-      entry_phase_key_q[target_q] <= phase_key;
-      entry_nid_q[target_q]       <= cand_q.sss.nid;
-      entry_index_q[target_q]     <= key_index;
-      entry_phase_q[target_q]     <= phase_q;
-      entry_quadrant_q[target_q]  <= quadrant;
-      entry_rsrp_q[target_q]      <= meas_q.rsrp;
-      entry_rssi_q[target_q]      <= meas_q.rssi;
-      entry_sinr_q[target_q]      <= meas_q.sinr;
-      entry_count_q[target_q]     <= meas_q.count;
+      entry_phase_key_q[target_q]  <= phase_key;
+      entry_nid_q[target_q]        <= cand_q.sss.nid;
+      entry_numerology_q[target_q] <= numerology;
+      entry_index_q[target_q]      <= key_index;
+      entry_phase_q[target_q]      <= phase_q;
+      entry_epoch_q[target_q]      <= epoch_q;
+      entry_rsrp_q[target_q]       <= meas_q.rsrp;
+      entry_rssi_q[target_q]       <= meas_q.rssi;
+      entry_sinr_q[target_q]       <= meas_q.sinr;
+      entry_count_q[target_q]      <= meas_q.count;
     end
   end
 
@@ -455,20 +504,25 @@ module ff_meas #(
   end
 
   // assertions
-  a_out_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      out_valid_q && !out_ready_i && !kill_cand
-  ) || (out_valid_q && out_o == $past(
+  // icarus parses no implication and checks no concurrent assertion, so its builds leave them out
+`ifndef __ICARUS__
+  logic out_stall;
+
+  assign out_stall = out_valid_q && !out_ready_i && !kill_cand;
+
+  a_out_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stall |=> out_valid_q && $stable(
       out_o
-  )))
+  ))
   else $error("measurement output changed before it was taken");
 
   a_phase_in_period :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StMatch || phase_q < period)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StMatch |-> phase_q < period)
   else $error("timing phase outside the burst period");
 
   a_ready_only_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !in_ready_o || state_q == StIdle)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o |-> state_q == StIdle)
   else $error("input ready while an SSB is held");
+`endif
 
 endmodule

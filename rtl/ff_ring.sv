@@ -9,6 +9,7 @@ module ff_ring #(
     // samples from the ingress
     input  logic                           sample_valid_i,
     input  ff_pkg::ff_ssb_sample_t         sample_i,
+    input  ff_pkg::ff_time_t               timebase_i,
     // windows
     input  logic                           win_open_valid_i,
     input  ff_pkg::ff_win_open_t           win_open_i,
@@ -39,10 +40,33 @@ module ff_ring #(
   localparam int unsigned SlotW = ff_pkg::RingBlocksW;
   localparam int unsigned WordIndexW = ff_pkg::SampleIndexW - 3;
   localparam int unsigned RingSamplesW = ff_pkg::BlockLenW + ff_pkg::RingBlocksW;
+  localparam ff_pkg::ff_time_t StopLimit = ff_pkg::ff_time_t'(1) << 30;
+
+  // long stops, by the timebase
+  // the difference is taken live rather than registered, because the ring's clock may have been
+  // gated through the whole stop and the first open or sample after it must already see it
+  ff_pkg::ff_time_t last_time_q;
+  ff_pkg::ff_time_t stopped_for;
+  logic long_stop;
+  logic expire;
 
   // input register
   logic in_valid_q;
   ff_pkg::ff_ssb_sample_t in_q;
+  logic in_long_stop_q;
+  logic ev_valid_q;
+
+  assign stopped_for = timebase_i - last_time_q;
+  assign long_stop   = stopped_for >= StopLimit;
+  assign expire      = long_stop && !in_valid_q && !ev_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_time_q <= '0;
+    end else if (sample_valid_i || expire) begin
+      last_time_q <= timebase_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -54,7 +78,8 @@ module ff_ring #(
 
   always_ff @(posedge clk_i) begin
     if (sample_valid_i) begin
-      in_q <= sample_i;
+      in_q           <= sample_i;
+      in_long_stop_q <= long_stop;
     end
   end
 
@@ -77,19 +102,30 @@ module ff_ring #(
   logic gap;
   logic restart;
   logic claim;
+  ff_block_t block_step;
+  ff_block_count_t skip_count;
   logic [WordIndexW-1:0] in_word;
   logic [2:0] in_lane;
 
-  assign in_block  = block_of(in_q.index);
-  assign in_slot   = in_block[SlotW-1:0];
-  assign jump      = in_q.index - expected_q;
-  assign step_back = expected_q - in_q.index;
-  assign far       = jump[ff_pkg::SampleIndexW-1:RingSamplesW] != '0;
-  assign gap       = have_prev_q && !far && jump != '0;
-  assign restart   = !have_prev_q || far;
-  assign claim     = restart || in_block != current_block_q;
-  assign in_word   = in_q.index[ff_pkg::SampleIndexW-1:3];
-  assign in_lane   = in_q.index[2:0];
+  assign in_block   = block_of(in_q.index);
+  assign in_slot    = in_block[SlotW-1:0];
+  assign jump       = in_q.index - expected_q;
+  assign step_back  = expected_q - in_q.index;
+  assign far        = jump[ff_pkg::SampleIndexW-1:RingSamplesW] != '0;
+  assign gap        = !restart && jump != '0;
+  assign restart    = !have_prev_q || far || in_long_stop_q;
+  assign claim      = restart || in_block != current_block_q;
+  assign block_step = in_block - current_block_q;
+  assign in_word    = in_q.index[ff_pkg::SampleIndexW-1:3];
+  assign in_lane    = in_q.index[2:0];
+
+  // blocks that a gap skips, which lie strictly between the last received block and the new one
+  always_comb begin
+    skip_count = '0;
+    if (gap && block_step > ff_block_t'(1)) begin
+      skip_count = ff_block_count_t'(block_step - ff_block_t'(1));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,6 +136,8 @@ module ff_ring #(
       have_prev_q     <= 1'b1;
       expected_q      <= in_q.index + 1'b1;
       current_block_q <= in_block;
+    end else if (expire) begin
+      have_prev_q <= 1'b0;
     end
   end
 
@@ -121,7 +159,6 @@ module ff_ring #(
   end
 
   // events, applied one cycle after the sample
-  logic ev_valid_q;
   logic ev_claim_q;
   logic ev_old_valid_q;
   ff_block_t ev_old_block_q;
@@ -130,6 +167,7 @@ module ff_ring #(
   logic ev_tail_bad_q;
   ff_block_t ev_tail_block_q;
   logic ev_gap_q;
+  ff_block_count_t ev_skip_count_q;
   logic ev_restart_q;
   ff_pkg::ff_sidx_t ev_gap_first_q;
   ff_pkg::ff_sidx_t ev_index_q;
@@ -158,6 +196,7 @@ module ff_ring #(
       ev_tail_bad_q   <= gap && expected_q[ff_pkg::BlockLenW-1:0] != '0;
       ev_tail_block_q <= current_block_q;
       ev_gap_q        <= gap;
+      ev_skip_count_q <= skip_count;
       ev_restart_q    <= restart;
       ev_gap_first_q  <= expected_q;
       ev_index_q      <= in_q.index;
@@ -170,9 +209,17 @@ module ff_ring #(
   // slot table updates
   logic [SlotW-1:0] ev_slot;
   logic [SlotW-1:0] ev_tail_slot;
+  logic [ff_pkg::RingBlocks-1:0] skipped;
 
   assign ev_slot      = ev_block_q[SlotW-1:0];
   assign ev_tail_slot = ev_tail_block_q[SlotW-1:0];
+
+  for (genvar s = 0; s < ff_pkg::RingBlocks; s++) begin : g_skip
+    logic [SlotW-1:0] offset;
+
+    assign offset = SlotW'(s) - ev_tail_slot - SlotW'(1);
+    assign skipped[s] = ff_block_count_t'(offset) < ev_skip_count_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,9 +227,13 @@ module ff_ring #(
       slot_bad_q   <= '0;
       slot_block_q <= '0;
       slot_exp_q   <= '0;
+    end else if (expire) begin
+      slot_valid_q <= '0;
     end else if (ev_valid_q) begin
       if (ev_restart_q) begin
         slot_valid_q <= '0;
+      end else begin
+        slot_valid_q <= slot_valid_q & ~skipped;
       end
       if (ev_tail_bad_q) begin
         slot_bad_q[ev_tail_slot] <= 1'b1;
@@ -210,6 +261,8 @@ module ff_ring #(
       received_q       <= 1'b0;
       received_index_q <= '0;
       write_index_q    <= '0;
+    end else if (expire) begin
+      received_q <= 1'b0;
     end else if (ev_valid_q) begin
       received_q       <= 1'b1;
       received_index_q <= ev_index_q + 1'b1;
@@ -239,7 +292,9 @@ module ff_ring #(
       .ev_tail_bad_i   (ev_tail_bad_q),
       .ev_tail_block_i (ev_tail_block_q),
       .ev_gap_i        (ev_gap_q),
+      .ev_skip_count_i (ev_skip_count_q),
       .ev_restart_i    (ev_restart_q),
+      .expire_i        (expire),
       .ev_gap_first_i  (ev_gap_first_q),
       .ev_index_i      (ev_index_q),
       .received_i      (received_q),
@@ -356,6 +411,21 @@ module ff_ring #(
       !(in_valid_q && have_prev_q && step_back != '0) ||
       step_back[ff_pkg::SampleIndexW-1:RingSamplesW] != '0)
   else $error("sample index went backwards");
+
+  ff_block_t received_block;
+
+  assign received_block = block_of(received_index_q - 1'b1);
+
+  for (genvar s = 0; s < ff_pkg::RingBlocks; s++) begin : g_recent
+    ff_block_t age;
+
+    assign age = received_block - slot_block_q[s];
+
+    a_slot_recent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(received_q && slot_valid_q[s]) || age < ff_block_t'(ff_pkg::RingBlocks))
+    else $error("slot holds a block from an earlier lap");
+  end
 
   a_held_is_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (held_mask & ~open_mask) == '0)

@@ -7,6 +7,7 @@ package ff_ring_pkg;
   localparam int unsigned WordW = ff_pkg::WordSamples * LaneW;
 
   typedef logic [BlockW-1:0] ff_block_t;
+  typedef logic [ff_pkg::RingBlocksW:0] ff_block_count_t;
   typedef logic [WordW-1:0] ff_ring_word_t;
 
   function automatic ff_block_t block_of(ff_pkg::ff_sidx_t index);

@@ -1,44 +1,46 @@
 module ff_ring_windows #(
     parameter int unsigned NumWin = ff_pkg::NumSlots
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
     // writer events of this cycle
-    input  logic                                            ev_valid_i,
-    input  logic                                            ev_claim_i,
-    input  logic                                            ev_old_valid_i,
-    input  ff_ring_pkg::ff_block_t                          ev_old_block_i,
-    input  logic                                            ev_bad_i,
-    input  ff_ring_pkg::ff_block_t                          ev_block_i,
-    input  logic                                            ev_tail_bad_i,
-    input  ff_ring_pkg::ff_block_t                          ev_tail_block_i,
-    input  logic                                            ev_gap_i,
-    input  logic                                            ev_restart_i,
-    input  ff_pkg::ff_sidx_t                                ev_gap_first_i,
-    input  ff_pkg::ff_sidx_t                                ev_index_i,
+    input  logic                                                  ev_valid_i,
+    input  logic                                                  ev_claim_i,
+    input  logic                                                  ev_old_valid_i,
+    input  ff_ring_pkg::ff_block_t                                ev_old_block_i,
+    input  logic                                                  ev_bad_i,
+    input  ff_ring_pkg::ff_block_t                                ev_block_i,
+    input  logic                                                  ev_tail_bad_i,
+    input  ff_ring_pkg::ff_block_t                                ev_tail_block_i,
+    input  logic                                                  ev_gap_i,
+    input  ff_ring_pkg::ff_block_count_t                          ev_skip_count_i,
+    input  logic                                                  ev_restart_i,
+    input  logic                                                  expire_i,
+    input  ff_pkg::ff_sidx_t                                      ev_gap_first_i,
+    input  ff_pkg::ff_sidx_t                                      ev_index_i,
     // received and written part of the ring
-    input  logic                                            received_i,
-    input  ff_pkg::ff_sidx_t                                received_index_i,
-    input  ff_pkg::ff_sidx_t                                write_index_i,
-    input  ff_ring_pkg::ff_block_t [ff_pkg::RingBlocks-1:0] slot_block_i,
-    input  logic                   [ff_pkg::RingBlocks-1:0] slot_valid_i,
-    input  logic                   [ff_pkg::RingBlocks-1:0] slot_bad_i,
+    input  logic                                                  received_i,
+    input  ff_pkg::ff_sidx_t                                      received_index_i,
+    input  ff_pkg::ff_sidx_t                                      write_index_i,
+    input  ff_ring_pkg::ff_block_t       [ff_pkg::RingBlocks-1:0] slot_block_i,
+    input  logic                         [ff_pkg::RingBlocks-1:0] slot_valid_i,
+    input  logic                         [ff_pkg::RingBlocks-1:0] slot_bad_i,
     // requests
-    input  logic                                            open_valid_i,
-    input  ff_pkg::ff_win_open_t                            open_i,
-    input  logic                                            close_valid_i,
-    input  ff_pkg::ff_slot_t                                close_slot_i,
-    input  logic                                            release_valid_i,
-    input  ff_pkg::ff_slot_t                                release_slot_i,
+    input  logic                                                  open_valid_i,
+    input  ff_pkg::ff_win_open_t                                  open_i,
+    input  logic                                                  close_valid_i,
+    input  ff_pkg::ff_slot_t                                      close_slot_i,
+    input  logic                                                  release_valid_i,
+    input  ff_pkg::ff_slot_t                                      release_slot_i,
     // results
-    output logic                                            open_ok_o,
-    output logic                                            open_stale_o,
-    output ff_pkg::ff_slot_mask_t                           complete_o,
-    output ff_pkg::ff_slot_mask_t                           drop_o,
-    output ff_pkg::ff_slot_mask_t                           end_now_o,
-    output ff_pkg::ff_slot_mask_t                           open_o,
-    output ff_pkg::ff_slot_mask_t                           held_o,
-    output logic                                            pending_o
+    output logic                                                  open_ok_o,
+    output logic                                                  open_stale_o,
+    output ff_pkg::ff_slot_mask_t                                 complete_o,
+    output ff_pkg::ff_slot_mask_t                                 drop_o,
+    output ff_pkg::ff_slot_mask_t                                 end_now_o,
+    output ff_pkg::ff_slot_mask_t                                 open_o,
+    output ff_pkg::ff_slot_mask_t                                 held_o,
+    output logic                                                  pending_o
 );
 
   import ff_ring_pkg::*;
@@ -50,6 +52,16 @@ module ff_ring_windows #(
     ff_block_t offset;
     offset = block - first_block;
     return offset <= ff_block_t'(span);
+  endfunction
+
+  // the window's blocks meet the count blocks from range_first on
+  function automatic logic meets_blocks(ff_block_t first_block, logic [SpanW-1:0] span,
+                                        ff_block_t range_first, ff_block_count_t count);
+    ff_block_t range_offset;
+    ff_block_t window_offset;
+    range_offset  = range_first - first_block;
+    window_offset = first_block - range_first;
+    return count != '0 && (range_offset <= ff_block_t'(span) || window_offset < ff_block_t'(count));
   endfunction
 
   // [first, last] meets [gap_first, gap_end)
@@ -86,6 +98,9 @@ module ff_ring_windows #(
   logic [ff_pkg::RingBlocks-1:0] slot_covered;
   logic [CountW-1:0] present;
   logic restart_now;
+  logic forget_now;
+  ff_block_t overtaken_first;
+  logic overtaken_now;
   logic open_stale;
   logic open_bad;
   logic [SpanW-1:0] first_slot;
@@ -97,7 +112,8 @@ module ff_ring_windows #(
   assign received_block  = block_of(received_index_i - ff_pkg::ff_sidx_t'(1));
   assign received_span   = received_block - new_first_block;
   assign restart_now     = ev_valid_i && ev_restart_i;
-  assign first_received  = received_i && !restart_now && !received_span[BlockW-1];
+  assign forget_now      = restart_now || expire_i;
+  assign first_received  = received_i && !forget_now && !received_span[BlockW-1];
   assign last_received   = first_received && received_span >= new_span_full;
   assign checked_span    = last_received ? new_span : received_span[SpanW-1:0];
   assign first_slot      = new_first_block[SpanW-1:0];
@@ -112,14 +128,21 @@ module ff_ring_windows #(
     end
   end
 
+  // a gap takes over the blocks it skips, and with them the blocks a lap before, which start
+  // 15 blocks before the last received one
+  assign overtaken_first = ev_tail_block_i - ff_block_t'(ff_pkg::RingBlocks - 1);
+  assign overtaken_now = ev_valid_i && ev_gap_i;
+
   // the writer events of this cycle apply to the new window as well
   assign open_stale = (first_received && !holds_first) || (restart_now && index_before(
       open_i.first, ev_index_i
   )) || (ev_valid_i && ev_claim_i && ev_old_valid_i && covers(
       new_first_block, new_span, ev_old_block_i
+  )) || (overtaken_now && meets_blocks(
+      new_first_block, new_span, overtaken_first, ev_skip_count_i
   ));
 
-  assign open_bad = |(slot_covered & slot_bad_i) ||
+  assign open_bad = (!expire_i && |(slot_covered & slot_bad_i)) ||
       (first_received && present != CountW'(checked_span) + CountW'(1)) ||
       (ev_valid_i && ev_bad_i && covers(
       new_first_block, new_span, ev_block_i
@@ -131,6 +154,7 @@ module ff_ring_windows #(
 
   // events against the open windows
   logic [NumWin-1:0] claim_drop;
+  logic [NumWin-1:0] overtaken_drop;
   logic [NumWin-1:0] restart_drop;
   logic [NumWin-1:0] bad_mark;
   logic [NumWin-1:0] passed;
@@ -149,11 +173,15 @@ module ff_ring_windows #(
         first_block, span_q[k], ev_old_block_i
     );
 
-    // a restart empties the slot table, so every window over earlier samples goes with it, and
-    // held windows go by their state alone because a long stop can make them look ahead
-    assign restart_drop[k] = open_q[k] && restart_now && (done_q[k] || index_before(
+    assign overtaken_drop[k] = open_q[k] && overtaken_now && meets_blocks(
+        first_block, span_q[k], overtaken_first, ev_skip_count_i
+    );
+
+    // a restart or an expiry empties the slot table, so held windows go with it, and so does
+    // every window over samples before the restarting one
+    assign restart_drop[k] = open_q[k] && (expire_i || (restart_now && (done_q[k] || index_before(
         first_q[k], ev_index_i
-    ));
+    ))));
 
     assign bad_mark[k] = open_q[k] && ev_valid_i && ((ev_bad_i && covers(
         first_block, span_q[k], ev_block_i
@@ -163,12 +191,13 @@ module ff_ring_windows #(
         first_q[k], last_q[k], ev_gap_first_i, ev_index_i
     )));
 
-    assign passed[k] = open_q[k] && !done_q[k] && received_i && !restart_now && index_before(
+    assign passed[k] = open_q[k] && !done_q[k] && received_i && !forget_now && index_before(
         last_q[k], write_index_i
     );
 
-    assign complete_now[k] = passed[k] && !bad_q[k] && !bad_mark[k] && !claim_drop[k];
-    assign drop_now[k] = claim_drop[k] || restart_drop[k] ||
+    assign complete_now[k] = passed[k] && !bad_q[k] && !bad_mark[k] && !claim_drop[k] &&
+        !overtaken_drop[k];
+    assign drop_now[k] = claim_drop[k] || overtaken_drop[k] || restart_drop[k] ||
         (passed[k] && (bad_q[k] || bad_mark[k]));
     assign close_mask[k] = close_valid_i && close_slot_i == ff_pkg::ff_slot_t'(k);
     assign release_mask[k] = release_valid_i && release_slot_i == ff_pkg::ff_slot_t'(k);

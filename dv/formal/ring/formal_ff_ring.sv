@@ -4,6 +4,7 @@ module formal_ff_ring (
     input logic                           sample_valid_i,
     input ff_pkg::ff_sidx_t               sample_index_i,
     input logic                           sample_bad_i,
+    input ff_pkg::ff_time_t               timebase_i,
     input logic                           win_open_valid_i,
     input ff_pkg::ff_win_open_t           win_open_i,
     input logic                           win_close_valid_i,
@@ -69,6 +70,7 @@ module formal_ff_ring (
       .rst_ni           (rst_ni),
       .sample_valid_i   (sample_valid_i),
       .sample_i         (sample),
+      .timebase_i       (timebase_i),
       .win_open_valid_i (win_open_valid_i),
       .win_open_i       (win_open_i),
       .win_open_ok_o    (win_open_ok),
@@ -283,6 +285,7 @@ module formal_ff_ring (
   assign stored_word = {watched_block, watch_address_q[BlockWordsW-1:0]};
 
   // the harness stream against the input and event stages
+  // the timebase is free, so the ring may expire, or restart on a sample, in any cycle
   always_comb begin
     stream_matches = sample_q == dut.in_valid_q && (have_prev_q || next_index_q == '0);
     if (dut.in_valid_q) begin
@@ -291,12 +294,10 @@ module formal_ff_ring (
       if (dut.have_prev_q) begin
         stream_matches &= !index_before(dut.in_q.index, dut.expected_q) &&
             ff_sidx_t'(dut.in_q.index - dut.expected_q) < JumpMax;
-      end else begin
-        stream_matches &= dut.in_q.index < OpenReach;
       end
     end else begin
-      stream_matches &= have_prev_q == dut.have_prev_q &&
-          (!have_prev_q || next_index_q == dut.expected_q);
+      stream_matches &= (have_prev_q || !dut.have_prev_q) &&
+          (!dut.have_prev_q || next_index_q == dut.expected_q);
     end
   end
 
@@ -350,10 +351,12 @@ module formal_ff_ring (
         (!done[k] || dut.received_q));
 
     // an open window ends within a few samples after the write index passes it, and the stream
-    // stays within reach of it, so every compare of its indices keeps its meaning
+    // stays within reach of it, so every compare of its indices keeps its meaning. Before the
+    // first sample after a reset or an expiry, a window lies within reach of the next index, which
+    // the first sample may already have moved on by a jump.
     assign window_near[k] = !open[k] || (dut.received_q ?
         ff_sidx_t'(last[k] - write_index + HoldReach) < LastSpread :
-        ff_sidx_t'(first[k] + OpenReach) < ff_sidx_t'(3 * OpenReach));
+        ff_sidx_t'(first[k] - next_index_q + OpenReach + JumpMax) < ff_sidx_t'(2 * OpenReach + JumpMax));
 
     always_comb begin
       window_blocks_good[k] = 1'b1;

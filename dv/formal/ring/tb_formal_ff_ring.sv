@@ -103,6 +103,8 @@ module tb_formal_ff_ring;
 
   logic sample_valid;
   ff_sidx_t sample_index;
+  ff_time_t timebase = '0;
+  int expiries = 0;
   logic sample_bad = 1'b0;
   logic open_valid;
   ff_win_open_t open_request;
@@ -121,6 +123,7 @@ module tb_formal_ff_ring;
       .sample_valid_i   (sample_valid),
       .sample_index_i   (sample_index),
       .sample_bad_i     (sample_bad),
+      .timebase_i       (timebase),
       .win_open_valid_i (open_valid),
       .win_open_i       (open_request),
       .win_close_valid_i(close_valid),
@@ -154,6 +157,12 @@ module tb_formal_ff_ring;
   ff_ring_rd_req_t [1:0] req_q = '0;
   logic [7:0] words_pick = '0;
   ff_sidx_t offset_pick = '0;
+
+  // the timebase runs on and now and then jumps by a long stop
+  always_ff @(posedge clk) begin
+    timebase <= timebase + (($urandom_range(0, 999) == 0) ? ff_time_t'(1) << 30 : ff_time_t'(1));
+    expiries <= expiries + int'(rst_n && u_formal.dut.expire);
+  end
 
   always_ff @(posedge clk) begin
     pick <= 16'($urandom);
@@ -282,10 +291,10 @@ module tb_formal_ff_ring;
         rst_n <= 1'b1;
       end
     end
-    $display("windows: %0d completed, %0d dropped, %0d beats read, %0d opened after a gap",
-             completed, dropped, beats, gap_opens);
-    if (completed == 0 || dropped == 0 || beats == 0 || gap_opens == 0) begin
-      $display("TEST FAILED: the stimulus did not complete, drop or read windows or open after a gap");
+    $display("windows: %0d completed, %0d dropped, %0d beats read, %0d opened after a gap, %0d expiries",
+             completed, dropped, beats, gap_opens, expiries);
+    if (completed == 0 || dropped == 0 || beats == 0 || gap_opens == 0 || expiries == 0) begin
+      $display("TEST FAILED: the stimulus did not complete, drop or read windows, open after a gap or expire");
     end else begin
       $display("TEST PASSED");
     end

@@ -4,7 +4,7 @@ module tb_ff_meas;
   localparam int unsigned MaxItems = 128;
   localparam int unsigned Fields = 19;
   localparam int unsigned Watchdog = 100000;
-  localparam int unsigned WrapItems = 16;
+  localparam int unsigned HandItems = 32;
   localparam int unsigned WrapCells = 8;
   localparam int unsigned WrapNidBase = 900;
   localparam int unsigned Tolerance = 64;
@@ -13,10 +13,15 @@ module tb_ff_meas;
   localparam int unsigned WrapPeriodCode = 2;
   localparam longint WrapPeriod = 75 * (64'd1 << 13);
   localparam longint Wrap = 64'h1_0000_0000;
+  localparam longint Epoch = 64'd1 << 28;
+  localparam longint Latency = 500;
+  localparam int unsigned AgedNid = 950;
+  localparam int unsigned AgedPhaseNid = 960;
 
   logic clk;
   logic rst_n;
   ff_pkg::ff_job_par_t job;
+  ff_pkg::ff_time_t timebase;
   logic in_valid;
   logic in_ready;
   ff_pkg::ff_dmrs_res_t in_data;
@@ -34,13 +39,19 @@ module tb_ff_meas;
   int current = 0;
   logic stall;
 
-  // timings across the 32-bit wrap, unwrapped here, with counts from the matching rule
-  bit wrap_phase = 1'b0;
-  longint wrap_timing[WrapItems];
-  int wrap_nid[WrapItems];
-  int wrap_count[WrapItems];
+  // SSBs with counts derived by hand: timings across the 32-bit wrap, extended timings of every
+  // age, and other numerologies
+
+  bit hand_phase = 1'b0;
+  int hand_scs[HandItems];
+  int hand_dec_stages[HandItems];
+  bit hand_index_known[HandItems];
+  int hand_nid[HandItems];
+  longint hand_timing[HandItems];
+  int hand_count[HandItems];
+  int num_hand;
   int num_wrap;
-  logic signed [15:0] wrap_first;
+  logic signed [15:0] hand_first;
 
   ff_meas #(
       .Cfg(Cfg)
@@ -48,6 +59,7 @@ module tb_ff_meas;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .job_i      (job),
+      .timebase_i (timebase),
       .in_valid_i (in_valid),
       .in_ready_o (in_ready),
       .in_i       (in_data),
@@ -88,9 +100,19 @@ module tb_ff_meas;
     return offset <= Tolerance || WrapPeriod - offset <= Tolerance;
   endfunction
 
+  task automatic add_hand(input int scs, input int dec_stages, input bit index_known, input int nid,
+                          input longint timing, input int count);
+    hand_scs[num_hand] = scs;
+    hand_dec_stages[num_hand] = dec_stages;
+    hand_index_known[num_hand] = index_known;
+    hand_nid[num_hand] = nid;
+    hand_timing[num_hand] = timing;
+    hand_count[num_hand] = count;
+    num_hand++;
+  endtask
+
   task automatic add_wrap(input int nid, input longint timing);
-    wrap_nid[num_wrap] = nid;
-    wrap_timing[num_wrap] = timing;
+    add_hand(WrapScs, 0, 1'b0, nid, timing, 0);
     num_wrap++;
   endtask
 
@@ -103,37 +125,37 @@ module tb_ff_meas;
     end
     for (int i = 0; i < num_wrap; i++) begin
       int offset;
-      offset = wrap_nid[i] - WrapNidBase;
-      if (last_count[offset] != 0 && phase_near(wrap_timing[i], last_timing[offset])) begin
-        wrap_count[i] = last_count[offset] + 1;
+      offset = hand_nid[i] - WrapNidBase;
+      if (last_count[offset] != 0 && phase_near(hand_timing[i], last_timing[offset])) begin
+        hand_count[i] = last_count[offset] + 1;
       end else begin
-        wrap_count[i] = 1;
+        hand_count[i] = 1;
       end
-      last_timing[offset] = wrap_timing[i];
-      last_count[offset]  = wrap_count[i];
+      last_timing[offset] = hand_timing[i];
+      last_count[offset]  = hand_count[i];
     end
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && out_valid && out_ready && wrap_phase) begin
+    if (rst_n && out_valid && out_ready && hand_phase) begin
       outputs <= outputs + 1;
       if (current == 0) begin
-        wrap_first = out_data.meas.rsrp;
+        hand_first = out_data.meas.rsrp;
       end
-      if (out_data.meas.count != 8'(wrap_count[current])
-          || out_data.dmrs.sss.nid != 10'(wrap_nid[current])
-          || out_data.meas.rsrp != wrap_first) begin
+      if (out_data.meas.count != 8'(hand_count[current])
+          || out_data.dmrs.sss.nid != 10'(hand_nid[current])
+          || out_data.meas.rsrp != hand_first) begin
         fail($sformatf(
-             "wrap item: nid %0d count %0d rsrp %0d, expected %0d %0d %0d",
+             "hand item: nid %0d count %0d rsrp %0d, expected %0d %0d %0d",
              out_data.dmrs.sss.nid,
              out_data.meas.count,
              $signed(
                  out_data.meas.rsrp
              ),
-             wrap_nid[current],
-             wrap_count[current],
+             hand_nid[current],
+             hand_count[current],
              $signed(
-                 wrap_first
+                 hand_first
              )
              ));
       end
@@ -178,6 +200,7 @@ module tb_ff_meas;
     in_data = '0;
     kill = '0;
     job = '0;
+    timebase = '0;
     if (!$value$plusargs("vectors=%s", path)) begin
       $display("TEST FAILED no +vectors");
       $finish;
@@ -222,6 +245,7 @@ module tb_ff_meas;
       in_data.sss.demod.re_exp = 6'(items[i][11]);
       in_data.sss.demod.rssi_energy = 32'(items[i][12]);
       in_data.sss.demod.rssi_exp = 4'(items[i][13]);
+      timebase = ff_pkg::ff_time_t'(items[i][5]) + ff_pkg::ff_time_t'(Latency);
       in_valid = 1'b1;
       while (!in_ready) @(negedge clk);
       @(negedge clk);
@@ -240,6 +264,7 @@ module tb_ff_meas;
     end
 
     // FR2 search SSBs whose timings cross the wrap of the 32-bit index
+    num_hand = 0;
     num_wrap = 0;
     for (int burst = 0; burst < 4; burst++) begin
       add_wrap(WrapNidBase, Wrap - 2 * WrapPeriod + 1000 + burst * WrapPeriod + (burst % 2) * 3);
@@ -254,17 +279,40 @@ module tb_ff_meas;
     add_wrap(WrapNidBase + 4, Wrap - 700);
     add_wrap(WrapNidBase + 4, Wrap - 700 + WrapPeriod + Tolerance + 1);
     wrap_expectations();
-    wrap_phase = 1'b1;
-    for (int i = 0; i < num_wrap; i++) begin
+
+    // a tracked beam is kept apart by subcarrier spacing and by decimation
+    add_hand(WrapScs, 0, 1'b1, AgedNid, 32 * Epoch + 5000, 1);
+    add_hand(WrapScs, 0, 1'b1, AgedNid, 32 * Epoch + 5000 + WrapPeriod, 2);
+    add_hand(4, 0, 1'b1, AgedNid, 32 * Epoch + 5000 + 2 * WrapPeriod, 1);
+    add_hand(WrapScs, 1, 1'b1, AgedNid, 32 * Epoch + 5000 + 3 * WrapPeriod, 1);
+    add_hand(WrapScs, 0, 1'b1, AgedNid, 32 * Epoch + 5000 + 4 * WrapPeriod, 3);
+
+    // a beam by timing phase, continued from the next epoch, refused two epochs on, and refused
+    // 2^32 samples on, where its 32-bit timing is the same
+    add_hand(WrapScs, 0, 1'b0, AgedPhaseNid, 64 * Epoch + 7000, 1);
+    add_hand(WrapScs, 0, 1'b0, AgedPhaseNid, 64 * Epoch + 7000 + 437 * WrapPeriod, 2);
+    add_hand(WrapScs, 0, 1'b0, AgedPhaseNid, 64 * Epoch + 7000 + 1312 * WrapPeriod, 1);
+    add_hand(WrapScs, 0, 1'b0, AgedPhaseNid, 64 * Epoch + 7000 + 1312 * WrapPeriod + Wrap, 1);
+    add_hand(WrapScs, 0, 1'b0, AgedPhaseNid, 64 * Epoch + 7000 + 1412 * WrapPeriod + Wrap, 2);
+
+    // a tracked beam after 2^30 samples
+    add_hand(WrapScs, 0, 1'b1, AgedNid, 36 * Epoch + 5000 + 4 * WrapPeriod, 1);
+
+    hand_phase = 1'b1;
+    for (int i = 0; i < num_hand; i++) begin
       current = i;
       outputs_before = outputs;
-      job.scs = ff_pkg::ff_scs_e'(WrapScs);
+      job.scs = ff_pkg::ff_scs_e'(hand_scs[i]);
+      job.dec_stages = 3'(hand_dec_stages[i]);
       job.lmax = ff_pkg::Lmax64;
       job.period_code = 3'(WrapPeriodCode);
       in_data = '0;
-      in_data.sss.nid = 10'(wrap_nid[i]);
+      in_data.sss.nid = 10'(hand_nid[i]);
       in_data.issb = 3'd2;
-      in_data.sss.demod.sync.fine_timing = 32'(wrap_timing[i]);
+      in_data.sss.demod.sync.fine_timing = 32'(hand_timing[i]);
+      in_data.sss.demod.sync.cand.ssb_index_known = hand_index_known[i];
+      in_data.sss.demod.sync.cand.tracking = hand_index_known[i];
+      in_data.sss.demod.sync.cand.ssb_index = 6'd5;
       in_data.sss.demod.sync.cand.slot = 3'(i % 8);
       in_data.signal_power = 32'd5_000_000;
       in_data.noise_power = 32'd400_000;
@@ -272,17 +320,19 @@ module tb_ff_meas;
       in_data.sss.demod.re_exp = 6'd9;
       in_data.sss.demod.rssi_energy = 32'd90_000_000;
       in_data.sss.demod.rssi_exp = 4'd3;
+      timebase = ff_pkg::ff_time_t'((hand_timing[i] << hand_dec_stages[i]) + Latency);
       in_valid = 1'b1;
       while (!in_ready) @(negedge clk);
       @(negedge clk);
       in_valid = 1'b0;
       while (outputs == outputs_before) @(negedge clk);
     end
-    wrap_phase = 1'b0;
+    hand_phase = 1'b0;
 
     repeat (4) @(negedge clk);
     if (!idle) fail("not idle at the end");
-    $display("%0d SSBs checked, %0d across the index wrap", num_items, num_wrap);
+    $display("%0d SSBs checked from the model, %0d by hand, %0d of them across the index wrap",
+             num_items, num_hand, num_wrap);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

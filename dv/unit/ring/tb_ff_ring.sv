@@ -5,6 +5,8 @@ module tb_ff_ring;
   localparam int unsigned Lanes = ff_pkg::WordSamples;
   localparam longint unsigned BlockLen = ff_pkg::BlockLen;
   localparam longint unsigned WatchdogCycles = 400_000;
+  localparam longint unsigned LapCycles = 4;
+  localparam longint unsigned AliasLaps = 64'd1 << 20;
   localparam int unsigned EventWait = 64;
 
   logic clk = 1'b0;
@@ -13,6 +15,9 @@ module tb_ff_ring;
 
   logic sample_valid;
   ff_pkg::ff_ssb_sample_t sample;
+  longint unsigned timebase_count = 0;
+  longint unsigned timebase_jump = 0;
+  ff_pkg::ff_time_t timebase;
   logic open_valid;
   ff_pkg::ff_win_open_t open_req;
   logic open_ok;
@@ -40,6 +45,7 @@ module tb_ff_ring;
       .rst_ni           (rst_n),
       .sample_valid_i   (sample_valid),
       .sample_i         (sample),
+      .timebase_i       (timebase),
       .win_open_valid_i (open_valid),
       .win_open_i       (open_req),
       .win_open_ok_o    (open_ok),
@@ -84,6 +90,8 @@ module tb_ff_ring;
 
   int errors = 0;
   longint unsigned cycle = 0;
+  longint unsigned phase_cycle = 0;
+  longint unsigned phase_budget = WatchdogCycles;
   int complete_count[ff_pkg::NumSlots];
   int drop_count[ff_pkg::NumSlots];
   longint unsigned drop_cycle[ff_pkg::NumSlots];
@@ -101,10 +109,27 @@ module tb_ff_ring;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
+    if (cycle - phase_cycle > phase_budget) begin
       fail("watchdog");
     end
   end
+
+  task automatic start_phase(input string name, input longint unsigned budget);
+    $display("phase: %s", name);
+    phase_cycle  = cycle;
+    phase_budget = budget;
+  endtask
+
+  // the timebase runs one input sample per cycle from reset, and a stop of the stream moves it on
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timebase_count <= 0;
+    end else begin
+      timebase_count <= timebase_count + 1;
+    end
+  end
+
+  assign timebase = ff_pkg::ff_time_t'(timebase_count + timebase_jump);
 
   // window events
   always @(negedge clk) begin
@@ -295,6 +320,7 @@ module tb_ff_ring;
   task automatic reset_ring(input longint unsigned first_index);
     @(negedge clk);
     rst_n = 1'b0;
+    timebase_jump = 0;
     reset_inputs();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -317,16 +343,20 @@ module tb_ff_ring;
   endtask
 
   initial begin
+    longint unsigned alias_laps;
     longint unsigned base;
     longint unsigned wrap;
     longint unsigned held_first;
 
+    if (!$value$plusargs("gap_laps=%d", alias_laps)) begin
+      alias_laps = AliasLaps;
+    end
     reset_inputs();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
     // reads of complete windows from both clients, unaligned, across block edges
-    $display("phase: reads");
+    start_phase("reads", WatchdogCycles);
     write_until(4 * BlockLen + 40);
     open_window(0, 100, 900, 1'b1);
     wait_complete(0);
@@ -348,7 +378,7 @@ module tb_ff_ring;
     expect_events(1, 1, 0);
 
     // a window opened a period ahead is kept through several wraps
-    $display("phase: window ahead");
+    start_phase("window ahead", WatchdogCycles);
     base = next_sample + 40 * BlockLen + 77;
     open_window(2, base, base + 1130, 1'b1);
     write_until(base + 1000);
@@ -360,7 +390,7 @@ module tb_ff_ring;
     close_window(2, 1'b1);
 
     // a held window is dropped exactly when its first block is taken over
-    $display("phase: wrap");
+    start_phase("wrap", WatchdogCycles);
     held_first = (next_sample / BlockLen - 3) * BlockLen + 10;
     open_window(3, held_first, held_first + 600, 1'b1);
     wait_complete(3);
@@ -372,7 +402,7 @@ module tb_ff_ring;
     expect_events(3, 0, 0);
 
     // overrun in the middle of a slow read
-    $display("phase: overrun during a read");
+    start_phase("overrun during a read", WatchdogCycles);
     held_first = (next_sample / BlockLen - 14) * BlockLen;
     open_window(4, held_first, held_first + 1500, 1'b1);
     wait_complete(4);
@@ -388,7 +418,7 @@ module tb_ff_ring;
     end
 
     // the block being taken over in the cycle of the open is stale
-    $display("phase: stale");
+    start_phase("stale", WatchdogCycles);
     held_first = (next_sample / BlockLen - 15) * BlockLen;
     write_until((next_sample / BlockLen + 1) * BlockLen);
     fork
@@ -405,7 +435,7 @@ module tb_ff_ring;
     close_window(5, 1'b0);
 
     // a bad block drops the windows that cover it when they complete
-    $display("phase: bad block");
+    start_phase("bad block", WatchdogCycles);
     base = (next_sample / BlockLen + 2) * BlockLen;
     bad_from = base + 300;
     bad_to = base + 300;
@@ -419,7 +449,7 @@ module tb_ff_ring;
     close_window(7, 1'b1);
 
     // a kill cancels the reads of its slot, the window stays open
-    $display("phase: kill");
+    start_phase("kill", WatchdogCycles);
     write_samples(7 * BlockLen);
     held_first = next_sample - 6 * BlockLen;
     open_window(0, held_first, held_first + 1400, 1'b1);
@@ -441,7 +471,7 @@ module tb_ff_ring;
     close_window(0, 1'b0);
 
     // a held window outlives a stop shorter than the ring until its first slot is taken again
-    $display("phase: stop for 5 blocks");
+    start_phase("stop for 5 blocks", WatchdogCycles);
     held_first = (next_sample / BlockLen - 2) * BlockLen + 20;
     open_window(1, held_first, held_first + 300, 1'b1);
     wait_complete(1);
@@ -453,7 +483,7 @@ module tb_ff_ring;
 
     // a stop of 300 blocks restarts the ring, which drops the windows over earlier samples at the
     // first sample, held or not, and keeps a window ahead of it
-    $display("phase: stop for 300 blocks");
+    start_phase("stop for 300 blocks", WatchdogCycles);
     held_first = (next_sample / BlockLen - 2) * BlockLen + 20;
     open_window(1, held_first, held_first + 300, 1'b1);
     wait_complete(1);
@@ -470,8 +500,58 @@ module tb_ff_ring;
     read_window(1, 2, base + 100, 120, 1'b0);
     close_window(2, 1'b1);
 
+    // the timebase runs 2^32 samples on while the stream stops, and the stream resumes at the index
+    // it stopped at, so only the timebase tells the ring that its samples belong to another time
+    start_phase("stop for 2^32 samples", WatchdogCycles);
+    write_until((next_sample / BlockLen + 1) * BlockLen + 40);
+    held_first = next_sample - 3 * BlockLen;
+    open_window(3, held_first, held_first + 500, 1'b1);
+    wait_complete(3);
+    timebase_jump += 64'd1 << 32;
+    expect_events(3, 1, 1);
+    base = (next_sample / BlockLen + 1) * BlockLen;
+    open_window(4, held_first, held_first + 500, 1'b1);
+    open_window(5, base + 20, base + 400, 1'b1);
+    write_samples(1);
+    expect_events(4, 0, 1);
+    open_window(6, held_first, held_first + 500, 1'b0);
+    write_until(base + 410);
+    wait_complete(5);
+    expect_events(5, 1, 0);
+    read_window(0, 5, base + 20, 40, 1'b0);
+    close_window(5, 1'b1);
+
+    // the same jump between two samples, with no cycle free for the expiry, restarts the ring at
+    // the second sample
+    start_phase("timebase jump between two samples", WatchdogCycles);
+    held_first = (next_sample / BlockLen - 1) * BlockLen + 10;
+    open_window(1, held_first, held_first + 100, 1'b1);
+    wait_complete(1);
+    base = next_sample;
+    fork
+      write_samples(2);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        timebase_jump += 64'd1 << 32;
+      end
+    join
+    expect_events(1, 1, 1);
+    open_window(2, held_first, held_first + 100, 1'b0);
+    open_window(3, base - 4, base + 30, 1'b1);
+    write_until(base + 40);
+    expect_events(3, 0, 1);
+    base = (next_sample / BlockLen + 1) * BlockLen;
+    open_window(4, base + 1, base + 30, 1'b1);
+    write_until(base + 40);
+    wait_complete(4);
+    expect_events(4, 1, 0);
+    read_window(1, 4, base + 1, 3, 1'b0);
+    close_window(4, 1'b1);
+    write_samples(8 * BlockLen);
+
     // windows opened behind the stream, as search windows are
-    $display("phase: behind the stream");
+    start_phase("behind the stream", WatchdogCycles);
     write_until((next_sample / BlockLen + 1) * BlockLen + 3);
     base = next_sample;
     open_window(0, base - 1500, base - 700, 1'b1);
@@ -512,12 +592,13 @@ module tb_ff_ring;
     close_window(6, 1'b1);
 
     // reset in mid-traffic, then a sample and an open in the first cycle after it
-    $display("phase: reset");
+    start_phase("reset", WatchdogCycles);
     fork
       write_samples(50);
       begin
         repeat (40) @(negedge clk);
         rst_n = 1'b0;
+        timebase_jump = 0;
         repeat (3) @(negedge clk);
         if (complete != '0 || dropped != '0 || beat_valid != '0 || write_index != '0 || !idle) begin
           error("ring not cleared by reset");
@@ -534,7 +615,7 @@ module tb_ff_ring;
     close_window(4, 1'b1);
 
     // nothing before the first sample after reset exists
-    $display("phase: first sample after reset");
+    start_phase("first sample after reset", WatchdogCycles);
     reset_ring(8 * BlockLen);
     open_window(5, 7 * BlockLen + 10, 7 * BlockLen + 300, 1'b1);
     open_window(6, 8 * BlockLen, 8 * BlockLen + 100, 1'b1);
@@ -550,7 +631,7 @@ module tb_ff_ring;
     close_window(6, 1'b1);
 
     // windows across the wrap of the 32-bit index, overwrite and stale after it
-    $display("phase: index wrap");
+    start_phase("index wrap", WatchdogCycles);
     wrap = 64'h1_0000_0000;
     reset_ring(wrap - 10 * BlockLen);
     write_until(wrap - 3 * BlockLen + 5);
@@ -580,19 +661,47 @@ module tb_ff_ring;
     read_window(1, 3, wrap - 2 * BlockLen + 5, 129, 1'b0);
     close_window(3, 1'b0);
 
-    // a stop of more than half the index range reads as a step back, and is a restart too
+    // a stop of 3 x 2^30 samples expires the ring, and a window opened ahead of the stream before
+    // it resumes waits for it, although in the 32-bit index it lies 2^30 behind the last sample
     held_first = next_sample - 2 * BlockLen;
     open_window(4, held_first, held_first + 100, 1'b1);
     wait_complete(4);
     next_sample = (next_sample / BlockLen + 3 * (64'd1 << 22)) * BlockLen;
-    write_samples(1);
+    timebase_jump += 3 * (64'd1 << 30);
     expect_events(4, 1, 1);
+    open_window(6, next_sample + 20, next_sample + 200, 1'b1);
+    write_samples(1);
     open_window(5, next_sample + 7, next_sample + 300, 1'b1);
     write_until(next_sample + 320);
     wait_complete(5);
     expect_events(5, 1, 0);
+    expect_events(6, 1, 0);
     read_window(0, 5, next_sample - 313, 30, 1'b0);
+    read_window(1, 6, next_sample - 300, 20, 1'b0);
     close_window(5, 1'b1);
+    close_window(6, 1'b1);
+
+    // gaps skip the same slot in every lap of the ring, and empty it each time, so after 2^20 laps
+    // the block 2^24 blocks on, whose number matches the one the slot held, is stale
+    start_phase("gap laps", alias_laps * LapCycles + WatchdogCycles);
+    reset_ring(20 * BlockLen);
+    base = 21 * BlockLen;
+    write_until(base + 15 * BlockLen);
+    open_window(7, base + 10, base + 200, 1'b1);
+    wait_complete(7);
+    for (longint unsigned lap = 1; lap <= alias_laps; lap++) begin
+      next_sample = base + 16 * lap * BlockLen - 1;
+      write_samples(1);
+      next_sample = base + (16 * lap + 1) * BlockLen;
+      write_samples(1);
+      if (lap == 1) begin
+        expect_events(7, 1, 1);
+      end
+    end
+    held_first = base + 16 * alias_laps * BlockLen;
+    repeat (2) @(negedge clk);
+    open_window(0, held_first + 10, held_first + 100, 1'b0);
+    expect_events(0, 0, 0);
 
     repeat (10) @(negedge clk);
     if (!idle) begin

@@ -11,6 +11,11 @@ RING_RTL := $(RTL_DIR)/ff_fifo.sv \
 RING_SRCS := $(PKG_SRCS) $(RING_RTL) $(RING_DIR)/tb_ff_ring.sv
 RING_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 ring_def = $(if $(filter min,$(1)),-DFF_BUILD_MIN)
+# The full build runs the gaps of 2^20 laps of the ring, about 4 million cycles, which at -O0
+# takes several times its build time, so it keeps the optimization of VERILATOR_SIM_FLAGS. The
+# other builds run 16 laps.
+ring_flags = $(if $(filter full,$(1)),$(VERILATOR_SIM_FLAGS) -MAKEFLAGS VM_PARALLEL_BUILDS=0,$(UNIT_SIM_FLAGS))
+RING_SHORT_LAPS := +gap_laps=16
 
 UNIT_TESTS += test-ring test-ring-min test-ring-icarus test-ring-icarus-min
 
@@ -18,7 +23,7 @@ UNIT_TESTS += test-ring test-ring-min test-ring-icarus test-ring-icarus-min
 
 $(RING_BUILD)/full/Vtb_ff_ring $(RING_BUILD)/min/Vtb_ff_ring: $(RING_BUILD)/%/Vtb_ff_ring: $(RING_SRCS)
 	@mkdir -p $(RING_BUILD)/$*
-	$(VERILATOR) $(UNIT_SIM_FLAGS) $(call ring_def,$*) --top-module tb_ff_ring \
+	$(VERILATOR) $(call ring_flags,$*) $(call ring_def,$*) --top-module tb_ff_ring \
 	  -Mdir $(RING_BUILD)/$* -o Vtb_ff_ring $(RING_SRCS) > $(RING_BUILD)/$*.verilator.log 2>&1 \
 	  || { tail -n 30 $(RING_BUILD)/$*.verilator.log; $(call RING_FAIL,test-ring-$*); }
 
@@ -32,10 +37,10 @@ test-ring: $(RING_BUILD)/full/Vtb_ff_ring
 	@$(RUN_TEST) test-ring $(RING_BUILD)/test-ring.log $< $(VERILATOR_RUN_FLAGS)
 
 test-ring-min: $(RING_BUILD)/min/Vtb_ff_ring
-	@$(RUN_TEST) test-ring-min $(RING_BUILD)/test-ring-min.log $< $(VERILATOR_RUN_FLAGS)
+	@$(RUN_TEST) test-ring-min $(RING_BUILD)/test-ring-min.log $< $(VERILATOR_RUN_FLAGS) $(RING_SHORT_LAPS)
 
 test-ring-icarus: $(RING_BUILD)/icarus-full.vvp
-	@$(RUN_TEST) test-ring-icarus $(RING_BUILD)/test-ring-icarus.log vvp -n $<
+	@$(RUN_TEST) test-ring-icarus $(RING_BUILD)/test-ring-icarus.log vvp -n $< $(RING_SHORT_LAPS)
 
 test-ring-icarus-min: $(RING_BUILD)/icarus-min.vvp
-	@$(RUN_TEST) test-ring-icarus-min $(RING_BUILD)/test-ring-icarus-min.log vvp -n $<
+	@$(RUN_TEST) test-ring-icarus-min $(RING_BUILD)/test-ring-icarus-min.log vvp -n $< $(RING_SHORT_LAPS)
