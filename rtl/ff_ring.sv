@@ -396,6 +396,7 @@ module ff_ring #(
   assign idle_o        = idle_q;
 
   // assertions
+  // yosys reads these in the ring proof and takes no implication, so each is one expression
   a_sample_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_valid_q && ev_valid_q))
   else $error("samples closer than two cycles");

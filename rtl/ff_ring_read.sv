@@ -218,14 +218,21 @@ module ff_ring_read #(
   assign busy_o = active_q || r1_valid_q || fifo_out_valid;
 
   // assertions
+  // yosys reads these in the ring proof and takes no implication, so each is one expression
+  logic issue_written;
+  logic [NumClients-1:0] beat_stall;
+
+  assign issue_written = written_i && !index_before(
+      write_index_i, next_q + ff_pkg::ff_sidx_t'(Lanes)
+  );
+  assign beat_stall = beat_valid_o & ~beat_ready_i & {NumClients{!fifo_flush}};
+
   a_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fifo_push || fifo_in_ready)
   else $error("read beat without room in the output FIFO");
 
   a_read_behind_write_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !issue || (written_i && !index_before(
-      write_index_i, next_q + ff_pkg::ff_sidx_t'(Lanes)
-  )))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !issue || issue_written)
   else $error("read reaches past the write index");
 
   a_read_held_window :
@@ -237,13 +244,12 @@ module ff_ring_read #(
   else $error("read issued in a write cycle");
 
   for (genvar c = 0; c < NumClients; c++) begin : g_handshake
+    // verilog_format: off
     a_beat_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-        beat_valid_o[c] && !beat_ready_i[c] && !fifo_flush
-    ) || (beat_valid_o[c] && beat_o == $past(
-        beat_o
-    )))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !$past(beat_stall[c]) || (beat_valid_o[c] && beat_o == $past(beat_o)))
     else $error("read beat changed while stalled");
+    // verilog_format: on
   end
 
 endmodule

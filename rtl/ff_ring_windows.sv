@@ -47,6 +47,7 @@ module ff_ring_windows #(
 
   localparam int unsigned SpanW = ff_pkg::RingBlocksW;
   localparam int unsigned CountW = SpanW + 1;
+  localparam int unsigned NumTested = NumWin + 1;
 
   function automatic logic covers(ff_block_t first_block, logic [SpanW-1:0] span, ff_block_t block);
     ff_block_t offset;
@@ -131,30 +132,56 @@ module ff_ring_windows #(
   // a gap takes over the blocks it skips, and with them the blocks a lap before, which start
   // 15 blocks before the last received one
   assign overtaken_first = ev_tail_block_i - ff_block_t'(ff_pkg::RingBlocks - 1);
-  assign overtaken_now = ev_valid_i && ev_gap_i;
+  assign overtaken_now   = ev_valid_i && ev_gap_i;
 
-  // the writer events of this cycle apply to the new window as well
-  assign open_stale = (first_received && !holds_first) || (restart_now && index_before(
-      open_i.first, ev_index_i
-  )) || (ev_valid_i && ev_claim_i && ev_old_valid_i && covers(
-      new_first_block, new_span, ev_old_block_i
-  )) || (overtaken_now && meets_blocks(
-      new_first_block, new_span, overtaken_first, ev_skip_count_i
-  ));
+  // writer events of this cycle, against every open window and the new one, which comes last
+  ff_pkg::ff_sidx_t [NumTested-1:0] tested_first;
+  ff_pkg::ff_sidx_t [NumTested-1:0] tested_last;
+  logic [NumTested-1:0][SpanW-1:0] tested_span;
+  logic [NumTested-1:0] taken_over;
+  logic [NumTested-1:0] marked_bad;
+  logic [NumTested-1:0] before_restart;
+
+  for (genvar k = 0; k < NumTested; k++) begin : g_event
+    ff_block_t first_block;
+
+    if (k < NumWin) begin : g_open
+      assign tested_first[k] = first_q[k];
+      assign tested_last[k]  = last_q[k];
+      assign tested_span[k]  = span_q[k];
+    end else begin : g_new
+      assign tested_first[k] = open_i.first;
+      assign tested_last[k]  = open_i.last;
+      assign tested_span[k]  = new_span;
+    end
+
+    assign first_block = tested_first[k][ff_pkg::BlockLenW+:BlockW];
+
+    assign taken_over[k] = (ev_valid_i && ev_claim_i && ev_old_valid_i && covers(
+        first_block, tested_span[k], ev_old_block_i
+    )) || (overtaken_now && meets_blocks(
+        first_block, tested_span[k], overtaken_first, ev_skip_count_i
+    ));
+
+    assign marked_bad[k] = ev_valid_i && ((ev_bad_i && covers(
+        first_block, tested_span[k], ev_block_i
+    )) || (ev_tail_bad_i && covers(
+        first_block, tested_span[k], ev_tail_block_i
+    )) || (ev_gap_i && meets_gap(
+        tested_first[k], tested_last[k], ev_gap_first_i, ev_index_i
+    )));
+
+    assign before_restart[k] = restart_now && index_before(tested_first[k], ev_index_i);
+  end
+
+  assign open_stale = (first_received && !holds_first) || before_restart[NumWin] ||
+      taken_over[NumWin];
 
   assign open_bad = (!expire_i && |(slot_covered & slot_bad_i)) ||
-      (first_received && present != CountW'(checked_span) + CountW'(1)) ||
-      (ev_valid_i && ev_bad_i && covers(
-      new_first_block, new_span, ev_block_i
-  )) || (ev_valid_i && ev_tail_bad_i && covers(
-      new_first_block, new_span, ev_tail_block_i
-  )) || (ev_valid_i && ev_gap_i && meets_gap(
-      open_i.first, open_i.last, ev_gap_first_i, ev_index_i
-  ));
+      (first_received && present != CountW'(checked_span) + CountW'(1)) || marked_bad[NumWin];
 
   // events against the open windows
-  logic [NumWin-1:0] claim_drop;
-  logic [NumWin-1:0] overtaken_drop;
+  logic [NumWin-1:0] taken_drop;
   logic [NumWin-1:0] restart_drop;
   logic [NumWin-1:0] bad_mark;
   logic [NumWin-1:0] passed;
@@ -165,39 +192,21 @@ module ff_ring_windows #(
   logic [NumWin-1:0] open_mask;
 
   for (genvar k = 0; k < NumWin; k++) begin : g_win
-    ff_block_t first_block;
-
-    assign first_block = first_q[k][ff_pkg::BlockLenW+:BlockW];
-
-    assign claim_drop[k] = open_q[k] && ev_valid_i && ev_claim_i && ev_old_valid_i && covers(
-        first_block, span_q[k], ev_old_block_i
-    );
-
-    assign overtaken_drop[k] = open_q[k] && overtaken_now && meets_blocks(
-        first_block, span_q[k], overtaken_first, ev_skip_count_i
-    );
+    assign taken_drop[k] = open_q[k] && taken_over[k];
 
     // a restart or an expiry empties the slot table, so held windows go with it, and so does
     // every window over samples before the restarting one
-    assign restart_drop[k] = open_q[k] && (expire_i || (restart_now && (done_q[k] || index_before(
-        first_q[k], ev_index_i
-    ))));
+    assign restart_drop[k] = open_q[k] && (expire_i || (restart_now && done_q[k]) ||
+        before_restart[k]);
 
-    assign bad_mark[k] = open_q[k] && ev_valid_i && ((ev_bad_i && covers(
-        first_block, span_q[k], ev_block_i
-    )) || (ev_tail_bad_i && covers(
-        first_block, span_q[k], ev_tail_block_i
-    )) || (ev_gap_i && meets_gap(
-        first_q[k], last_q[k], ev_gap_first_i, ev_index_i
-    )));
+    assign bad_mark[k] = open_q[k] && marked_bad[k];
 
     assign passed[k] = open_q[k] && !done_q[k] && received_i && !forget_now && index_before(
         last_q[k], write_index_i
     );
 
-    assign complete_now[k] = passed[k] && !bad_q[k] && !bad_mark[k] && !claim_drop[k] &&
-        !overtaken_drop[k];
-    assign drop_now[k] = claim_drop[k] || overtaken_drop[k] || restart_drop[k] ||
+    assign complete_now[k] = passed[k] && !bad_q[k] && !bad_mark[k] && !taken_drop[k];
+    assign drop_now[k] = taken_drop[k] || restart_drop[k] ||
         (passed[k] && (bad_q[k] || bad_mark[k]));
     assign close_mask[k] = close_valid_i && close_slot_i == ff_pkg::ff_slot_t'(k);
     assign release_mask[k] = release_valid_i && release_slot_i == ff_pkg::ff_slot_t'(k);
@@ -259,14 +268,18 @@ module ff_ring_windows #(
       complete_q != '0 || drop_q != '0;
 
   // assertions
+  // yosys reads these in the ring proof and takes no implication, so each is one expression
+  logic open_ordered;
+
+  assign open_ordered = !index_before(open_i.last, open_i.first);
+
   a_open_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !open_valid_i || !open_q[open_i.slot])
   else $error("window opened on a slot that is in use");
 
   a_open_span :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !open_valid_i || (!index_before(
-      open_i.last, open_i.first
-  ) && new_span_full < ff_block_t'(ff_pkg::RingBlocks)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !open_valid_i || (open_ordered && new_span_full < ff_block_t'(ff_pkg::RingBlocks)))
   else $error("window empty or longer than the ring");
 
   a_open_not_closed :

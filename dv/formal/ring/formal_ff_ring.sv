@@ -337,6 +337,10 @@ module formal_ff_ring (
       index_before(ff_sidx_t'({stored_word, 3'b000}), write_index))) ||
       (tag_valid_q && tag_q == stored_word);
 
+  ff_sidx_t first_jump;
+
+  assign first_jump = (dut.in_valid_q || dut.ev_valid_q) ? JumpMax : '0;
+
   for (genvar k = 0; k < NumSlots; k++) begin : g_window
     ff_block_t first_block;
     ff_block_t last_block;
@@ -352,11 +356,11 @@ module formal_ff_ring (
 
     // an open window ends within a few samples after the write index passes it, and the stream
     // stays within reach of it, so every compare of its indices keeps its meaning. Before the
-    // first sample after a reset or an expiry, a window lies within reach of the next index, which
-    // the first sample may already have moved on by a jump.
+    // first sample after a reset or an expiry is received, a window lies within reach of the next
+    // index, which that sample moves on by a jump while it is in the input or event stage.
     assign window_near[k] = !open[k] || (dut.received_q ?
         ff_sidx_t'(last[k] - write_index + HoldReach) < LastSpread :
-        ff_sidx_t'(first[k] - next_index_q + OpenReach + JumpMax) < ff_sidx_t'(2 * OpenReach + JumpMax));
+        ff_sidx_t'(first[k] - next_index_q + OpenReach + first_jump) < OpenReach * 2 + first_jump);
 
     always_comb begin
       window_blocks_good[k] = 1'b1;
