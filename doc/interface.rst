@@ -547,7 +547,7 @@ Each cell keeps its own timing estimate. After a candidate of the cell is report
 
 HALF_FRAME must lie within 2^47 input samples of the timebase. A window that cannot be opened because its first block has already been overwritten yields no candidate. It is counted in the completion's SKIPPED field.
 
-The capture ring serves a window only with samples of the run in which they were captured. When no SSB-rate sample has reached the ring for 2^30 input samples of the timebase, the ring drops every open window, whose candidate ends as dropped, and forgets its samples. A window that is then opened over samples from before that stop is skipped like an overwritten one, and a window opened ahead of the stream waits for the new samples. A stop shorter than 2^30 input samples keeps the ring's samples. The ring measures the stop where the samples enter it, less than 2^12 input samples after their input, so the bound holds to within that.
+The capture ring serves a window only with samples of the run in which they were captured. When no SSB-rate sample has reached the ring for 2^30 input samples of the timebase, or when a job with another DEC_STAGES starts, the ring drops every open window, whose candidate ends as dropped, and forgets its samples. A window over samples from before that point is skipped like an overwritten one once the stream has resumed, and dropped when the stream resumes if it was opened before. A window opened ahead of the stream waits for the new samples. A stop shorter than 2^30 input samples keeps the ring's samples. The ring measures the stop where the samples enter it, less than 2^12 input samples after their input, so the bound holds to within that.
 
 Every reported tracking candidate writes a cell record. The duplicate rule applies to search jobs only.
 

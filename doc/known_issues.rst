@@ -38,9 +38,8 @@ Design weaknesses
 - After an exclusion retry the record of the weaker of two same-N_ID2 cells carries the stronger cell's timing (20 samples off in the model case of ``test-model-search``). Both cells send the same PSS, the retry keeps the coarse timing of the shared peak, and the weaker PSS, 20 samples later, lies outside the half range of 16, so fine sync cannot find it. A timing for the identified cell would have to come from its SSS, after the SSS detector.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
 - Only the last 32 reported cells of a job are kept for the duplicate check.
-- After the ingress has been stopped for more than 2^31 samples, the first window opened before the first new sample is answered stale in about half of the cases, because the ring has no live index until that sample arrives. A stop of exactly a multiple of 2^32 samples (within 4,096) cannot be seen in the 32-bit index.
-- A measurement entry last updated more than 2^30 samples earlier (17 seconds at 240 kHz) can miss its match, or rarely match a wrong entry, because only two timing bits are stored. Entries are not keyed by subcarrier spacing, so a later job with another numerology can match an old entry by chance.
-- A capture ring slot keeps its block while gaps skip that block, and only a restart empties the slot table. If gaps skipped the same slot in 2^20 laps of the ring in a row, a window opened after such a gap on the block 2^24 blocks later would be served the old samples. The ring's formal proof keeps its watched word modulo its 10-bit index, so it cannot show this case.
+- The capture ring keeps its 32-bit compares exact only for windows opened within 2^30 SSB-rate samples of the current index (timebase >> D). It has no SSB-rate view of the timebase and does not check that rule, which the sequencer's windows keep by a wide margin.
+- The capture ring files a sample under the DEC_STAGES of the job in force when the sample arrives. Samples that the ingress still delivered after the next job's parameters were loaded would be taken for samples of the new decimation. The sequencer specification does not say that a job starts only after the ingress is idle, and this was not checked.
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.
 - The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).

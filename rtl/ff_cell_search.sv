@@ -342,6 +342,7 @@ module ff_cell_search #(
       .sample_valid_i   (ssb_valid && unit_clocked_q[GateIngress]),
       .sample_i         (ssb_sample),
       .timebase_i       (timebase),
+      .dec_stages_i     (job.dec_stages),
       .win_open_valid_i (win_open_valid),
       .win_open_i       (win_open),
       .win_open_ok_o    (ring_open_ok),

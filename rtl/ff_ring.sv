@@ -10,6 +10,7 @@ module ff_ring #(
     input  logic                           sample_valid_i,
     input  ff_pkg::ff_ssb_sample_t         sample_i,
     input  ff_pkg::ff_time_t               timebase_i,
+    input  logic                     [2:0] dec_stages_i,
     // windows
     input  logic                           win_open_valid_i,
     input  ff_pkg::ff_win_open_t           win_open_i,
@@ -42,10 +43,11 @@ module ff_ring #(
   localparam int unsigned RingSamplesW = ff_pkg::BlockLenW + ff_pkg::RingBlocksW;
   localparam ff_pkg::ff_time_t StopLimit = ff_pkg::ff_time_t'(1) << 30;
 
-  // long stops, by the timebase
+  // long stops, by the timebase, and changes of decimation
   // the difference is taken live rather than registered, because the ring's clock may have been
   // gated through the whole stop and the first open or sample after it must already see it
   ff_pkg::ff_time_t last_time_q;
+  logic [2:0] last_dec_stages_q;
   ff_pkg::ff_time_t stopped_for;
   logic long_stop;
   logic expire;
@@ -57,14 +59,16 @@ module ff_ring #(
   logic ev_valid_q;
 
   assign stopped_for = timebase_i - last_time_q;
-  assign long_stop   = stopped_for >= StopLimit;
+  assign long_stop   = stopped_for >= StopLimit || dec_stages_i != last_dec_stages_q;
   assign expire      = long_stop && !in_valid_q && !ev_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_time_q <= '0;
+      last_time_q       <= '0;
+      last_dec_stages_q <= '0;
     end else if (sample_valid_i || expire) begin
-      last_time_q <= timebase_i;
+      last_time_q       <= timebase_i;
+      last_dec_stages_q <= dec_stages_i;
     end
   end
 

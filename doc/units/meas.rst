@@ -119,4 +119,21 @@ where ``ssb`` holds the ints ``nid``, ``issb``, ``fine_timing``, ``extended_timi
 Verification
 ------------
 
-``make test-meas`` (two antennas), ``test-meas-min`` (one antenna) and ``test-meas-icarus`` run the testbench ``dv/unit/meas/tb_ff_meas.sv`` on the vector file of ``meas_vectors.py``, and then on 13 SSBs of FR2 search jobs at 120 kHz with a 20 ms period whose timings cross the 32-bit wrap. These carry equal powers, and their expected counts come from the rule above applied to the timings counted without the wrap: a cell seen over four bursts across the wrap, an entry made after the wrap and matched by an SSB before it, and pairs across the wrap at distances of 64 (match) and 65 (no match) from a whole period.
+``make test-meas`` (two antennas), ``test-meas-min`` (one antenna) and ``test-meas-icarus`` run the testbench ``dv/unit/meas/tb_ff_meas.sv`` on the vector file of ``meas_vectors.py``, whose timings all lie in epoch 0 at D = 0, and then on 24 SSBs at 120 kHz with a 20 ms period whose counts were derived by hand from the rules above. The testbench sets ``timebase_i`` 500 input samples after each SSB's extended timing, shifted left by D. All of them carry equal powers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - SSBs
+     - Content and expected counts
+   * - 13 across the wrap
+     - search SSBs whose timings cross the 32-bit wrap, with counts from the phase rule applied to the timings counted without the wrap: a cell seen over four bursts across the wrap, an entry made after the wrap and matched by an SSB before it, and pairs across the wrap at distances of 64 (match) and 65 (no match) from a whole period
+   * - 5 of one tracked beam
+     - counts 1 and 2 at D = 0, then 1 at 240 kHz and 1 at D = 1, then 3 at 120 kHz and D = 0 again
+   * - 5 of one beam by phase
+     - in epochs 64, 65 (count 2), 67 (count 1, too old), 67 + 16 at the same 32-bit timing (count 1), and 100 periods later in that epoch (count 2)
+   * - 1 of the tracked beam
+     - four epochs after its last SSB, count 1
+
+On the table without the numerology key and the age rule, which keeps two timing bits, the testbench failed on seven of the hand-derived counts, at each SSB whose count here is 1 because of the key or the age, and at the two later SSBs of those entries.

@@ -40,6 +40,10 @@ Ports
      - in
      - ``ff_time_t``
      - the timebase of the stream interface, in input samples
+   * - ``dec_stages_i``
+     - in
+     - ``logic [2:0]``
+     - D of the active job
    * - ``win_open_valid_i``
      - in
      - pulse
@@ -138,12 +142,12 @@ When events meet in one cycle, a drop wins over a completion, and an open in the
 Stops
 ~~~~~
 
-The received index stands still while the ingress is stopped, but the timebase (``timebase_i``) runs on, and the ring uses it to tell a long stop from a short one. It keeps the timebase value T of the last cycle in which a sample was presented on ``sample_valid_i`` or in which the ring expired. A cycle in which the timebase has reached T + 2^30 (modulo 2^48) ends a long stop:
+The received index stands still while the ingress is stopped, but the timebase (``timebase_i``) runs on, and the ring uses it to tell a long stop from a short one. It keeps the timebase value T and the decimation D_T of the last cycle in which a sample was presented on ``sample_valid_i`` or in which the ring expired. A cycle in which the timebase has reached T + 2^30 (modulo 2^48), or in which ``dec_stages_i`` differs from D_T, ends a long stop:
 
 - A sample presented in such a cycle restarts the ring.
 - If no sample was presented in the two cycles before, the ring expires. It empties the slot table, drops every open window with a ``win_drop_o`` pulse, sets T to the timebase and returns to its state after reset, so the next sample restarts it and no window is answered stale or completes until then. An open in the cycle of the expiry is judged as after it. ``write_index_o`` keeps its value until the next sample.
 
-The bound of 2^30 input samples is 2^(30 − D) SSB-rate samples. A shorter stop keeps the ring's contents, and the compares below stay exact across it. A stop of a multiple of 2^32 SSB-rate samples is therefore never taken for a continuous stream, and a window opened during a long stop waits for the new samples. A window opened during the stop is itself dropped at the next expiry, 2^30 input samples later, if no sample has arrived by then. The ring measures the stop at its own input, which trails the input samples by the ingress latency of less than 2^12 input samples, so a test should keep its stops at least that far from the bound.
+A change of D counts as a long stop because an SSB-rate index of another decimation stands for another input sample. The bound of 2^30 input samples is 2^(30 − D) SSB-rate samples. A shorter stop keeps the ring's contents, and the compares below stay exact across it. A stop of a multiple of 2^32 SSB-rate samples is therefore never taken for a continuous stream, and a window opened during a long stop waits for the new samples. A window opened during the stop is itself dropped at the next expiry, 2^30 input samples later, if no sample has arrived by then. The ring measures the stop at its own input, which trails the input samples by the ingress latency of less than 2^12 input samples, so a test should keep its stops at least that far from the bound.
 
 Index wrap
 ~~~~~~~~~~
@@ -197,7 +201,17 @@ The testbench ``dv/unit/ring/tb_ff_ring.sv`` writes samples whose values and blo
      - reset in mid-traffic clears the outputs, then a sample and an open come in the first cycle after it
    * - first sample after reset
      - windows opened before the first sample and starting before it are dropped, and a window opened after it over an earlier block is stale
+   * - stop for 2^32 samples
+     - the timebase moves 2^32 on while the stream stops, and the stream resumes at the index it stopped at: the expiry drops a held window, a window opened before the first new sample over the old blocks is dropped by it, the same open after it is stale, and a window ahead completes
+   * - timebase jump between two samples
+     - the same jump between two samples, with no cycle free for an expiry, restarts the ring at the second sample
+   * - decimation change
+     - a change of ``dec_stages_i`` drops a held window, and its blocks are stale after the next sample
    * - index wrap
-     - from 10 blocks before the 32-bit wrap: a window across the wrap opened ahead and one opened behind it, both read in full, a held window dropped when its slot is taken after the wrap, a stale open of an overwritten block, and a stop of 3 × 2^30 samples, which reads as a step back and restarts the ring
+     - from 10 blocks before the 32-bit wrap: a window across the wrap opened ahead and one opened behind it, both read in full, a held window dropped when its slot is taken after the wrap, a stale open of an overwritten block, and a stop of 3 × 2^30 samples of both the index and the timebase, which expires the ring and keeps a window opened ahead of the stream before it resumes, although that window lies 2^30 samples behind the last sample in the 32-bit index
+   * - gap laps
+     - gaps skip the same slot in 2^20 laps of the ring in a row, the first of them drops a held window over the block that the slot held, and a window then opened on the block 2^24 blocks after that one, whose 24-bit number is the same, is stale
 
-``make test-ring`` and ``test-ring-min`` run it in Verilator with random initial state and assertions on, and ``test-ring-icarus`` and ``test-ring-icarus-min`` in Icarus. The phases behind the stream, first sample after reset and stop for 300 blocks fail on a ring that judges opens by the write index and has no restart, and the index wrap phase stops there on the assertion against indices that go backwards. The formal proof of the ring is described under Formal verification, Capture ring.
+The testbench drives ``timebase_i`` at one input sample per cycle from reset and moves it on for the stops. ``make test-ring`` and ``test-ring-min`` run it in Verilator with random initial state and assertions on, and ``test-ring-icarus`` and ``test-ring-icarus-min`` in Icarus. Only ``test-ring`` runs the 2^20 laps, about 4.2 million cycles, and for that reason its build is optimized like the top-level testbenches instead of at ``-O0``, which keeps the run near 15 seconds. The other three run 16 laps (``+gap_laps=16``), which check the emptying of the skipped slot but cannot reach a block number that repeats.
+
+The phases behind the stream, first sample after reset and stop for 300 blocks fail on a ring that judges opens by the write index and has no restart, and the index wrap phase stops there on the assertion against indices that go backwards. On the ring without the timebase and the emptying of skipped slots, the phases stop for 2^32 samples and timebase jump between two samples fail on the drops and the stale answers they expect, the index wrap phase answers the window ahead as stale, and the gap laps phase keeps the held window and opens the window on the repeated block number, which then completes. The formal proof of the ring is described under Formal verification, Capture ring.

@@ -107,6 +107,7 @@ module tb_ff_chain;
       .sample_valid_i   (sample_valid),
       .sample_i         (sample),
       .timebase_i       ('0),
+      .dec_stages_i     ('0),
       .win_open_valid_i (win_open_valid),
       .win_open_i       (win_open),
       .win_open_ok_o    (win_open_ok),

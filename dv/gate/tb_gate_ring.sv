@@ -36,6 +36,7 @@ module tb_gate_ring;
       .sample_valid_i   (sample_valid),
       .sample_i         (sample),
       .timebase_i       ('0),
+      .dec_stages_i     ('0),
       .win_open_valid_i (open_valid),
       .win_open_i       (open_req),
       .win_open_ok_o    (open_ok),

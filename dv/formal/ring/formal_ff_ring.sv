@@ -71,6 +71,7 @@ module formal_ff_ring (
       .sample_valid_i   (sample_valid_i),
       .sample_i         (sample),
       .timebase_i       (timebase_i),
+      .dec_stages_i     ('0),
       .win_open_valid_i (win_open_valid_i),
       .win_open_i       (win_open_i),
       .win_open_ok_o    (win_open_ok),

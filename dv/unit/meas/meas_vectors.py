@@ -27,8 +27,9 @@ def power_fields(rng, rsrp_db, sinr_db):
 
 
 def ssb(rng, nid, issb, timing, index_known=0, ssb_index=0, rsrp_db=-60, sinr_db=5, kill=0):
-    out = {"nid": nid, "issb": issb, "fine_timing": timing % 2**32, "index_known": index_known,
-           "ssb_index": ssb_index, "kill": kill}
+    # the testbench sets the timebase just after the timing, so the extended timing is the timing
+    out = {"nid": nid, "issb": issb, "fine_timing": timing % 2**32, "extended_timing": timing,
+           "index_known": index_known, "ssb_index": ssb_index, "kill": kill}
     out.update(power_fields(rng, rsrp_db, sinr_db))
     return out
 
@@ -84,7 +85,8 @@ def main():
     items = sequence(rng)
     for job, item in items:
         period_code = {5: 0, 10: 1, 20: 2, 40: 3, 80: 4, 160: 5}[job["period_ms"]]
-        jobkey = {"lmax": job["lmax"], "scs_code": SCS_CODE[job["scs"]], "period_code": period_code}
+        jobkey = {"lmax": job["lmax"], "scs_code": SCS_CODE[job["scs"]], "period_code": period_code,
+                  "dec_stages": 0}
         rsrp, rssi, sinr, count = table.update(item, jobkey, commit=not item["kill"])
         lines.append(" ".join(str(v) for v in (
             SCS_CODE[job["scs"]], LMAX_CODE[job["lmax"]], period_code, item["nid"], item["issb"],

@@ -18,6 +18,7 @@ module tb_ff_ring;
   longint unsigned timebase_count = 0;
   longint unsigned timebase_jump = 0;
   ff_pkg::ff_time_t timebase;
+  logic [2:0] dec_stages = '0;
   logic open_valid;
   ff_pkg::ff_win_open_t open_req;
   logic open_ok;
@@ -46,6 +47,7 @@ module tb_ff_ring;
       .sample_valid_i   (sample_valid),
       .sample_i         (sample),
       .timebase_i       (timebase),
+      .dec_stages_i     (dec_stages),
       .win_open_valid_i (open_valid),
       .win_open_i       (open_req),
       .win_open_ok_o    (open_ok),
@@ -548,6 +550,20 @@ module tb_ff_ring;
     expect_events(4, 1, 0);
     read_window(1, 4, base + 1, 3, 1'b0);
     close_window(4, 1'b1);
+
+    // samples of another decimation count other input samples, so a change expires the ring
+    start_phase("decimation change", WatchdogCycles);
+    write_until((next_sample / BlockLen + 1) * BlockLen + 40);
+    held_first = next_sample - BlockLen;
+    open_window(5, held_first, held_first + 100, 1'b1);
+    wait_complete(5);
+    @(negedge clk);
+    dec_stages = 3'd2;
+    expect_events(5, 1, 1);
+    write_samples(1);
+    open_window(5, held_first, held_first + 100, 1'b0);
+    @(negedge clk);
+    dec_stages = 3'd0;
     write_samples(8 * BlockLen);
 
     // windows opened behind the stream, as search windows are
