@@ -510,11 +510,12 @@ module ff_meas #(
 
   assign out_stall = out_valid_q && !out_ready_i && !kill_cand;
 
+  // verilog_format: off
   a_out_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stall |=> out_valid_q && $stable(
-      out_o
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_stall |=> out_valid_q && $stable(out_o))
   else $error("measurement output changed before it was taken");
+  // verilog_format: on
 
   a_phase_in_period :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StMatch |-> phase_q < period)
