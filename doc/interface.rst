@@ -125,7 +125,7 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
      - BUILD
      - RO
      - see fields
-     - [0] RX2, [1] FR2, [2] TRACK, [15:8] SSB table length (64 or 8), [31:16] version 0x0001
+     - [0] RX2, [1] FR2, [2] TRACK, [15:8] SSB table length (64 or 8), [23:16] minor version 0x00, [31:24] major version 0x01
    * - 0x008
      - CTRL
      - RW
@@ -312,7 +312,7 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
      - 0
      - [19:0] PSS useful-part start of SSB index i within the half frame, in SSB-rate samples; i from 0 to 63 (0 to 7 without FR2)
 
-The ID and BUILD registers identify the block and its options to firmware. STATUS.IDLE is set when no job is active, no descriptor is prefetched and no descriptor read is in flight. SSB_TABLE, FINE_SYNC and the thresholds are read by the block while a job runs, so firmware must change them only while no job is active. JOB_CI and RES_PI are advanced by the block and written by firmware only to resume a ring after a hard reset. A new JOB_SIZE or RES_SIZE is not checked against the current indices, so firmware must bring every index of a ring below its size before it sets ENABLE. The thresholds are in the metric formats of the microarchitecture specification.
+The ID and BUILD registers identify the block and its options to firmware. BUILD gives the release as a major and a minor version number, so release 1.0 reads 0x0100 in bits 31:16. STATUS.IDLE is set when no job is active, no descriptor is prefetched, no descriptor read is in flight, and the result DMA holds no record and has no bus transaction outstanding. After a failed completion write, STATUS reads as given under Errors. SSB_TABLE, FINE_SYNC and the thresholds are read by the block while a job runs, so firmware must change them only while no job is active. JOB_CI and RES_PI are advanced by the block and written by firmware only to resume a ring after a hard reset. A new JOB_SIZE or RES_SIZE is not checked against the current indices, so firmware must bring every index of a ring below its size before it sets ENABLE. The thresholds are in the metric formats of the microarchitecture specification.
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
@@ -448,7 +448,7 @@ A descriptor is 32 little-endian 32-bit words. Words 0 to 5 are common to every 
    * - 3
      - 31:24
      - CELLS_WANTED
-     - number of confirmed cells after which a search ends early; 0 for no early end
+     - number of reported cells after which a search ends early, 1 to 32 in initial and neighbour jobs, ignored in tracking jobs
    * - 4
      - 31:0
      - START_LO
@@ -531,7 +531,7 @@ A descriptor is 32 little-endian 32-bit words. Words 0 to 5 are common to every 
 
 Every word not listed is reserved and must be zero. In a tracking job the three words of each cell at and above NUM_CELLS are ignored.
 
-A descriptor is malformed, and completes with status malformed and no candidate, when: JOB_TYPE is not 1, 2 or 3; a reserved bit is set; SCS is 2, 5, 6 or 7; DEC_STAGES is 7; LMAX is 3; PERIOD is 6 or 7; NUM_PERIODS is zero; NUM_CELLS is 0 or above 8 in a tracking job; RASTER_COUNT is zero in an initial job; WINDOW_LENGTH is zero, or WINDOW_OFFSET + WINDOW_LENGTH exceeds the burst period in SSB-rate samples, in a neighbour job; or an SSB_INDEX is not below the SSB table length. A well-formed descriptor completes with status unsupported when it asks for an option the build removed: a tracking job without TRACK, or SCS 3 or 4 without FR2.
+A descriptor is malformed, and completes with status malformed and no candidate, when: JOB_TYPE is not 1, 2 or 3; a reserved bit is set; SCS is 2, 5, 6 or 7; DEC_STAGES is 7; LMAX is 3; PERIOD is 6 or 7; NUM_PERIODS is zero; CELLS_WANTED is 0 or above 32 in an initial or neighbour job; NUM_CELLS is 0 or above 8 in a tracking job; RASTER_COUNT is zero in an initial job; WINDOW_LENGTH is zero, or WINDOW_OFFSET + WINDOW_LENGTH exceeds the burst period in SSB-rate samples, in a neighbour job; or an SSB_INDEX is not below the SSB table length. A well-formed descriptor completes with status unsupported when it asks for an option the build removed: a tracking job without TRACK, or SCS 3 or 4 without FR2.
 
 Carrier phase
 ~~~~~~~~~~~~~
@@ -619,12 +619,12 @@ The retry with an excluded N_ID1 is taken once per entry and does not count agai
 Duplicates
 ^^^^^^^^^^
 
-When a candidate of a search job leaves the SSS detector with N_ID n and fine timing t, its phase x(t) is compared with every cell the job has reported and every earlier candidate of the job that has left the SSS detector and has not ended. If one of them has N_ID n and a phase within one symbol, min(e, P_s − e) ≤ 274 with e = |x(t) − x'|, the candidate is killed and ends as a duplicate. The comparison spans every period and raster point of the job. The 32 cells reported last are kept. Tracking jobs have no duplicate rule.
+When a candidate of a search job leaves the SSS detector with N_ID n and fine timing t, its phase x(t) is compared with every cell the job has reported and every earlier candidate of the job that has left the SSS detector and has not ended. If one of them has N_ID n and a phase within one symbol, min(e, P_s − e) ≤ 274 with e = |x(t) − x'|, the candidate is killed and ends as a duplicate. The comparison spans every period and raster point of the job and holds every cell the job reports, which is at most CELLS_WANTED + 7 (see Early end). Tracking jobs have no duplicate rule.
 
 Early end and point end
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-When CELLS_WANTED is not zero and that many candidates of the job have been reported, the search ends early. The PSS search stops, no further dispatch is taken, a dispatch under evaluation is refused, and no later point is searched. Candidates in flight finish and are counted as usual, so REPORTED can exceed CELLS_WANTED, and the job completes with status done.
+The search ends early once CELLS_WANTED candidates of the job have been reported, which is when the cell record that brings REPORTED to CELLS_WANTED becomes visible. From the next cycle no further dispatch is taken, a dispatch under evaluation is refused, the PSS search stops and no later point is searched. Candidates in flight finish and are counted as usual, and the job completes with status done. At most seven candidates are in flight at the early end, those of the other slots, so REPORTED can exceed CELLS_WANTED by up to 7.
 
 A point ends when its last interval has passed, the PSS search and the candidate manager have finished their last block, every candidate of the point has ended and every outcome has been applied. The lists are then emptied, and retries still pending are counted as retired. The job decides its completion when its last point has ended, after an early end when every candidate has ended, and after an abort or a record bus error when every slot is free.
 
@@ -869,7 +869,7 @@ Every read beat and every write response of SLVERR or DECERR increments CNT_BUS_
 
 - On a descriptor read, the job completes with status bus error and no candidate. Its JOB_ID is taken from word 0 if that beat returned OKAY, else 0.
 - On a soft-bit or cell-record write, the record does not become visible, RES_PI does not pass that entry, and the candidate is counted as aborted. Every other candidate of the job is aborted, and the job completes with status bus error. The completion record is written to the first result ring entry that RES_PI has not passed. When a record is killed, or its write fails, while a younger record has already started its writes, the younger candidate ends as aborted.
-- On a completion-record write, STATUS.FATAL and cause FATAL are set and the engine stops: no further descriptor is fetched, no further record is written, and JOB_CI does not advance. Only a hard reset leaves this state.
+- On a completion-record write, STATUS.FATAL and cause FATAL are set and the engine stops. No further descriptor is fetched and no further record is written. JOB_CI does not advance and a prefetched descriptor is discarded, so after a hard reset the failed job and the one behind it are fetched again from JOB_CI. Every candidate is killed, and a descriptor read that is outstanding completes and is discarded. STATUS then reads FATAL 1, ACTIVE 0, PREFETCHED 0, RESULT_WAIT 0 and JOB_ID 0, and IDLE reads 1 once every unit has drained and no bus transaction is outstanding. Cause JOB_EMPTY is not raised in this state. Only a hard reset leaves it, and firmware can apply one without stray responses once IDLE reads 1.
 
 Abort, enable and reset
 -----------------------
@@ -877,6 +877,8 @@ Abort, enable and reset
 Writing one to CTRL.ABORT requests an abort of the active job. The request is taken in the cycle after the write. If a job is active and has not yet decided its completion, every candidate of the job is killed, every unit drains, and the job completes with status aborted, its in-flight candidates counted as aborted. If no job is active, or the active job has already decided its completion (all its candidates have ended and no window remains), the request is discarded. A prefetched descriptor is never aborted by the request; it starts afterwards if ENABLE is still set.
 
 There is no soft reset. The hard reset (``rst_ni`` low) clears every register to its reset value, discards the active and the prefetched job without completion records, ends every candidate without a count, and clears the capture ring's state and the timebase. To resume after a hard reset, firmware writes the rings' base, size and indices (JOB_CI to the value it last read, so the interrupted and the prefetched jobs are fetched again) and sets ENABLE.
+
+The AXI4 manager must not see a response to a transaction that it issued before a reset. The integrator must therefore either reset the block together with its interconnect and memory, or assert ``rst_ni`` only while no transaction is outstanding. Firmware ensures the latter by clearing CTRL.ENABLE, letting the active job complete or aborting it, and waiting until STATUS.IDLE reads 1. With ENABLE clear and IDLE set the block starts no further transaction. After a failed completion write, IDLE reading 1 is enough. A response that arrives with no transaction outstanding is flagged by an assertion of the manager in simulation.
 
 Deassertion of ``rst_ni`` is synchronized inside the block. While the block is in reset, and for the two cycles after ``rst_ni`` rises, ``tready`` and ``pready`` are low and the AXI manager drives no valid. An APB transfer that starts in the first cycle after that completes normally.
 
