@@ -750,4 +750,24 @@ module ff_cell_search #(
       !(dispatch_valid && dispatch_ready) || gate_en[GateCand])
   else $error("dispatch taken while the candidate manager is gated");
 
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  // A read request held at the ring still reads its window, so the sequencer
+  // must not open a new window on that slot. The ring's proof assumes this.
+  // The request is held while it waits, so its slot is read in the next cycle.
+  for (genvar port = 0; port < 2; port++) begin : g_read_wait
+    logic waiting;
+
+    assign waiting = ring_req_valid[port] && !ring_req_ready[port];
+
+    a_no_open_on_waiting_read :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        waiting |=> !(win_open_valid && (win_open.slot == ring_req[port].slot)))
+    else $error("window opened on the slot of a waiting ring read");
+
+    c_open_while_read_waits :
+    cover property (@(posedge clk_i) disable iff (!rst_n) waiting ##1 win_open_valid);
+  end
+`endif
+
 endmodule

@@ -120,7 +120,8 @@ module ff_csr #(
     build_value[BuildFr2Shift] = cfg_fr2(Cfg);
     build_value[BuildTrackShift] = cfg_track(Cfg);
     build_value[BuildTableLenShift+:BuildTableLenWidth] = BuildTableLenWidth'(TableLen);
-    build_value[BuildVersionShift+:BuildVersionWidth] = BuildVersionWidth'(BuildVersionValue);
+    build_value[BuildMinorShift+:BuildMinorWidth] = BuildMinorWidth'(BuildMinorValue);
+    build_value[BuildMajorShift+:BuildMajorWidth] = BuildMajorWidth'(BuildMajorValue);
 
     status_value = '0;
     status_value[StatusActiveShift] = stat_i.active;

@@ -122,6 +122,8 @@ module ff_seq #(
 
   // search path
   logic search_run;
+  logic wanted_reached;
+  logic early_end;
   logic taking;
   logic accepting;
   logic window_check;
@@ -176,6 +178,7 @@ module ff_seq #(
       .decide_o         (decide),
       .slots_idle_i     (job_slots_idle),
       .track_done_i     (sched_done),
+      .units_idle_i     (&idle_i),
       .counts_i         (counts),
       .skipped_i        (skipped),
       .retired_i        (retired),
@@ -254,7 +257,7 @@ module ff_seq #(
       .cand_idle_i        (idle_i[GateCand]),
       .ingress_idle_i     (idle_i[GateIngress]),
       .path_idle_i        (dispatch_idle && slots_idle),
-      .cand_done_i        (cand_done_i),
+      .cand_done_i        (early_end),
       .cand_settled_i     (cand_settled_i),
       .cand_retired_i     (cand_retired_count_i),
       .search_run_o       (search_run),
@@ -278,6 +281,12 @@ module ff_seq #(
   );
 
   assign retired = search_job_q ? search_retired : '0;
+
+  // The manager counts a cell only some cycles after its outcome. The search
+  // ends early from the report itself, so no slot is taken in between and a
+  // job never reports more cells than the duplicate table holds.
+  assign wanted_reached = search_job_q && (counts.reported >= CountW'(cand_cells_wanted_o));
+  assign early_end = cand_done_i || wanted_reached;
 
   // the dispatch keeps the points of the last search job, so other jobs read zeros
   assign slot_points_o = search_job_q ? search_points : '0;
@@ -328,8 +337,7 @@ module ff_seq #(
   // clock. It must not be taken while the manager is done, nor in the cycle
   // of a start or a clear, which withdraw it. A dispatch left offered after
   // an early end waits for the next start, so none is taken outside a point.
-  assign take_allow = gate_en_o[GateCand] && taking && !cand_done_i && !cand_start_o &&
-      !cand_clear_o;
+  assign take_allow = gate_en_o[GateCand] && taking && !early_end && !cand_start_o && !cand_clear_o;
 
   ff_seq_dup u_dup (
       .clk_i                 (clk_i),
@@ -363,7 +371,7 @@ module ff_seq #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .start_i           (start),
-      .terminate_i       (terminate),
+      .terminate_i       (terminate || fatal_o),
       .decide_i          (decide),
       .create_valid_i    (create_valid),
       .create_ready_o    (create_ready),

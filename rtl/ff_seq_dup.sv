@@ -30,7 +30,7 @@ module ff_seq_dup (
   localparam int unsigned MetricW = 16;
   localparam int unsigned ShareW = 17;
   localparam int unsigned ProductW = MetricW + ShareW;
-  localparam int unsigned PtrW = $clog2(DupEntries);
+  localparam int unsigned PtrW = $clog2(DupEntries + 1);
 
   typedef logic [GridPhaseW-1:0] grid_phase_t;
 
@@ -72,6 +72,7 @@ module ff_seq_dup (
   grid_phase_t claim_phase_q[NumSlots];
   ff_slot_mask_t confirm;
   ff_slot_t confirm_slot;
+  logic table_full;
   logic duplicate;
   logic dup_kill_valid_q;
   ff_slot_t dup_kill_slot_q;
@@ -188,6 +189,8 @@ module ff_seq_dup (
   end
 
   // claims and the table of reported cells
+  assign table_full = table_ptr_q == PtrW'(DupEntries);
+
   always_comb begin
     confirm = '0;
     confirm_slot = '0;
@@ -213,7 +216,7 @@ module ff_seq_dup (
       if (live_stage[NumStages-1] && !duplicate) begin
         claim_valid_q[slot_q[NumStages-1]] <= 1'b1;
       end
-      if (confirm != '0) begin
+      if ((confirm != '0) && !table_full) begin
         table_valid_q[table_ptr_q] <= 1'b1;
         table_ptr_q <= table_ptr_q + PtrW'(1);
       end
@@ -225,7 +228,7 @@ module ff_seq_dup (
       claim_nid_q[slot_q[NumStages-1]]   <= nid_q;
       claim_phase_q[slot_q[NumStages-1]] <= phase_q;
     end
-    if (confirm != '0) begin
+    if ((confirm != '0) && !table_full) begin
       table_nid_q[table_ptr_q]   <= claim_nid_q[confirm_slot];
       table_phase_q[table_ptr_q] <= claim_phase_q[confirm_slot];
     end
@@ -256,6 +259,10 @@ module ff_seq_dup (
   a_one_confirm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) confirm_count <= 4'd1)
   else $error("two reported candidates confirmed in one cycle");
+
+  a_table_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !((confirm != '0) && table_full))
+  else $error("reported cell with the duplicate table full");
 
   a_claim_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -35,6 +35,7 @@ module ff_seq_job #(
     output logic                                               decide_o,
     input  logic                                               slots_idle_i,
     input  logic                                               track_done_i,
+    input  logic                                               units_idle_i,
     input  ff_seq_pkg::ff_seq_counts_t                         counts_i,
     input  ff_seq_pkg::ff_count_t                              skipped_i,
     input  ff_seq_pkg::ff_count_t                              retired_i,
@@ -99,6 +100,7 @@ module ff_seq_job #(
   ff_job_status_e final_status_q;
   logic cmpl_valid_q;
   ff_record_t record_q;
+  logic fatal;
   logic empty_wait;
   logic empty_wait_q;
   logic ev_job_empty_q;
@@ -113,6 +115,7 @@ module ff_seq_job #(
   logic [1:0] lmax;
   logic [2:0] period_code;
   logic [NumCellsW-1:0] num_cells;
+  logic [WantedW-1:0] cells_wanted;
   logic is_initial;
   logic is_neighbour;
   logic is_tracking;
@@ -130,6 +133,7 @@ module ff_seq_job #(
   logic unsupported;
 
   assign enable = enable_i;
+  assign fatal = state_q == JobFatal;
   assign job_held = (state_q == JobRun) || (state_q == JobRecord) || (state_q == JobWait) ||
       (state_q == JobRetire);
 
@@ -149,11 +153,11 @@ module ff_seq_job #(
 
   // JOB_CI still points at a held job until the register file takes the
   // advance pulse, so the entry after it is fetched while a job is held.
-  assign fetch_issue = enable && (state_q != JobFatal) && !fetch_valid_q && !fetch_busy_q &&
+  assign fetch_issue = enable && !fatal && !cmpl_fatal_i && !fetch_valid_q && !fetch_busy_q &&
       !prefetch_valid_q && (pending_entries > RingSizeW'(job_held));
 
   assign desc_take = desc_valid_i && fetch_busy_q;
-  assign desc_keep = !fetch_discard_q && (enable || job_held) && (state_q != JobFatal);
+  assign desc_keep = !fetch_discard_q && (enable || job_held) && !fatal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,7 +170,7 @@ module ff_seq_job #(
         fetch_valid_q   <= 1'b1;
         fetch_index_q   <= next_index;
         fetch_discard_q <= 1'b0;
-      end else if (fetch_ready_i) begin
+      end else if (fetch_ready_i || fatal) begin
         fetch_valid_q <= 1'b0;
       end
       if (fetch_valid_q && fetch_ready_i) begin
@@ -188,6 +192,7 @@ module ff_seq_job #(
   assign lmax = desc_i[1][9:8];
   assign period_code = desc_i[1][12:10];
   assign num_cells = desc_i[6][3:0];
+  assign cells_wanted = desc_i[3][31:24];
 
   assign is_initial = job_type == JobInitial;
   assign is_neighbour = job_type == JobNeighbour;
@@ -226,7 +231,9 @@ module ff_seq_job #(
   assign field_bad = (scs == 3'd2) || (scs >= 3'd5) || (dec_stages == 3'd7) || (lmax == 2'd3) ||
       (period_code >= 3'd6) || (desc_i[1][31:24] == '0) ||
       (is_tracking && ((num_cells == '0) || (num_cells > NumCellsW'(MaxTrackCells)))) ||
-      (is_initial && (desc_i[6][15:0] == '0)) || (is_neighbour && window_bad);
+      (is_initial && (desc_i[6][15:0] == '0)) || (is_neighbour && window_bad) ||
+      ((is_initial || is_neighbour) && ((cells_wanted < WantedW'(MinCellsWanted)) ||
+                                        (cells_wanted > WantedW'(MaxCellsWanted))));
 
   assign malformed = !(is_initial || is_neighbour || is_tracking) || common_reserved ||
       field_bad || (is_tracking && tracking_reserved) || (is_initial && initial_reserved) ||
@@ -256,7 +263,7 @@ module ff_seq_job #(
     decoded.window_offset = desc_i[6][WindowW-1:0];
     decoded.window_length = desc_i[7][WindowW-1:0];
     decoded.start = {desc_i[5][15:0], desc_i[4]};
-    decoded.cells_wanted = desc_i[3][31:24];
+    decoded.cells_wanted = cells_wanted;
     if (desc_error_i) begin
       decoded.status = JobBusError;
     end else if (malformed) begin
@@ -276,7 +283,7 @@ module ff_seq_job #(
       prefetch_valid_q <= 1'b0;
     end else if (desc_take) begin
       prefetch_valid_q <= desc_keep;
-    end else if (start || (!enable && !job_held)) begin
+    end else if (start || (!enable && !job_held) || fatal) begin
       prefetch_valid_q <= 1'b0;
     end
   end
@@ -392,7 +399,7 @@ module ff_seq_job #(
   end
 
   // events
-  assign empty_wait = enable && idle_o && job_ring_empty_o;
+  assign empty_wait = enable && idle_o && job_ring_empty_o && !fatal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -430,8 +437,9 @@ module ff_seq_job #(
   assign job_ci_advance_o = state_q == JobRetire;
   assign active_o = job_held;
   assign prefetched_o = prefetch_valid_q;
-  assign fatal_o = state_q == JobFatal;
-  assign idle_o = (state_q == JobIdle) && !prefetch_valid_q && !fetch_valid_q && !fetch_busy_q;
+  assign fatal_o = fatal;
+  assign idle_o = ((state_q == JobIdle) || (fatal && units_idle_i)) && !prefetch_valid_q &&
+      !fetch_valid_q && !fetch_busy_q;
   assign job_ring_empty_o = job_pi_i == job_ci_i;
   assign active_job_id_o = job_held ? active_par_q.job_id : '0;
   assign ev_job_empty_o = ev_job_empty_q;
@@ -457,7 +465,7 @@ module ff_seq_job #(
 
   a_fetch_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      fetch_valid_o && !fetch_ready_i
+      fetch_valid_o && !fetch_ready_i && !fatal
   ) || (fetch_valid_o && $stable(
       fetch_index_o
   )))

@@ -23,9 +23,16 @@ package ff_seq_pkg;
   // one 5 ms period at 15 kHz with no halfband stage, in input samples
   localparam int unsigned BasePeriod = 19200;
 
+  // early end of a search job
+  localparam int unsigned MinCellsWanted = 1;
+  localparam int unsigned MaxCellsWanted = 32;
+
   // duplicate match within one symbol, in SSB-rate samples
   localparam int unsigned DupSpan = 274;
-  localparam int unsigned DupEntries = 32;
+
+  // The other slots may still report after the early end, so the table holds
+  // every cell a search job can report.
+  localparam int unsigned DupEntries = MaxCellsWanted + ff_pkg::NumSlots;
   localparam int unsigned GridPhaseW = 25;
 
   typedef logic [CountW-1:0] ff_count_t;

@@ -6,10 +6,10 @@ module tb_ff_csr;
 
 `ifdef FF_BUILD_MIN
   localparam int unsigned TableLen = 8;
-  localparam logic [31:0] BuildExpected = 32'h0001_0800;
+  localparam logic [31:0] BuildExpected = 32'h0100_0800;
 `else
   localparam int unsigned TableLen = 64;
-  localparam logic [31:0] BuildExpected = 32'h0001_4007;
+  localparam logic [31:0] BuildExpected = 32'h0100_4007;
 `endif
   localparam int unsigned WatchdogCycles = 200000;
 

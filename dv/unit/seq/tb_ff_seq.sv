@@ -451,6 +451,8 @@ module tb_ff_seq;
   longint first_start;
   int point_index;
   int job_reported;
+  int search_reports;
+  logic ended_early;
   int job_retired;
   int outcomes_seen;
   int refusals_seen;
@@ -1173,7 +1175,14 @@ module tb_ff_seq;
         end
         ended[s] = 1'b1;
         case (e.code)
-          EndReported: seen_reported++;
+          EndReported: begin
+            seen_reported++;
+            // the search ends early with the record of the last wanted cell
+            if (search_valid) begin
+              search_reports++;
+              if (search_reports >= int'(search_job.cells_wanted)) ended_early = 1'b1;
+            end
+          end
           EndDropped: seen_dropped++;
           EndAborted: seen_aborted++;
           default: seen_failed++;
@@ -1343,15 +1352,6 @@ module tb_ff_seq;
     wake[GateDmrs] = stage_valid_q[UnitSss] && stage_done_q[UnitSss];
   end
 
-  always @(negedge clk) begin
-    if ((cycle > 889818) && (cycle < 889830)) begin
-      $display("DBG %0d t %0d cv %0d ovq %0d cri %0d oe %0d of %0d slot %0d kill %h endnow %h term %0d live %h stv %0d stvq %0d",
-        cycle, $time, cand_valid, dut.u_slots.out_valid_q, dut.u_slots.cand_ready_i, dut.u_slots.out_ended,
-        dut.u_slots.out_free, cand.slot, kill, dut.u_slots.end_now, dut.terminate, dut.u_slots.live_q,
-        stage_valid[UnitFine], stage_valid_q[UnitFine]);
-    end
-  end
-
   // gate and status checks
   logic ingress_run_prev;
   logic [31:0] nco_prev;
@@ -1411,6 +1411,7 @@ module tb_ff_seq;
     stage[1][9:8]   = 2'd1;
     stage[1][12:10] = j.period_code[2:0];
     stage[1][31:24] = j.num_periods[7:0];
+    stage[3][31:24] = j.cells_wanted[7:0];
     if (j.tracking) begin
       stage[6][3:0] = j.num_cells[3:0];
       for (int c = 0; c < 8; c++) begin
@@ -1425,7 +1426,6 @@ module tb_ff_seq;
     end else begin
       stage[2]        = j.nco_step;
       stage[3][15:0]  = j.symbol_phase[15:0];
-      stage[3][31:24] = j.cells_wanted[7:0];
       stage[4]        = j.start[31:0];
       stage[5][15:0]  = j.start[47:32];
       if (j.kind == 2) begin

@@ -77,11 +77,12 @@ task automatic case_rejects();
   if (empty_events != 1) fail("no JOB_EMPTY event when enabled with an empty ring");
   posted = 0;
   expect_rejected = 0;
-  for (int n = 0; n < 20; n++) begin
+  for (int n = 0; n < 22; n++) begin
     j = tracking_job(16'h100 + n, 1, 1, 0, 0);
     j.tracking = 1'b0;
     j.kind = 1;
     j.status = JobMalformed;
+    j.cells_wanted = 32;
     stage_desc(j);
     case (n)
       0: begin
@@ -157,7 +158,17 @@ task automatic case_rejects();
         stage[6] = 32'd100;
         stage[7] = 32'h0100_0010;
       end
-      18: j.status = JobBusError;
+      18: begin
+        // a search job must want 1 to 32 cells
+        stage[3][31:24] = 8'd0;
+      end
+      19: begin
+        stage[0][3:0] = 4'd2;
+        stage[3][31:24] = 8'd33;
+        stage[6] = 32'd100;
+        stage[7] = 32'd800;
+      end
+      20: j.status = JobBusError;
       default: begin
         j.status = JobBusError;
         j.job_id = 0;
@@ -167,7 +178,7 @@ task automatic case_rejects();
     if ((j.status == JobMalformed) || (j.status == JobUnsupported)) begin
       expect_rejected++;
     end
-    post(j, n >= 18, n == 18);
+    post(j, n >= 20, n == 20);
     posted++;
     // firmware keeps one entry free
     if (posted % 3 == 0) begin
@@ -243,6 +254,8 @@ task automatic case_track_eight();
   ctrl.cg_override = cg_override;
   enable_block();
   j = near_job(16'h300, 8, 3, 0);
+  // tracking jobs ignore CELLS_WANTED
+  j.cells_wanted = 255;
   row_code = '{PlanReport, PlanReport, PlanReport, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
   row_offset = '{3, -2, 40, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
   plan_set(0);
@@ -520,6 +533,7 @@ task automatic case_fatal();
   job_t j;
   ff_ring_index_t ci;
   int fetches;
+  int empty;
   start_phase("completion write failure", 32'hfa7a_0001);
   enable_block();
   j = quick_job(16'h700);
@@ -533,11 +547,20 @@ task automatic case_fatal();
   ci = ctrl.job_ci;
   fetches = fetch_count;
   if (!fatal || (fatal_events != 1)) fail("FATAL not reported");
+  // the job behind the failed one was prefetched and is dropped
+  if (active || prefetched || !idle || (active_job_id != '0)) begin
+    fail($sformatf("STATUS after FATAL: active %0b prefetched %0b idle %0b job %0h", active,
+                   prefetched, idle, active_job_id));
+  end
+  empty = empty_events;
+  ctrl.job_pi = ctrl.job_ci;
   for (int n = 0; n < 1500; n++) begin
     @(posedge clk);
     if (cmpl_valid || fetch_valid || job_ci_advance) fail("engine ran after FATAL");
+    if (!idle || (kill != '0)) fail("not idle after FATAL");
   end
   if ((ctrl.job_ci != ci) || (fetch_count != fetches) || !fatal) fail("FATAL state left");
+  if (empty_events != empty) fail("JOB_EMPTY raised after FATAL");
 endtask
 
 // a cell record write fails while other candidates are in flight
@@ -605,6 +628,7 @@ function automatic job_t search_base(input int id, input int kind, input int per
   j.symbol_phase = 32'h1234;
   j.raster_nco = 32'hfedc_ba98;
   j.raster_phase = 32'h0f0f;
+  j.cells_wanted = 32;
   return j;
 endfunction
 

@@ -271,7 +271,7 @@ task automatic check_outcome(input ff_outcome_t o);
     EntrySent: begin
       refusals_seen++;
       if (o.created) fail($sformatf("tag %0d created without a window", e));
-      if (!e_refuse[e] && !stopping) fail($sformatf("tag %0d refused", e));
+      if (!e_refuse[e] && !stopping && !ended_early) fail($sformatf("tag %0d refused", e));
       if (e_refuse[e] && (o.code != EndDropped)) fail($sformatf("tag %0d refusal code", e));
     end
     default: begin
@@ -421,6 +421,8 @@ task automatic search_begin(input job_t j);
   point_index = -1;
   job_reported = 0;
   job_retired = 0;
+  search_reports = 0;
+  ended_early = 1'b0;
   outcomes_seen = 0;
   refusals_seen = 0;
   report_count = 0;
@@ -451,7 +453,7 @@ task automatic pss_step();
   longint expected_off;
   longint k;
   now = longint'(timebase);
-  if (!search_valid || !pss_run_seen || stopping) return;
+  if (!search_valid || !pss_run_seen || stopping || ended_early) return;
   k = longint'(pss_intervals);
   if (search_job.kind == 2) begin
     expected_on  = point_start + k * search_period(search_job) + search_offset(search_job) -
