@@ -96,6 +96,7 @@ rtl/ff_seq_dup.sv
 rtl/ff_seq_gate.sv
 rtl/ff_seq_grid.sv
 rtl/ff_seq_job.sv
+rtl/ff_seq_reach.sv
 rtl/ff_seq_search.sv
 rtl/ff_seq_slots.sv
 rtl/ff_seq_track.sv

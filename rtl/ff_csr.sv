@@ -26,6 +26,16 @@ module ff_csr #(
   localparam int unsigned TableWordW = $clog2(SsbTableLenFull);
   localparam int unsigned CountW = 32;
 
+  // event counters
+  localparam int unsigned CounterBeatDrop = 0;
+  localparam int unsigned CounterSaturation = 1;
+  localparam int unsigned CounterOverrun = 2;
+  localparam int unsigned CounterBusError = 3;
+  localparam int unsigned NumCounters = 4;
+  localparam ff_reg_data_t [NumCounters-1:0] CounterReset = {
+    CntBusErrorReset, CntOverrunReset, CntSaturationReset, CntBeatDropReset
+  };
+
   typedef logic [WordW-1:0] word_t;
   typedef logic [CountW-1:0] count_t;
 
@@ -39,6 +49,15 @@ module ff_csr #(
     logic [RingSizeW-1:0] next;
     next = {1'b0, index} + 1'b1;
     return (next == size) ? '0 : next[RingIndexW-1:0];
+  endfunction
+
+  // a firmware write of an index wins over a same-cycle advance
+  function automatic ff_ring_index_t index_next(ff_ring_index_t index, logic [RingSizeW-1:0] size,
+                                                logic advance, logic write, ff_reg_data_t value);
+    if (write) begin
+      return value[RingIndexW-1:0];
+    end
+    return advance ? ring_next(index, size) : index;
   endfunction
 
   function automatic logic size_bad(ff_reg_data_t value);
@@ -66,10 +85,7 @@ module ff_csr #(
   logic [IrqCauses-1:0] irq_status_q;
   logic [IrqCauses-1:0] irq_enable_q;
   logic irq_q;
-  count_t beat_drop_q;
-  count_t saturation_q;
-  count_t overrun_q;
-  count_t bus_error_q;
+  count_t [NumCounters-1:0] counter;
   ff_gate_mask_t cg_override_q;
   count_t active_cycles_q;
   count_t total_cycles_q;
@@ -217,10 +233,10 @@ module ff_csr #(
         read_value = raw_value;
         read_only  = 1'b1;
       end
-      CntBeatDropOffset: read_value = beat_drop_q;
-      CntSaturationOffset: read_value = saturation_q;
-      CntOverrunOffset: read_value = overrun_q;
-      CntBusErrorOffset: read_value = bus_error_q;
+      CntBeatDropOffset: read_value = counter[CounterBeatDrop];
+      CntSaturationOffset: read_value = counter[CounterSaturation];
+      CntOverrunOffset: read_value = counter[CounterOverrun];
+      CntBusErrorOffset: read_value = counter[CounterBusError];
       CgOverrideOffset: read_value[NumGates-1:0] = cg_override_q;
       CgStatusOffset: begin
         read_value[NumGates-1:0] = stat_i.gate_status;
@@ -296,12 +312,16 @@ module ff_csr #(
   logic write_ctrl;
   logic write_irq_status;
   logic write_active_cycles;
+  logic write_job_ci;
+  logic write_res_pi;
   logic write_table;
 
   assign do_write = access && write_q;
   assign write_ctrl = do_write && ({word_q, 2'b00} == CtrlOffset);
   assign write_irq_status = do_write && ({word_q, 2'b00} == IrqStatusOffset);
   assign write_active_cycles = do_write && ({word_q, 2'b00} == ActiveCyclesOffset);
+  assign write_job_ci = do_write && ({word_q, 2'b00} == JobCiOffset);
+  assign write_res_pi = do_write && ({word_q, 2'b00} == ResPiOffset);
   assign write_table = do_write &&
       (word_q[WordW-1:TableWordW] == SsbTableOffset[RegAddrW-1:TableWordW+2]);
 
@@ -390,44 +410,48 @@ module ff_csr #(
         endcase
       end
 
-      // a firmware write of an index wins over a same-cycle advance
-      if (do_write && ({word_q, 2'b00} == JobCiOffset)) begin
-        job_ci_q <= apb_req_i.pwdata[RingIndexW-1:0];
-      end else if (stat_i.job_ci_advance) begin
-        job_ci_q <= ring_next(job_ci_q, job_size_q);
-      end
-      if (do_write && ({word_q, 2'b00} == ResPiOffset)) begin
-        res_pi_q <= apb_req_i.pwdata[RingIndexW-1:0];
-      end else if (stat_i.res_pi_advance) begin
-        res_pi_q <= ring_next(res_pi_q, res_size_q);
-      end
+      job_ci_q <= index_next(
+          job_ci_q, job_size_q, stat_i.job_ci_advance, write_job_ci, apb_req_i.pwdata
+      );
+      res_pi_q <= index_next(
+          res_pi_q, res_size_q, stat_i.res_pi_advance, write_res_pi, apb_req_i.pwdata
+      );
     end
   end
 
   // event counters, a same-cycle increment survives a clear
-  logic clear_beat_drop;
-  logic clear_saturation;
-  logic clear_overrun;
-  logic clear_bus_error;
+  logic [NumCounters-1:0] counter_clear;
+  logic [NumCounters-1:0][3:0] counter_increment;
 
-  assign clear_beat_drop = do_write && ({word_q, 2'b00} == CntBeatDropOffset);
-  assign clear_saturation = do_write && ({word_q, 2'b00} == CntSaturationOffset);
-  assign clear_overrun = do_write && ({word_q, 2'b00} == CntOverrunOffset);
-  assign clear_bus_error = do_write && ({word_q, 2'b00} == CntBusErrorOffset);
+  assign counter_clear[CounterBeatDrop] = do_write && ({word_q, 2'b00} == CntBeatDropOffset);
+  assign counter_clear[CounterSaturation] = do_write && ({word_q, 2'b00} == CntSaturationOffset);
+  assign counter_clear[CounterOverrun] = do_write && ({word_q, 2'b00} == CntOverrunOffset);
+  assign counter_clear[CounterBusError] = do_write && ({word_q, 2'b00} == CntBusErrorOffset);
+
+  assign counter_increment[CounterBeatDrop] = 4'(stat_i.ev_beat_drop);
+  assign counter_increment[CounterSaturation] = 4'(stat_i.saturation_count);
+  assign counter_increment[CounterOverrun] = stat_i.overrun_count;
+  assign counter_increment[CounterBusError] = 4'(stat_i.inc_bus_error);
+
+  for (genvar k = 0; k < NumCounters; k++) begin : g_counter
+    count_t count_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= CounterReset[k];
+      end else begin
+        count_q <= count_add(counter_clear[k] ? '0 : count_q, counter_increment[k]);
+      end
+    end
+
+    assign counter[k] = count_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_drop_q     <= CntBeatDropReset;
-      saturation_q    <= CntSaturationReset;
-      overrun_q       <= CntOverrunReset;
-      bus_error_q     <= CntBusErrorReset;
       active_cycles_q <= ActiveCyclesReset;
       total_cycles_q  <= TotalCyclesReset;
     end else begin
-      beat_drop_q <= count_add(clear_beat_drop ? '0 : beat_drop_q, 4'(stat_i.ev_beat_drop));
-      saturation_q <= count_add(clear_saturation ? '0 : saturation_q, 4'(stat_i.saturation_count));
-      overrun_q <= count_add(clear_overrun ? '0 : overrun_q, stat_i.overrun_count);
-      bus_error_q <= count_add(clear_bus_error ? '0 : bus_error_q, 4'(stat_i.inc_bus_error));
       active_cycles_q <= count_add(
           write_active_cycles ? '0 : active_cycles_q, 4'(stat_i.datapath_active)
       );

@@ -133,13 +133,10 @@ module ff_seq_search (
   wide_t run_on_q;
   wide_t run_off_q;
   logic [HoldW-1:0] hold_q;
-  logic [LowW:0] on_low_q;
-  logic [LowW:0] off_low_q;
-  logic [HighW-1:0] now_high_q;
-  logic [HighW-1:0] on_high;
-  logic [HighW-1:0] off_high;
   logic on_reached_q;
   logic off_reached_q;
+  logic on_late;
+  logic off_late;
   logic on_reached;
   logic off_reached;
 
@@ -448,24 +445,27 @@ module ff_seq_search (
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    now_high_q <= timebase_i[WideW-1:LowW];
-    on_low_q   <= {1'b0, timebase_i[LowW-1:0]} - {1'b0, run_on_q[LowW-1:0]};
-    off_low_q  <= {1'b0, timebase_i[LowW-1:0]} - {1'b0, run_off_q[LowW-1:0]};
-  end
+  // The new times are compared two cycles after they are formed, so the hold
+  // keeps the result of the old ones from being used.
+  ff_seq_reach u_on_time (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sample_i  (1'b1),
+      .timebase_i(timebase_i),
+      .time_i    (run_on_q),
+      .reached_o (on_reached_q),
+      .late_o    (on_late)
+  );
 
-  assign on_high  = now_high_q - run_on_q[WideW-1:LowW] - HighW'(on_low_q[LowW]);
-  assign off_high = now_high_q - run_off_q[WideW-1:LowW] - HighW'(off_low_q[LowW]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      on_reached_q  <= 1'b0;
-      off_reached_q <= 1'b0;
-    end else begin
-      on_reached_q  <= !on_high[HighW-1];
-      off_reached_q <= !off_high[HighW-1];
-    end
-  end
+  ff_seq_reach u_off_time (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sample_i  (1'b1),
+      .timebase_i(timebase_i),
+      .time_i    (run_off_q),
+      .reached_o (off_reached_q),
+      .late_o    (off_late)
+  );
 
   assign on_reached  = on_reached_q && (hold_q == '0);
   assign off_reached = off_reached_q && (hold_q == '0);
@@ -578,7 +578,7 @@ module ff_seq_search (
   assign retired_o = retired_q;
 
   logic unused;
-  assign unused = ^{desc_i.status, desc_i.index, desc_i.num_cells, desc_i.cells};
+  assign unused = ^{desc_i.status, desc_i.index, desc_i.num_cells, desc_i.cells, on_late, off_late};
 
   // assertions
   a_start_idle :

@@ -128,12 +128,8 @@ module ff_seq_track (
   logic [BlockLenW-1:0] first_in_block;
 
   // open time compare
-  logic [LowW:0] time_low_q[NumCells];
-  logic [HighW-1:0] now_high_q;
-  logic [HighW-1:0] high_diff[NumCells];
-  logic [NumCells-1:0] waited_q;
-  logic [NumCells-1:0] reached_q;
-  logic [NumCells-1:0] late_q;
+  logic [NumCells-1:0] reached;
+  logic [NumCells-1:0] late;
 
   // open requests
   logic [NumCells-1:0] open_ready;
@@ -340,34 +336,19 @@ module ff_seq_track (
     endcase
   end
 
-  // open time against the timebase, two stages
-  always_ff @(posedge clk_i) begin
-    now_high_q <= timebase_i[WideW-1:LowW];
-    for (int unsigned c = 0; c < NumCells; c++) begin
-      if (state_q[c] == CellWait) begin
-        time_low_q[c] <= {1'b0, timebase_i[LowW-1:0]} - {1'b0, open_time_q[c][LowW-1:0]};
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumCells; c++) begin
-      high_diff[c] = now_high_q - open_time_q[c][WideW-1:LowW] - HighW'(time_low_q[c][LowW]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waited_q  <= '0;
-      reached_q <= '0;
-      late_q    <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumCells; c++) begin
-        waited_q[c] <= state_q[c] == CellWait;
-        reached_q[c] <= waited_q[c] && (state_q[c] == CellWait) && !high_diff[c][HighW-1];
-        late_q[c] <= (high_diff[c] != '0) || (time_low_q[c][LowW-1:0] > LowW'(OpenMargin));
-      end
-    end
+  // open time against the timebase
+  for (genvar c = 0; c < NumCells; c++) begin : g_open_time
+    ff_seq_reach #(
+        .Margin(OpenMargin)
+    ) u_reach (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .sample_i  (state_q[c] == CellWait),
+        .timebase_i(timebase_i),
+        .time_i    (open_time_q[c]),
+        .reached_o (reached[c]),
+        .late_o    (late[c])
+    );
   end
 
   // open requests, lowest cell first
@@ -375,7 +356,7 @@ module ff_seq_track (
     open_ready = '0;
     open_pick  = '0;
     for (int c = NumCells - 1; c >= 0; c--) begin
-      open_ready[c] = reached_q[c] && (state_q[c] == CellWait);
+      open_ready[c] = reached[c] && (state_q[c] == CellWait);
       if (open_ready[c]) begin
         open_pick = CellW'(c);
       end
@@ -383,8 +364,8 @@ module ff_seq_track (
   end
 
   assign open_any  = (open_ready != '0) && !terminate_i && (!create_valid_q || create_ready_i);
-  assign open_skip = open_any && late_q[open_pick];
-  assign open_load = open_any && !late_q[open_pick];
+  assign open_skip = open_any && late[open_pick];
+  assign open_load = open_any && !late[open_pick];
 
   always_comb begin
     pick_cand = '0;

@@ -488,9 +488,9 @@ module tb_ff_csr;
     expect_reg(12'h05C, 32'd1, "CNT_BUS_ERROR cleared with a same-cycle error");
 
     // the counters do not wrap
-    force dut.overrun_q = 32'hFFFF_FFF0;
+    force dut.g_counter[2].count_q = 32'hFFFF_FFF0;
     @(negedge clk);
-    release dut.overrun_q;
+    release dut.g_counter[2].count_q;
     event_stat = stat;
     event_stat.overrun_count = 4'd15;
     pulse(event_stat, 2);

@@ -4,6 +4,7 @@ SEQUENCER_RTL := $(RTL_DIR)/ff_ingress_pkg.sv \
   $(RTL_DIR)/ff_seq_pkg.sv \
   $(RTL_DIR)/ff_seq_job.sv \
   $(RTL_DIR)/ff_seq_grid.sv \
+  $(RTL_DIR)/ff_seq_reach.sv \
   $(RTL_DIR)/ff_seq_track.sv \
   $(RTL_DIR)/ff_seq_slots.sv \
   $(RTL_DIR)/ff_seq_gate.sv \
