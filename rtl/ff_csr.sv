@@ -53,9 +53,9 @@ module ff_csr #(
 
   // a firmware write of an index wins over a same-cycle advance
   function automatic ff_ring_index_t index_next(ff_ring_index_t index, logic [RingSizeW-1:0] size,
-                                                logic advance, logic write, ff_reg_data_t value);
+                                                logic advance, logic write, ff_ring_index_t value);
     if (write) begin
-      return value[RingIndexW-1:0];
+      return value;
     end
     return advance ? ring_next(index, size) : index;
   endfunction
@@ -411,10 +411,18 @@ module ff_csr #(
       end
 
       job_ci_q <= index_next(
-          job_ci_q, job_size_q, stat_i.job_ci_advance, write_job_ci, apb_req_i.pwdata
+          job_ci_q,
+          job_size_q,
+          stat_i.job_ci_advance,
+          write_job_ci,
+          apb_req_i.pwdata[RingIndexW-1:0]
       );
       res_pi_q <= index_next(
-          res_pi_q, res_size_q, stat_i.res_pi_advance, write_res_pi, apb_req_i.pwdata
+          res_pi_q,
+          res_size_q,
+          stat_i.res_pi_advance,
+          write_res_pi,
+          apb_req_i.pwdata[RingIndexW-1:0]
       );
     end
   end
@@ -573,17 +581,20 @@ module ff_csr #(
 
   // firmware may shrink a ring below its indices while the block is stopped,
   // so only the block's own advances are checked
-  a_job_ci_stays_in_ring :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      job_ci_in_ring && stat_i.job_ci_advance
-  ) || job_ci_in_ring);
-
-  a_res_pi_stays_in_ring :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      res_pi_in_ring && stat_i.res_pi_advance
-  ) || res_pi_in_ring);
-
   a_irq_from_causes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_q == |(irq_status_q & irq_enable_q));
+
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  // firmware may shrink a ring below its indices while the block is stopped,
+  // so only the block's own advances are checked
+  a_job_ci_stays_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_ci_in_ring && stat_i.job_ci_advance |=> job_ci_in_ring);
+
+  a_res_pi_stays_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_pi_in_ring && stat_i.res_pi_advance |=> res_pi_in_ring);
+`endif
 
 endmodule

@@ -193,27 +193,26 @@ module ff_dma_build (
   assign cell_kill  = kill_i[cell_q.slot];
   assign meas_stall = meas_valid_i && !meas_ready_o;
 
-  a_cell_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      cell_stall
-  ) || cell_valid_o || cell_kill);
-
-  a_meas_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      meas_stall
-  ) || meas_valid_i || $past(
-      |kill_i
-  ) || (|kill_i));
-
   a_point_tracking :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(meas_take && sync.cand.tracking) || (point == '0))
   else $error("tracking record with a nonzero raster point");
 
-  a_step_forward :
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  a_cell_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_stall |=> cell_valid_o || cell_kill);
+
+  a_meas_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   step_q == StepIdle || step_q == StepDone || step_q != $past(
-      step_q
-  ));
+      meas_stall && (kill_i == '0) |=> meas_valid_i || (kill_i != '0));
+
+  logic stepping;
+
+  assign stepping = (step_q != StepIdle) && (step_q != StepDone);
+
+  a_step_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stepping |-> $changed(step_q));
+`endif
 
 endmodule

@@ -130,14 +130,16 @@ module ff_dma_fetch (
   a_no_beat_before_command :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !beat_take || !cmd_pending_q);
 
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
   a_fetch_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(fetch_stall) || fetch_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_stall |=> fetch_valid_i);
 
   a_desc_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      desc_stall
-  ) || (desc_valid_o && desc_o == $past(
-      desc_o
-  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_stall |=> desc_valid_o);
+
+  a_desc_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_stall |=> $stable(desc_o));
+`endif
 
 endmodule

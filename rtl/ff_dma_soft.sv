@@ -215,25 +215,23 @@ module ff_dma_soft (
   a_owner_beats_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) received_q <= TotalBeats);
 
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
   a_soft_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      soft_stall
-  ) || soft_valid_i || $past(
-      |kill_i
-  ) || (|kill_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      soft_stall && (kill_i == '0) |=> soft_valid_i || (kill_i != '0));
 
   a_cmd_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      cmd_stall
-  ) || (cmd_valid_o && cmd_o == $past(
-      cmd_o
-  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_stall |=> cmd_valid_o);
+
+  a_cmd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_stall |=> $stable(cmd_o));
 
   a_data_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      data_stall
-  ) || (data_valid_o && data_o == $past(
-      data_o
-  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_stall |=> data_valid_o);
+
+  a_data_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_stall |=> $stable(data_o));
+`endif
 
 endmodule

@@ -466,7 +466,7 @@ module ff_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ingress_run_o && $past(
       ingress_run_o
   )) || $stable(
-      job_o.nco_step
+      point_nco
   ))
   else $error("raster point changed while the ingress runs");
 

@@ -463,22 +463,6 @@ module ff_seq_job #(
       !decide || counts_saturated || (ended_sum == (CountW + 3)'(counts_i.created)))
   else $error("completion counts do not add up");
 
-  a_fetch_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      fetch_valid_o && !fetch_ready_i && !fatal
-  ) || (fetch_valid_o && $stable(
-      fetch_index_o
-  )))
-  else $error("descriptor fetch request dropped or changed");
-
-  a_cmpl_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      cmpl_valid_o && !cmpl_ready_i
-  ) || (cmpl_valid_o && $stable(
-      cmpl_record_o
-  )))
-  else $error("completion record dropped or changed");
-
   a_desc_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !desc_valid_i || fetch_busy_q)
   else $error("descriptor without an outstanding fetch");
@@ -496,5 +480,31 @@ module ff_seq_job #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(fetch_issue && job_held) || (next_index != active_index_q))
   else $error("prefetch index equals the active job index");
+
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  logic fetch_stall;
+  logic cmpl_stall;
+
+  // the engine withdraws its fetch request once it has stopped
+  assign fetch_stall = fetch_valid_o && !fetch_ready_i && !fatal;
+  assign cmpl_stall  = cmpl_valid_o && !cmpl_ready_i;
+
+  a_fetch_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_stall |=> fetch_valid_o)
+  else $error("descriptor fetch request dropped");
+
+  a_fetch_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_stall |=> $stable(fetch_index_o))
+  else $error("descriptor fetch request changed");
+
+  a_cmpl_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_stall |=> cmpl_valid_o)
+  else $error("completion record dropped");
+
+  a_cmpl_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_stall |=> $stable(cmpl_record_o))
+  else $error("completion record changed");
+`endif
 
 endmodule

@@ -550,14 +550,6 @@ module ff_seq_track (
     end
   end
 
-  a_create_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      create_valid_o && !create_ready_i && !terminate_i
-  ) || (create_valid_o && $stable(
-      create_cand_o
-  )))
-  else $error("window request withdrawn or changed");
-
   a_answer_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((created_i | stale_i) & ~cell_open) == '0)
@@ -570,5 +562,20 @@ module ff_seq_track (
   a_report_measured :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (reported_i & ~snooped_q) == '0)
   else $error("reported candidate without a fine timing");
+
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  logic create_stall;
+
+  assign create_stall = create_valid_o && !create_ready_i && !terminate_i;
+
+  a_create_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) create_stall |=> create_valid_o)
+  else $error("window request withdrawn");
+
+  a_create_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) create_stall |=> $stable(create_cand_o))
+  else $error("window request changed");
+`endif
 
 endmodule

@@ -98,7 +98,7 @@ AXI4 manager
      - ``axi_req_t``, ``axi_rsp_t``
      - AXI4 manager port of the block
 
-A command reaches AW in the cycle after it is taken, and its first data beat reaches W two cycles after the client offers it. A response reaches its client in the cycle after the B or R handshake. Each R beat and each B with SLVERR or DECERR counts once in CNT_BUS_ERROR, so a descriptor read with eight failed beats counts eight. When a failed read beat and a failed write response meet in one cycle, ``bus_error_o`` gives the second one in a later cycle.
+A command reaches AW in the cycle after it is taken, and its first data beat reaches W two cycles after the client offers it. A response reaches its client in the cycle after the B or R handshake. The manager cannot tell a response to a transaction issued before a reset from a new one, so it must be reset together with the memory system or while ``idle_o`` is high (interface specification, Abort, enable and reset). Its assertions flag a B or R response that arrives with nothing outstanding. Each R beat and each B with SLVERR or DECERR counts once in CNT_BUS_ERROR, so a descriptor read with eight failed beats counts eight. When a failed read beat and a failed write response meet in one cycle, ``bus_error_o`` gives the second one in a later cycle.
 
 Descriptor fetch
 ----------------
@@ -153,7 +153,7 @@ A kill removes every queued or held record of the killed slots. Writes already i
 
 A failed soft-bit or record write ends its candidate with EndAborted on ``end_o`` and ``rec_bus_error_o`` with the slot, and the rest of that candidate's soft bits is read and discarded. Records younger than a killed or failed one whose writes have started cannot become visible in ring order, because their soft-bit slots follow the freed entry. Each of them ends with EndAborted unless its slot is killed first. In the abort and bus-error flows of the sequencer all of them are killed, so this case is seen only when a single candidate behind others is killed. Aborted ends are emitted oldest first in cycles without a reported end. A completion is never allocated while a live cell record is queued, so it can never be caught behind a dead one. The completion of a job ended by a bus error therefore goes to the first entry that RES_PI has not passed.
 
-A failed completion write raises ``cmpl_fatal_o`` once. From then on nothing is allocated, nothing becomes visible and no fetch is accepted, measurement results and soft bits are taken and discarded so that no unit stalls, and only a reset leaves the state.
+A failed completion write raises ``cmpl_fatal_o`` once. From then on nothing is allocated, nothing becomes visible and no fetch is accepted, measurement results and soft bits are taken and discarded so that no unit stalls, and only a reset leaves the state. Writes and reads already issued complete, and ``idle_o`` then rises, so STATUS.IDLE can tell firmware when a reset leaves no response in flight.
 
 Ports of the result DMA
 -----------------------
@@ -263,7 +263,7 @@ The unit tests run in Verilator through the Makefile, and the register file test
    * - ``test-dma-full``
      - result rings of 3 and 2 entries with slow firmware, ``result_wait_o`` and its pulses, no write to an entry firmware has not released
    * - ``test-dma-error``
-     - failed soft-bit and record writes, failed descriptor reads, a failed completion write and the stop that follows, CNT_BUS_ERROR increments
+     - failed soft-bit and record writes, failed descriptor reads, a failed completion write and the stop that follows with ``idle_o`` high 200 cycles later, CNT_BUS_ERROR increments
    * - ``test-dma-kill``
      - random kills and aborts, kills of a record with a younger one behind it, kills swept across the cycle a record becomes visible and the cycle the next entry is allocated
    * - ``test-dma-reset``

@@ -1,7 +1,7 @@
 Sequencer
 =========
 
-The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the windows of tracking jobs and the raster points and search intervals of search jobs, turns the candidate manager's dispatches into candidates, owns the 8 candidate slots, and computes the clock-gate enables. It is always on. It consists of eight modules and a package:
+The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the windows of tracking jobs and the raster points and search intervals of search jobs, turns the candidate manager's dispatches into candidates, owns the 8 candidate slots, and computes the clock-gate enables. It is always on. It consists of nine modules and a package:
 
 .. list-table::
    :header-rows: 1
@@ -19,6 +19,8 @@ The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the w
      - raster points, period grid, search intervals, the candidate manager's start, clear and run, early end
    * - ``ff_seq_grid``
      - the period grid engine of one schedule: the period, group delay and warm-up of the job, the two-cycle 48-bit adder, and the alignment of a time to the first period start past the setup bound; ``ff_seq_track`` and ``ff_seq_search`` each hold one
+   * - ``ff_seq_reach``
+     - the compare of a 48-bit time with the timebase in two registered stages, low word first; ``ff_seq_track`` holds one per cell and ``ff_seq_search`` one for each end of its interval
    * - ``ff_seq_dispatch``
      - dispatch intake, admission and coverage checks, search candidates, outcomes
    * - ``ff_seq_dup``
@@ -228,9 +230,9 @@ The completion record is registered in the cycle of the decision. END_TIME is th
    * - ``ev_job_empty_o``
      - the cycle after ENABLE, IDLE and an empty job ring first hold together
 
-IDLE is set when no job is held, the prefetch buffer is empty and no read is requested or outstanding. Setting ENABLE on an empty ring while idle therefore raises JOB_EMPTY once.
+IDLE is set when no job is held, the prefetch buffer is empty and no read is requested or outstanding. Setting ENABLE on an empty ring while idle therefore raises JOB_EMPTY once. Once the engine has stopped (see below), IDLE also waits for every bit of ``idle_i``.
 
-``cmpl_fatal_i`` stops the engine. No further read is requested, no record is written and JOB_CI does not advance, until a hard reset. A read that is outstanding at that moment is accepted and discarded, so the DMA never waits on the sequencer.
+``cmpl_fatal_i`` stops the engine. No further read is requested, no record is written and JOB_CI does not advance, until a hard reset. A read request that the DMA has not taken is withdrawn, because the DMA takes none once it has stopped. A read that is outstanding is accepted and discarded, so the DMA never waits on the sequencer. The prefetch buffer is emptied, the kill mask covers every live slot, and ``ev_job_empty_o`` stays low. ``active_o`` and ``prefetched_o`` are then low, and ``idle_o`` rises when no read is requested or outstanding and every unit reports idle. Together with the DMA's own idle flag this gives STATUS.IDLE, which tells firmware that a hard reset leaves no response in flight.
 
 Abort and record bus error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,7 +266,7 @@ When the period ends, E advances. A period ends with the candidate's end, or wit
 
 so a reported period continues from M + P + drift. A cell that has run NUM_PERIODS periods is done. Skipped, failed, dropped and aborted periods count as periods without a report.
 
-A cell has at most one candidate, and its slot is the cell number. The schedule is computed by one engine shared by the cells (``ff_seq_grid``), one cell at a time, with the 48-bit sums split into a 32-bit low word and a 16-bit high word in consecutive cycles. The first period is found by restoring division of the distance to the bound, which subtracts 19,200 × 2^t for t from 32 down to PERIOD + SCS + D, so a HALF_FRAME of any age costs at most 66 cycles. The open times of all cells are compared with the timebase in parallel in two stages.
+A cell has at most one candidate, and its slot is the cell number. The schedule is computed by one engine shared by the cells (``ff_seq_grid``), one cell at a time, with the 48-bit sums split into a 32-bit low word and a 16-bit high word in consecutive cycles. The first period is found by restoring division of the distance to the bound, which subtracts 19,200 × 2^t for t from 32 down to PERIOD + SCS + D, so a HALF_FRAME of any age costs at most 66 cycles. The open times of all cells are compared with the timebase in parallel, each in its own ``ff_seq_reach``.
 
 .. list-table:: Candidate of a tracking job
    :header-rows: 1
@@ -317,18 +319,18 @@ Search schedule
 
 The derived constants settle within 8 cycles of the job start, and point 0 is set up in the ninth cycle. Setting up a point takes the timebase t_s, forms B = t_s + L + 256, and, if B is after START (48-bit difference), divides B − START by P with a restoring division that subtracts 19,200 × 2^j for j from 32 down to PERIOD + SCS + D. With the remainder r, S_0 = B + P − r, or B for r = 0. Otherwise S_0 = START. Every 48-bit sum takes two cycles, the low word first, so a setup takes at most about 75 cycles. The division and the sums run in the module's own instance of ``ff_seq_grid``, the engine of the tracking schedule.
 
-The interval of period k runs from on_k = A_k − L to off_k = A_k + Λ + T. The PSS search runs (``pss_run_o``) from the first cycle in which the timebase has reached on_k until it reaches off_k. Both compares use the sign of the 48-bit difference with the timebase, registered in two stages. At off_k the next period's times are formed (on + P, off + P, two cycles each) and compared again after two cycles. If the new on time has already passed, which is always the case in initial jobs, the run continues without a break. After the last period the module waits for the PSS search to go idle, then drains.
+The interval of period k runs from on_k = A_k − L to off_k = A_k + Λ + T. The PSS search runs (``pss_run_o``) from the first cycle in which the timebase has reached on_k until it reaches off_k. Both compares use the sign of the 48-bit difference with the timebase, registered in two stages by ``ff_seq_reach``. At off_k the next period's times are formed (on + P, off + P, two cycles each), and the compares are ignored for the two cycles that follow. If the new on time has already passed, which is always the case in initial jobs, the run continues without a break. After the last period the module waits for the PSS search to go idle, then drains.
 
 The candidate manager's run (``cand_run_o``) rises while ``pss_run_o`` is high, the manager is idle, ``cand_run_o`` has been low for 3 cycles, and no start or clear is given in that or the previous cycle. It falls once ``pss_run_o`` has been low for 3 cycles and the PSS search is idle, so the manager flushes the last block. ``cand_start_o`` is the cycle after the search job start, and ``cand_clear_o`` the cycle of the next point's setup.
 
-A point is drained when the ingress tail has ended, ``cand_run_o`` is low, the manager is idle and settled, ``ff_seq_dispatch`` holds no dispatch and owes no outcome, every slot is free and the ingress is idle. The next point then clears the lists, counts ``point_index_o`` up by one and adds RASTER_NCO_STEP and RASTER_PHASE_STEP to the job parameters ``nco_step`` and ``symbol_phase_step``, which the ingress and the demodulator take from ``job_o``. After the last point, after an early end (``cand_done_i`` while a point runs) or after an abort or record bus error, the module cuts the current interval short, drains and is done. RETIRED is taken from ``cand_retired_count_i`` when the last point has drained.
+A point is drained when the ingress tail has ended, ``cand_run_o`` is low, the manager is idle and settled, ``ff_seq_dispatch`` holds no dispatch and owes no outcome, every slot is free and the ingress is idle. The next point then clears the lists, counts ``point_index_o`` up by one and adds RASTER_NCO_STEP and RASTER_PHASE_STEP to the job parameters ``nco_step`` and ``symbol_phase_step``, which the ingress and the demodulator take from ``job_o``. After the last point, after an early end while a point runs or after an abort or record bus error, the module cuts the current interval short, drains and is done. RETIRED is taken from ``cand_retired_count_i`` when the last point has drained.
 
 The period grid g' is the SSB-rate index (S + G) >> D of the latest period start that has passed. It is loaded at the first setup of the job and advanced by P_s in every cycle in which the SSB-rate timebase has reached the next grid time, as a signed 32-bit difference. It therefore stays within one period of the timebase across any wrap of the 32-bit index. Because every point's periods start on the START grid, g' continues across points.
 
 Dispatch
 --------
 
-``ff_seq_dispatch`` takes a dispatch when it holds none, a slot is usable (free and owing no outcome), a point is between its first interval and the end of its drain, the manager's gate is open in that cycle (the manager sees the transfer only on its own clock edge), ``cand_done_i`` is low, and no start or clear is given. A dispatch left offered after an early end is therefore withdrawn by the next start instead of being taken in another job. Evaluation takes four steps:
+``ff_seq_dispatch`` takes a dispatch when it holds none, a slot is usable (free and owing no outcome), a point is between its first interval and the end of its drain, the manager's gate is open in that cycle (the manager sees the transfer only on its own clock edge), the early end has not been reached, and no start or clear is given. A dispatch left offered after an early end is therefore withdrawn by the next start instead of being taken in another job. Evaluation takes four steps:
 
 1. span: first = c − 18 − H, last = c + 1,077 + H and the offset c − g';
 2. phase: the offset is folded once into 0 to P_s − 1 by adding or subtracting P_s, and a dispatch whose offset lies outside −P_s to 2 × P_s − 1 is marked out of bound;
@@ -359,7 +361,9 @@ A slot stays owned by its dispatch until the outcome has left, so a slot that en
 Duplicates
 ----------
 
-``ff_seq_dup`` watches the transfer from the SSS detector to the DMRS detector in search jobs. A candidate passes a six-stage pipeline, one candidate at a time (the SSS detector needs far longer per candidate): its phase x(t) from the fine timing and g', the match range x ± 274 folded into the period, and a parallel compare with a table of the 32 cells reported last and with the claims of the 8 slots. A match kills the slot through ``ff_seq_slots``, which ends it as a duplicate. Otherwise the slot claims its N_ID and phase until it ends, and a reported end moves the claim into the table. The table and claims are cleared at the job start. A candidate that ends while in the pipeline leaves it.
+``ff_seq_dup`` watches the transfer from the SSS detector to the DMRS detector in search jobs. A candidate passes a six-stage pipeline, one candidate at a time (the SSS detector needs far longer per candidate): its phase x(t) from the fine timing and g', the match range x ± 274 folded into the period, and a parallel compare with a table of 40 reported cells and with the claims of the 8 slots. A match kills the slot through ``ff_seq_slots``, which ends it as a duplicate. Otherwise the slot claims its N_ID and phase until it ends, and a reported end moves the claim into the table. The table and claims are cleared at the job start. A candidate that ends while in the pipeline leaves it.
+
+The table is sized for every cell a search job can report. The early end is reached when REPORTED equals CELLS_WANTED (1 to 32), which is from the cycle after the record of the last wanted cell became visible. From then on no dispatch is taken, a dispatch under evaluation is refused and the search is cut short. The candidate manager raises ``cand_done_i`` for the same cell some cycles later, after its outcome, and the sequencer does not wait for it. At most the other 7 slots still hold candidates, so a job reports at most CELLS_WANTED + 7 = 39 cells, and the table never fills. An assertion checks that no reported cell finds it full.
 
 In the same pipeline the module computes N_ID1 = ⌊N_ID / 3⌋ and the dominance of the second N_ID1 with the 17-bit constant R(SEARCH_DOMINANCE) of the interface specification, one 16 × 17 multiply registered, for the outcome.
 
@@ -416,7 +420,7 @@ Verification
    * - Target
      - Content
    * - ``test-seq``
-     - Verilator: rejected descriptors through a ring of 4 entries, one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end, abort with candidates in flight and at the completion decision, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, a completion write failure, and four search cases: an initial job of three raster points with every end, duplicates within a period, across periods and across points, and retries pending at each point end; an early end after two cells; an abort with candidates in flight and a dispatch under evaluation; and a neighbour job with peaks inside and outside its window and dispatches after the ingress stopped
+     - Verilator: rejected descriptors through a ring of 4 entries (among them search descriptors with CELLS_WANTED 0 and 33), one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end in a job with CELLS_WANTED 255, abort with candidates in flight and at the completion decision, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, a completion write failure with STATUS, the kill mask and JOB_EMPTY checked for 1,500 cycles after it, and four search cases: an initial job of three raster points with every end, duplicates within a period, across periods and across points, and retries pending at each point end; an early end after two cells, whose interval and refusal checks stop with the record of the second; an abort with candidates in flight and a dispatch under evaluation; and a neighbour job with peaks inside and outside its window and dispatches after the ingress stopped
    * - ``test-seq-power``
      - Verilator: one 20 ms period of one cell at 15 kHz with D = 0 at the real sample rate
    * - ``test-seq-icarus``

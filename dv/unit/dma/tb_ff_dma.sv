@@ -1110,6 +1110,8 @@ module tb_ff_dma;
         repeat (200) @(negedge clk);
         check(cmpl_fatal_pulses == 1, $sformatf("%0d fatal pulses", cmpl_fatal_pulses));
         check(!fetch_ready, "descriptor fetch accepted after the fatal stop");
+        // STATUS.IDLE tells firmware that a hard reset leaves no stray response
+        check(dma_idle, "DMA not idle after the fatal stop");
         check(bus_error_counted == u_mem.injected_write_errors + u_mem.injected_read_errors,
               $sformatf(
               "%0d bus errors counted for %0d injected",
