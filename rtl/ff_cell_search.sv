@@ -765,6 +765,15 @@ module ff_cell_search #(
         waiting |=> !(win_open_valid && (win_open.slot == ring_req[port].slot)))
     else $error("window opened on the slot of a waiting ring read");
 
+    // The same rule for every request, which every window open puts to the test
+    a_no_open_on_read :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        win_open_valid |-> !(ring_req_valid[port] && (win_open.slot == ring_req[port].slot)))
+    else $error("window opened on the slot of a ring read");
+
+    c_read_waits :
+    cover property (@(posedge clk_i) disable iff (!rst_n) waiting);
+
     c_open_while_read_waits :
     cover property (@(posedge clk_i) disable iff (!rst_n) waiting ##1 win_open_valid);
   end

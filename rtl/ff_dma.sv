@@ -47,6 +47,17 @@ module ff_dma #(
 
   logic fatal;
 
+  // no transfer is accepted while in reset
+  logic awake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
   // descriptor fetch
   logic rd_cmd_valid;
   logic rd_cmd_ready;
@@ -59,6 +70,7 @@ module ff_dma #(
   ff_dma_fetch u_fetch (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .awake_i(awake_q),
       .job_base_i(ctrl_i.job_base),
       .stop_i(fatal),
       .fetch_valid_i(fetch_valid_i),
@@ -87,6 +99,7 @@ module ff_dma #(
   ff_dma_build u_build (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .awake_i(awake_q),
       .job_i(job_i),
       .timebase_i(timebase_i),
       .kill_i(kill_i),
@@ -123,6 +136,7 @@ module ff_dma #(
   ff_dma_soft u_soft (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .awake_i(awake_q),
       .start_i(soft_start),
       .start_addr_i(soft_addr),
       .start_tag_i(soft_tag),

@@ -4,6 +4,7 @@ module ff_dma_build (
     // the assertions sample the reset, no flop takes it as data
     input  logic                     rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input  logic                     awake_i,
     input  ff_pkg::ff_job_par_t      job_i,
     input  ff_pkg::ff_time_t         timebase_i,
     input  ff_pkg::ff_slot_mask_t    kill_i,
@@ -20,17 +21,6 @@ module ff_dma_build (
 
   import ff_pkg::*;
   import ff_dma_pkg::*;
-
-  // no transfer is accepted while in reset
-  logic awake_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      awake_q <= 1'b0;
-    end else begin
-      awake_q <= 1'b1;
-    end
-  end
 
   localparam int unsigned HighW = TimebaseW - SampleIndexW;
 
@@ -69,7 +59,7 @@ module ff_dma_build (
   assign meas = meas_i.meas;
   assign point = slot_points_i[sync.cand.slot];
 
-  assign meas_ready_o = awake_q && (step_q == StepIdle);
+  assign meas_ready_o = awake_i && (step_q == StepIdle);
   assign meas_take = meas_valid_i && meas_ready_o;
   assign keep = !discard_i && !kill_i[sync.cand.slot];
   assign killed = (step_q != StepIdle) && kill_i[cell_q.slot];

@@ -4,6 +4,7 @@ module ff_dma_fetch (
     // the assertions sample the reset, no flop takes it as data
     input  logic                        rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input  logic                        awake_i,
     input  ff_pkg::ff_addr_t            job_base_i,
     input  logic                        stop_i,
     input  logic                        fetch_valid_i,
@@ -26,17 +27,6 @@ module ff_dma_fetch (
   import ff_pkg::*;
   import ff_dma_pkg::*;
 
-  // no transfer is accepted while in reset
-  logic awake_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      awake_q <= 1'b0;
-    end else begin
-      awake_q <= 1'b1;
-    end
-  end
-
   localparam int unsigned DescShift = $clog2(DescriptorBytes);
   localparam int unsigned BeatW = $clog2(DescriptorBeats);
 
@@ -51,7 +41,7 @@ module ff_dma_fetch (
   logic fetch_take;
   logic beat_take;
 
-  assign fetch_ready_o = awake_q && !busy_q && !stop_i;
+  assign fetch_ready_o = awake_i && !busy_q && !stop_i;
   assign fetch_take = fetch_valid_i && fetch_ready_o;
   assign beat_take = rd_beat_valid_i && rd_beat_ready_o;
 

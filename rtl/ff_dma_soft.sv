@@ -4,6 +4,7 @@ module ff_dma_soft (
     // the assertions sample the reset, no flop takes it as data
     input  logic                                                   rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input  logic                                                   awake_i,
     input  logic                                                   start_i,
     input  ff_pkg::ff_addr_t                                       start_addr_i,
     input  logic                       [ff_dma_pkg::WriteTagW-1:0] start_tag_i,
@@ -28,17 +29,6 @@ module ff_dma_soft (
 
   import ff_pkg::*;
   import ff_dma_pkg::*;
-
-  // no transfer is accepted while in reset
-  logic awake_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      awake_q <= 1'b0;
-    end else begin
-      awake_q <= 1'b1;
-    end
-  end
 
   localparam int unsigned SlotShift = $clog2(SoftSlotBytes);
   localparam int unsigned BurstShift = $clog2(SoftBurstBeats * AxiBeatBytes);
@@ -89,7 +79,7 @@ module ff_dma_soft (
   assign owed = (bursts_q == AllBursts) ? TotalBeats : beat_count_t'({bursts_q, 4'b0000});
   assign stop = active_q && live_q && (abandon_i || kill_i[slot_q]);
   assign accepting = active_q && live_q && !drain_q && (received_q != TotalBeats) && skid_in_ready;
-  assign soft_ready_o = awake_q && (discard_i || drain_q || accepting);
+  assign soft_ready_o = awake_i && (discard_i || drain_q || accepting);
   assign take = soft_valid_i && soft_ready_o;
   assign push = take && accepting && !discard_i && !stop;
 

@@ -458,6 +458,11 @@ module ff_seq #(
       !rec_bus_error_i || !free_slots[rec_bus_error_slot_i])
   else $error("record bus error for a slot that holds no candidate");
 
+  a_reported_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !search_job_q || (counts.reported < CountW'(cand_cells_wanted_o) + CountW'(NumSlots)))
+  else $error("search job reported more cells than its early end allows");
+
   a_outcome_in_search :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !outcome_valid_o || search_job_q)
   else $error("candidate outcome outside a search job");
@@ -466,7 +471,7 @@ module ff_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ingress_run_o && $past(
       ingress_run_o
   )) || $stable(
-      point_nco
+      job_o.nco_step
   ))
   else $error("raster point changed while the ingress runs");
 

@@ -1,31 +1,14 @@
 module ff_seq_grid (
-    input  logic                    clk_i,
+    input  logic                         clk_i,
     // verilator lint_off SYNCASYNCNET
     // the assertions sample the reset, no flop takes it as data
-    input  logic                    rst_ni,
+    input  logic                         rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                    start_i,
-    input  logic             [ 2:0] period_code_i,
-    input  ff_pkg::ff_scs_e         scs_i,
-    input  logic             [ 2:0] dec_stages_i,
-    input  ff_pkg::ff_time_t        timebase_i,
-    input  logic                    add_i,
-    input  logic                    align_i,
-    input  logic                    stay_i,
-    input  ff_pkg::ff_time_t        a_i,
-    input  ff_pkg::ff_time_t        b_i,
-    input  logic                    sub_i,
-    input  ff_pkg::ff_time_t        base_i,
-    input  logic             [31:0] setup_i,
-    output logic                    settling_o,
-    output logic             [ 2:0] dec_o,
-    output logic             [31:0] period_o,
-    output logic             [31:0] delay_o,
-    output logic             [31:0] warmup_o,
-    output ff_pkg::ff_time_t        sum_o,
-    output logic                    done_o,
-    output logic                    aligned_o,
-    output logic                    moved_o
+    input  logic                         start_i,
+    input  ff_pkg::ff_job_par_t          par_i,
+    input  ff_pkg::ff_time_t             timebase_i,
+    input  ff_seq_pkg::ff_seq_grid_req_t req_i,
+    output ff_seq_pkg::ff_seq_grid_rsp_t rsp_o
 );
 
   import ff_pkg::*;
@@ -87,8 +70,8 @@ module ff_seq_grid (
       dec_q   <= '0;
       shift_q <= '0;
     end else if (start_i) begin
-      dec_q   <= dec_stages_i;
-      shift_q <= ShiftW'(period_code_i) + ShiftW'(scs_i) + ShiftW'(dec_stages_i);
+      dec_q   <= par_i.dec_stages;
+      shift_q <= ShiftW'(par_i.period_code) + ShiftW'(par_i.scs) + ShiftW'(par_i.dec_stages);
     end
   end
 
@@ -113,22 +96,22 @@ module ff_seq_grid (
   end
 
   // wide adder
-  assign wide_op = add_i || (align_i && (step_q != StepPad));
+  assign wide_op = req_i.add || (req_i.align && (step_q != StepPad));
 
   always_comb begin
-    wide_a   = a_i;
-    wide_b   = b_i;
-    wide_sub = sub_i;
-    if (align_i) begin
+    wide_a   = req_i.a;
+    wide_b   = req_i.b;
+    wide_sub = req_i.sub;
+    if (req_i.align) begin
       case (step_q)
         StepThresh: begin
           wide_a   = timebase_i;
-          wide_b   = WideW'(setup_i);
+          wide_b   = WideW'(req_i.setup);
           wide_sub = 1'b0;
         end
         StepDiff: begin
           wide_a   = thresh_q;
-          wide_b   = base_i;
+          wide_b   = req_i.base;
           wide_sub = 1'b1;
         end
         StepMod: begin
@@ -165,7 +148,7 @@ module ff_seq_grid (
     if (!rst_ni) begin
       phase_q <= 1'b0;
     end else begin
-      phase_q <= wide_op && !phase_q && stay_i;
+      phase_q <= wide_op && !phase_q && req_i.stay;
     end
   end
 
@@ -201,7 +184,7 @@ module ff_seq_grid (
       end
       default: step_next = StepThresh;
     endcase
-    if (!align_i) begin
+    if (!req_i.align) begin
       step_next = StepThresh;
       aligned   = 1'b0;
     end
@@ -217,7 +200,7 @@ module ff_seq_grid (
 
   // restoring division of the distance past the base by the period
   always_ff @(posedge clk_i) begin
-    if (align_i) begin
+    if (req_i.align) begin
       case (step_q)
         StepThresh: begin
           if (wide_done) begin
@@ -245,16 +228,22 @@ module ff_seq_grid (
     end
   end
 
+  // the grid needs only the period, spacing and stages of the job
+  logic unused_par;
+  assign unused_par = ^par_i;
+
   // outputs
-  assign settling_o = settle_q != '0;
-  assign dec_o = dec_q;
-  assign period_o = period_q;
-  assign delay_o = delay_q;
-  assign warmup_o = warmup_q;
-  assign sum_o = wide_sum;
-  assign done_o = wide_done;
-  assign aligned_o = aligned;
-  assign moved_o = step_q == StepAlign;
+  always_comb begin
+    rsp_o.settling = settle_q != '0;
+    rsp_o.dec      = dec_q;
+    rsp_o.period   = period_q;
+    rsp_o.delay    = delay_q;
+    rsp_o.warmup   = warmup_q;
+    rsp_o.total    = wide_sum;
+    rsp_o.done     = wide_done;
+    rsp_o.aligned  = aligned;
+    rsp_o.moved    = step_q == StepAlign;
+  end
 
   // assertions
   a_engine_progress :
@@ -263,11 +252,11 @@ module ff_seq_grid (
   else $error("period search ran past its last term");
 
   a_align_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(add_i && align_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_i.add && req_i.align))
   else $error("sum requested during an alignment");
 
   a_start_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i || !(add_i || align_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i || !(req_i.add || req_i.align))
   else $error("job constants changed while the engine ran");
 
 endmodule

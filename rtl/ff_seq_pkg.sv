@@ -65,6 +65,30 @@ package ff_seq_pkg;
     logic [WantedW-1:0] cells_wanted;
   } ff_seq_desc_t;
 
+  // requests to the period grid engine and its answers
+  typedef struct packed {
+    logic add;
+    logic align;
+    logic stay;
+    ff_pkg::ff_time_t a;
+    ff_pkg::ff_time_t b;
+    logic sub;
+    ff_pkg::ff_time_t base;
+    logic [31:0] setup;
+  } ff_seq_grid_req_t;
+
+  typedef struct packed {
+    logic settling;
+    logic [DecW-1:0] dec;
+    logic [31:0] period;
+    logic [31:0] delay;
+    logic [31:0] warmup;
+    ff_pkg::ff_time_t total;
+    logic done;
+    logic aligned;
+    logic moved;
+  } ff_seq_grid_rsp_t;
+
   typedef struct packed {
     ff_count_t created;
     ff_count_t reported;

@@ -113,20 +113,8 @@ module ff_seq_search (
   logic halt_now;
 
   // grid engine
-  logic settling;
-  logic [DecW-1:0] dec;
-  logic [LowW-1:0] period;
-  logic [LowW-1:0] delay;
-  logic [LowW-1:0] warmup;
-  logic grid_add;
-  logic grid_align;
-  logic grid_stay;
-  wide_t grid_a;
-  wide_t grid_b;
-  wide_t wide_sum;
-  logic wide_done;
-  logic aligned;
-  logic moved;
+  ff_seq_grid_req_t grid_req;
+  ff_seq_grid_rsp_t grid;
   wide_t base_q;
 
   // interval times and their compare with the timebase
@@ -181,11 +169,11 @@ module ff_seq_search (
 
   // the derived constants settle with those of the grid engine
   always_ff @(posedge clk_i) begin
-    if (settling) begin
-      offset_in_q  <= neighbour_q ? LowW'(offset_q) << dec : '0;
-      length_in_q  <= neighbour_q ? LowW'(length_q) << dec : period;
-      lead_q       <= (LowW'(LeadBlocks) << dec) + warmup + LowW'(OpenMargin);
-      tail_q       <= (LowW'(TailBlocks) << dec) + delay;
+    if (grid.settling) begin
+      offset_in_q  <= neighbour_q ? LowW'(offset_q) << grid.dec : '0;
+      length_in_q  <= neighbour_q ? LowW'(length_q) << grid.dec : grid.period;
+      lead_q       <= (LowW'(LeadBlocks) << grid.dec) + grid.warmup + LowW'(OpenMargin);
+      tail_q       <= (LowW'(TailBlocks) << grid.dec) + grid.delay;
       setup_q      <= lead_q + LowW'(PointMargin);
       on_offset_q  <= offset_in_q - lead_q;
       off_offset_q <= offset_in_q + length_in_q + tail_q;
@@ -197,74 +185,58 @@ module ff_seq_search (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_ssb_q <= LowW'(BasePeriod);
-    end else if (settling) begin
+    end else if (grid.settling) begin
       period_ssb_q <= LowW'(BasePeriod) << grid_shift_q;
     end
   end
 
   // sums of the schedule, and the alignment of each point to the START grid
   always_comb begin
-    grid_add = 1'b1;
-    grid_a   = base_q;
-    grid_b   = '0;
+    grid_req       = '0;
+    grid_req.add   = 1'b1;
+    grid_req.align = state_q == PtAlign;
+    grid_req.stay  = state_next == state_q;
+    grid_req.a     = base_q;
+    grid_req.base  = start_q;
+    grid_req.setup = setup_q;
     case (state_q)
       PtGrid: begin
-        grid_b = WideW'(delay);
+        grid_req.b = WideW'(grid.delay);
       end
       PtOnTime: begin
-        grid_b = {{HighW{on_offset_q[LowW-1]}}, on_offset_q};
+        grid_req.b = {{HighW{on_offset_q[LowW-1]}}, on_offset_q};
       end
       PtOffTime: begin
-        grid_b = WideW'(off_offset_q);
+        grid_req.b = WideW'(off_offset_q);
       end
       PtAdvOn: begin
-        grid_a = run_on_q;
-        grid_b = WideW'(period);
+        grid_req.a = run_on_q;
+        grid_req.b = WideW'(grid.period);
       end
       PtAdvOff: begin
-        grid_a = run_off_q;
-        grid_b = WideW'(period);
+        grid_req.a = run_off_q;
+        grid_req.b = WideW'(grid.period);
       end
       default: begin
-        grid_add = 1'b0;
+        grid_req.add = 1'b0;
       end
     endcase
   end
 
-  assign grid_align = state_q == PtAlign;
-  assign grid_stay  = state_next == state_q;
-
   ff_seq_grid u_grid (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (search_start_i),
-      .period_code_i(desc_i.par.period_code),
-      .scs_i        (desc_i.par.scs),
-      .dec_stages_i (desc_i.par.dec_stages),
-      .timebase_i   (timebase_i),
-      .add_i        (grid_add),
-      .align_i      (grid_align),
-      .stay_i       (grid_stay),
-      .a_i          (grid_a),
-      .b_i          (grid_b),
-      .sub_i        (1'b0),
-      .base_i       (start_q),
-      .setup_i      (setup_q),
-      .settling_o   (settling),
-      .dec_o        (dec),
-      .period_o     (period),
-      .delay_o      (delay),
-      .warmup_o     (warmup),
-      .sum_o        (wide_sum),
-      .done_o       (wide_done),
-      .aligned_o    (aligned),
-      .moved_o      (moved)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (search_start_i),
+      .par_i     (desc_i.par),
+      .timebase_i(timebase_i),
+      .req_i     (grid_req),
+      .rsp_o     (grid)
   );
 
   // a START ahead of the setup bound is the point's first period start
   always_ff @(posedge clk_i) begin
-    if (aligned) begin
-      base_q <= moved ? wide_sum : start_q;
+    if (grid.aligned) begin
+      base_q <= grid.moved ? grid.total : start_q;
     end
   end
 
@@ -283,27 +255,27 @@ module ff_seq_search (
         end
       end
       PtSettle: begin
-        if (!settling) begin
+        if (!grid.settling) begin
           state_next = PtAlign;
         end
       end
       PtAlign: begin
-        if (aligned) begin
+        if (grid.aligned) begin
           state_next = PtGrid;
         end
       end
       PtGrid: begin
-        if (wide_done) begin
+        if (grid.done) begin
           state_next = PtOnTime;
         end
       end
       PtOnTime: begin
-        if (wide_done) begin
+        if (grid.done) begin
           state_next = PtOffTime;
         end
       end
       PtOffTime: begin
-        if (wide_done) begin
+        if (grid.done) begin
           state_next = PtWaitOn;
         end
       end
@@ -320,12 +292,12 @@ module ff_seq_search (
         end
       end
       PtAdvOn: begin
-        if (wide_done) begin
+        if (grid.done) begin
           state_next = PtAdvOff;
         end
       end
       PtAdvOff: begin
-        if (wide_done) begin
+        if (grid.done) begin
           state_next = PtCheck;
         end
       end
@@ -430,13 +402,13 @@ module ff_seq_search (
       run_off_q <= '0;
       hold_q    <= '0;
     end else begin
-      if (wide_done && ((state_q == PtOnTime) || (state_q == PtAdvOn))) begin
-        run_on_q <= wide_sum;
+      if (grid.done && ((state_q == PtOnTime) || (state_q == PtAdvOn))) begin
+        run_on_q <= grid.total;
       end
-      if (wide_done && ((state_q == PtOffTime) || (state_q == PtAdvOff))) begin
-        run_off_q <= wide_sum;
+      if (grid.done && ((state_q == PtOffTime) || (state_q == PtAdvOff))) begin
+        run_off_q <= grid.total;
       end
-      if (wide_done && ((state_q == PtOnTime) || (state_q == PtAdvOn) ||
+      if (grid.done && ((state_q == PtOnTime) || (state_q == PtAdvOn) ||
                         (state_q == PtOffTime) || (state_q == PtAdvOff))) begin
         hold_q <= '1;
       end else if (hold_q != '0) begin
@@ -472,7 +444,7 @@ module ff_seq_search (
 
   // period grid in SSB-rate samples, reloaded on the same grid at every point
   always_ff @(posedge clk_i) begin
-    now_ssb_q <= LowW'(timebase_i >> dec);
+    now_ssb_q <= LowW'(timebase_i >> grid.dec);
   end
 
   assign grid_ahead = now_ssb_q - grid_next_q;
@@ -485,15 +457,15 @@ module ff_seq_search (
       grid_q      <= '0;
       grid_next_q <= '0;
     end else begin
-      grid_load_q <= (state_q == PtGrid) && wide_done;
+      grid_load_q <= (state_q == PtGrid) && grid.done;
       grid_step_q <= grid_on_q && !grid_step_q && !grid_load_q && !grid_ahead[LowW-1];
       if (search_start_i) begin
         grid_on_q <= 1'b0;
       end else if (grid_load_q) begin
         grid_on_q <= 1'b1;
       end
-      if ((state_q == PtGrid) && wide_done) begin
-        grid_q <= LowW'(wide_sum >> dec);
+      if ((state_q == PtGrid) && grid.done) begin
+        grid_q <= LowW'(grid.total >> grid.dec);
       end else if (grid_step_q) begin
         grid_q <= grid_next_q;
       end
@@ -588,7 +560,7 @@ module ff_seq_search (
 
   a_run_after_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !search_run_o || grid_on_q)
-  else $error("search ran before its period grid was set");
+  else $error("search ran before its grid.period grid was set");
 
   a_point_neighbour :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !neighbour_q || (point_index_q == '0))

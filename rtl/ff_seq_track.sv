@@ -110,20 +110,8 @@ module ff_seq_track (
   logic signed [DriftW-1:0] drift_new;
 
   // grid engine
-  logic settling;
-  logic [DecW-1:0] dec;
-  logic [LowW-1:0] period;
-  logic [LowW-1:0] delay;
-  logic [LowW-1:0] warmup;
-  logic grid_add;
-  logic grid_align;
-  logic grid_stay;
-  wide_t grid_b;
-  logic grid_sub;
-  wide_t wide_sum;
-  logic wide_done;
-  logic aligned;
-  logic moved;
+  ff_seq_grid_req_t grid_req;
+  ff_seq_grid_rsp_t grid;
   ff_sidx_t index_word;
   logic [BlockLenW-1:0] first_in_block;
 
@@ -154,12 +142,12 @@ module ff_seq_track (
   // The warm-up counts from the nominal block start 256 b 2^D, which lies
   // G(D) after the input sample that SSB-rate sample 256 b represents.
   always_ff @(posedge clk_i) begin
-    if (settling) begin
-      warmup_net_q <= warmup - delay;
+    if (grid.settling) begin
+      warmup_net_q <= grid.warmup - grid.delay;
       open_span_q  <= warmup_net_q + LowW'(OpenMargin);
       open_setup_q <= warmup_net_q + LowW'(OpenMargin + SetupMargin);
       setup_span_q <= LowW'(WindowLead + BlockLen) + LowW'(half_q);
-      setup_q      <= (setup_span_q << dec) + open_setup_q;
+      setup_q      <= (setup_span_q << grid.dec) + open_setup_q;
     end
   end
 
@@ -168,62 +156,46 @@ module ff_seq_track (
 
   // sums of the schedule, and the alignment of a first period past the bound
   always_comb begin
-    grid_add = 1'b1;
-    grid_b   = '0;
-    grid_sub = 1'b0;
+    grid_req       = '0;
+    grid_req.add   = 1'b1;
+    grid_req.align = eng_q == EngAlign;
+    grid_req.stay  = !terminate_i;
+    grid_req.a     = expect_q[cell_q];
+    grid_req.base  = expect_q[cell_q];
+    grid_req.setup = setup_q;
     case (eng_q)
       EngBase: begin
-        grid_b = WideW'(offset_q) << dec;
+        grid_req.b = WideW'(offset_q) << grid.dec;
       end
       EngNext: begin
-        grid_b = {{HighW{advance_q[LowW-1]}}, advance_q};
+        grid_req.b = {{HighW{advance_q[LowW-1]}}, advance_q};
       end
       EngIndex: begin
-        grid_b = WideW'(delay);
+        grid_req.b = WideW'(grid.delay);
       end
       EngStart: begin
-        grid_b   = WideW'(delta_q);
-        grid_sub = 1'b1;
+        grid_req.b   = WideW'(delta_q);
+        grid_req.sub = 1'b1;
       end
       default: begin
-        grid_add = 1'b0;
+        grid_req.add = 1'b0;
       end
     endcase
   end
 
-  assign grid_align = eng_q == EngAlign;
-  assign grid_stay  = !terminate_i;
-
   ff_seq_grid u_grid (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (track_start_i),
-      .period_code_i(desc_i.par.period_code),
-      .scs_i        (desc_i.par.scs),
-      .dec_stages_i (desc_i.par.dec_stages),
-      .timebase_i   (timebase_i),
-      .add_i        (grid_add),
-      .align_i      (grid_align),
-      .stay_i       (grid_stay),
-      .a_i          (expect_q[cell_q]),
-      .b_i          (grid_b),
-      .sub_i        (grid_sub),
-      .base_i       (expect_q[cell_q]),
-      .setup_i      (setup_q),
-      .settling_o   (settling),
-      .dec_o        (dec),
-      .period_o     (period),
-      .delay_o      (delay),
-      .warmup_o     (warmup),
-      .sum_o        (wide_sum),
-      .done_o       (wide_done),
-      .aligned_o    (aligned),
-      .moved_o      (moved)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (track_start_i),
+      .par_i     (desc_i.par),
+      .timebase_i(timebase_i),
+      .req_i     (grid_req),
+      .rsp_o     (grid)
   );
 
   // SSB-rate index of the expected timing plus the group delay, and the
   // offset of the window's first sample within its block
-  assign index_word = LowW'(wide_sum >> dec);
+  assign index_word = LowW'(grid.total >> grid.dec);
   assign first_in_block = index_word[BlockLenW-1:0] - lead_span[BlockLenW-1:0];
 
   // engine
@@ -255,7 +227,7 @@ module ff_seq_track (
     eng_next = eng_q;
     case (eng_q)
       EngIdle: begin
-        if ((calc_pending != '0) && !settling) begin
+        if ((calc_pending != '0) && !grid.settling) begin
           if (init_q[calc_pick]) begin
             eng_next = EngOffset;
           end else if (reported_q[calc_pick]) begin
@@ -267,12 +239,12 @@ module ff_seq_track (
       end
       EngOffset: eng_next = EngBase;
       EngBase: begin
-        if (wide_done) begin
+        if (grid.done) begin
           eng_next = EngAlign;
         end
       end
       EngAlign: begin
-        if (aligned) begin
+        if (grid.aligned) begin
           eng_next = EngIndex;
         end
       end
@@ -281,18 +253,18 @@ module ff_seq_track (
       EngDrift: eng_next = EngAdvance;
       EngAdvance: eng_next = EngNext;
       EngNext: begin
-        if (wide_done) begin
+        if (grid.done) begin
           eng_next = EngIndex;
         end
       end
       EngIndex: begin
-        if (wide_done) begin
+        if (grid.done) begin
           eng_next = EngSpan;
         end
       end
       EngSpan: eng_next = EngStart;
       EngStart: begin
-        if (wide_done) begin
+        if (grid.done) begin
           eng_next = EngIdle;
         end
       end
@@ -320,17 +292,17 @@ module ff_seq_track (
   always_ff @(posedge clk_i) begin
     case (eng_q)
       EngOffset:  offset_q <= ssb_offset_i;
-      EngMeas:    meas_q <= (fine_q[cell_q] << dec) - delay;
+      EngMeas:    meas_q <= (fine_q[cell_q] << grid.dec) - grid.delay;
       EngError:   error_q <= meas_q - expect_q[cell_q][LowW-1:0];
-      EngDrift:   advance_q <= (reported_q[cell_q] ? error_q : '0) + period;
+      EngDrift:   advance_q <= (reported_q[cell_q] ? error_q : '0) + grid.period;
       EngAdvance: advance_q <= advance_q + LowW'($signed(drift_q[cell_q]));
       EngIndex: begin
-        if (wide_done) begin
-          residue_q <= ResidueW'(wide_sum[LowW-1:0] & ((LowW'(1) << dec) - LowW'(1)));
+        if (grid.done) begin
+          residue_q <= ResidueW'(grid.total[LowW-1:0] & ((LowW'(1) << grid.dec) - LowW'(1)));
           lead_q    <= LeadW'(lead_span) + LeadW'(first_in_block);
         end
       end
-      EngSpan:    delta_q <= ((LowW'(lead_q) << dec) | LowW'(residue_q)) + open_span_q;
+      EngSpan:    delta_q <= ((LowW'(lead_q) << grid.dec) | LowW'(residue_q)) + open_span_q;
       default: begin
       end
     endcase
@@ -442,7 +414,7 @@ module ff_seq_track (
           CellCalc: begin
             if (terminate_i) begin
               state_q[c] <= CellDone;
-            end else if ((eng_q == EngStart) && wide_done && (cell_q == CellW'(c))) begin
+            end else if ((eng_q == EngStart) && grid.done && (cell_q == CellW'(c))) begin
               state_q[c] <= CellWait;
               init_q[c]  <= 1'b0;
             end
@@ -493,16 +465,16 @@ module ff_seq_track (
         index_q[c]  <= desc_i.cells[c].ssb_index;
         cfo_q[c]    <= desc_i.cells[c].cfo;
         expect_q[c] <= desc_i.cells[c].half_frame;
-      end else if ((cell_q == CellW'(c)) && ((wide_done && ((eng_q == EngBase) ||
+      end else if ((cell_q == CellW'(c)) && ((grid.done && ((eng_q == EngBase) ||
                                                             (eng_q == EngNext))) ||
-                                              (aligned && moved))) begin
-        expect_q[c] <= wide_sum;
+                                              (grid.aligned && grid.moved))) begin
+        expect_q[c] <= grid.total;
       end
-      if ((eng_q == EngIndex) && wide_done && (cell_q == CellW'(c))) begin
+      if ((eng_q == EngIndex) && grid.done && (cell_q == CellW'(c))) begin
         coarse_q[c] <= index_word;
       end
-      if ((eng_q == EngStart) && wide_done && (cell_q == CellW'(c))) begin
-        open_time_q[c] <= wide_sum;
+      if ((eng_q == EngStart) && grid.done && (cell_q == CellW'(c))) begin
+        open_time_q[c] <= grid.total;
       end
       if (sync_snoop_valid_i && (sync_snoop_i.cand.slot == SlotW'(c))) begin
         fine_q[c] <= sync_snoop_i.fine_timing;

@@ -378,6 +378,8 @@ Ends are taken from the four unit inputs and from kills. A unit end counts under
 
 The sequencer closes the window of a candidate that ends by a kill or by fine sync, one close per cycle in slot order, and the slot becomes free once its close is sent. The ring ignores a close for a slot it does not hold, which is the case after a drop. Ends from the SSS detector, the DMRS detector and the DMA come after the demodulator's release and need no close.
 
+A window is opened only on a free slot, and a read request of fine sync or the demodulator belongs to a live candidate, so no window is ever opened on the slot of a ring read. The capture ring's proof assumes this for a request that waits at the ring. ``ff_cell_search`` asserts the assumption in that form and, for every window open, the stronger rule against any valid read request of either port.
+
 The counts of the completion record saturate at 65,535. In every cycle, CREATED equals the sum of the five end counts plus the live candidates while no count is saturated.
 
 Clock gating
