@@ -23,9 +23,16 @@ package ff_seq_pkg;
   // one 5 ms period at 15 kHz with no halfband stage, in input samples
   localparam int unsigned BasePeriod = 19200;
 
+  // early end of a search job
+  localparam int unsigned MinCellsWanted = 1;
+  localparam int unsigned MaxCellsWanted = 32;
+
   // duplicate match within one symbol, in SSB-rate samples
   localparam int unsigned DupSpan = 274;
-  localparam int unsigned DupEntries = 32;
+
+  // The other slots may still report after the early end, so the table holds
+  // every cell a search job can report.
+  localparam int unsigned DupEntries = MaxCellsWanted + ff_pkg::NumSlots;
   localparam int unsigned GridPhaseW = 25;
 
   typedef logic [CountW-1:0] ff_count_t;
@@ -57,6 +64,30 @@ package ff_seq_pkg;
     ff_pkg::ff_time_t start;
     logic [WantedW-1:0] cells_wanted;
   } ff_seq_desc_t;
+
+  // requests to the period grid engine and its answers
+  typedef struct packed {
+    logic add;
+    logic align;
+    logic stay;
+    ff_pkg::ff_time_t a;
+    ff_pkg::ff_time_t b;
+    logic sub;
+    ff_pkg::ff_time_t base;
+    logic [31:0] setup;
+  } ff_seq_grid_req_t;
+
+  typedef struct packed {
+    logic settling;
+    logic [DecW-1:0] dec;
+    logic [31:0] period;
+    logic [31:0] delay;
+    logic [31:0] warmup;
+    ff_pkg::ff_time_t total;
+    logic done;
+    logic aligned;
+    logic moved;
+  } ff_seq_grid_rsp_t;
 
   typedef struct packed {
     ff_count_t created;

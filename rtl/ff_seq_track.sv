@@ -110,30 +110,14 @@ module ff_seq_track (
   logic signed [DriftW-1:0] drift_new;
 
   // grid engine
-  logic settling;
-  logic [DecW-1:0] dec;
-  logic [LowW-1:0] period;
-  logic [LowW-1:0] delay;
-  logic [LowW-1:0] warmup;
-  logic grid_add;
-  logic grid_align;
-  logic grid_stay;
-  wide_t grid_b;
-  logic grid_sub;
-  wide_t wide_sum;
-  logic wide_done;
-  logic aligned;
-  logic moved;
+  ff_seq_grid_req_t grid_req;
+  ff_seq_grid_rsp_t grid;
   ff_sidx_t index_word;
   logic [BlockLenW-1:0] first_in_block;
 
   // open time compare
-  logic [LowW:0] time_low_q[NumCells];
-  logic [HighW-1:0] now_high_q;
-  logic [HighW-1:0] high_diff[NumCells];
-  logic [NumCells-1:0] waited_q;
-  logic [NumCells-1:0] reached_q;
-  logic [NumCells-1:0] late_q;
+  logic [NumCells-1:0] reached;
+  logic [NumCells-1:0] late;
 
   // open requests
   logic [NumCells-1:0] open_ready;
@@ -158,12 +142,12 @@ module ff_seq_track (
   // The warm-up counts from the nominal block start 256 b 2^D, which lies
   // G(D) after the input sample that SSB-rate sample 256 b represents.
   always_ff @(posedge clk_i) begin
-    if (settling) begin
-      warmup_net_q <= warmup - delay;
+    if (grid.settling) begin
+      warmup_net_q <= grid.warmup - grid.delay;
       open_span_q  <= warmup_net_q + LowW'(OpenMargin);
       open_setup_q <= warmup_net_q + LowW'(OpenMargin + SetupMargin);
       setup_span_q <= LowW'(WindowLead + BlockLen) + LowW'(half_q);
-      setup_q      <= (setup_span_q << dec) + open_setup_q;
+      setup_q      <= (setup_span_q << grid.dec) + open_setup_q;
     end
   end
 
@@ -172,62 +156,46 @@ module ff_seq_track (
 
   // sums of the schedule, and the alignment of a first period past the bound
   always_comb begin
-    grid_add = 1'b1;
-    grid_b   = '0;
-    grid_sub = 1'b0;
+    grid_req       = '0;
+    grid_req.add   = 1'b1;
+    grid_req.align = eng_q == EngAlign;
+    grid_req.stay  = !terminate_i;
+    grid_req.a     = expect_q[cell_q];
+    grid_req.base  = expect_q[cell_q];
+    grid_req.setup = setup_q;
     case (eng_q)
       EngBase: begin
-        grid_b = WideW'(offset_q) << dec;
+        grid_req.b = WideW'(offset_q) << grid.dec;
       end
       EngNext: begin
-        grid_b = {{HighW{advance_q[LowW-1]}}, advance_q};
+        grid_req.b = {{HighW{advance_q[LowW-1]}}, advance_q};
       end
       EngIndex: begin
-        grid_b = WideW'(delay);
+        grid_req.b = WideW'(grid.delay);
       end
       EngStart: begin
-        grid_b   = WideW'(delta_q);
-        grid_sub = 1'b1;
+        grid_req.b   = WideW'(delta_q);
+        grid_req.sub = 1'b1;
       end
       default: begin
-        grid_add = 1'b0;
+        grid_req.add = 1'b0;
       end
     endcase
   end
 
-  assign grid_align = eng_q == EngAlign;
-  assign grid_stay  = !terminate_i;
-
   ff_seq_grid u_grid (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (track_start_i),
-      .period_code_i(desc_i.par.period_code),
-      .scs_i        (desc_i.par.scs),
-      .dec_stages_i (desc_i.par.dec_stages),
-      .timebase_i   (timebase_i),
-      .add_i        (grid_add),
-      .align_i      (grid_align),
-      .stay_i       (grid_stay),
-      .a_i          (expect_q[cell_q]),
-      .b_i          (grid_b),
-      .sub_i        (grid_sub),
-      .base_i       (expect_q[cell_q]),
-      .setup_i      (setup_q),
-      .settling_o   (settling),
-      .dec_o        (dec),
-      .period_o     (period),
-      .delay_o      (delay),
-      .warmup_o     (warmup),
-      .sum_o        (wide_sum),
-      .done_o       (wide_done),
-      .aligned_o    (aligned),
-      .moved_o      (moved)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (track_start_i),
+      .par_i     (desc_i.par),
+      .timebase_i(timebase_i),
+      .req_i     (grid_req),
+      .rsp_o     (grid)
   );
 
   // SSB-rate index of the expected timing plus the group delay, and the
   // offset of the window's first sample within its block
-  assign index_word = LowW'(wide_sum >> dec);
+  assign index_word = LowW'(grid.total >> grid.dec);
   assign first_in_block = index_word[BlockLenW-1:0] - lead_span[BlockLenW-1:0];
 
   // engine
@@ -259,7 +227,7 @@ module ff_seq_track (
     eng_next = eng_q;
     case (eng_q)
       EngIdle: begin
-        if ((calc_pending != '0) && !settling) begin
+        if ((calc_pending != '0) && !grid.settling) begin
           if (init_q[calc_pick]) begin
             eng_next = EngOffset;
           end else if (reported_q[calc_pick]) begin
@@ -271,12 +239,12 @@ module ff_seq_track (
       end
       EngOffset: eng_next = EngBase;
       EngBase: begin
-        if (wide_done) begin
+        if (grid.done) begin
           eng_next = EngAlign;
         end
       end
       EngAlign: begin
-        if (aligned) begin
+        if (grid.aligned) begin
           eng_next = EngIndex;
         end
       end
@@ -285,18 +253,18 @@ module ff_seq_track (
       EngDrift: eng_next = EngAdvance;
       EngAdvance: eng_next = EngNext;
       EngNext: begin
-        if (wide_done) begin
+        if (grid.done) begin
           eng_next = EngIndex;
         end
       end
       EngIndex: begin
-        if (wide_done) begin
+        if (grid.done) begin
           eng_next = EngSpan;
         end
       end
       EngSpan: eng_next = EngStart;
       EngStart: begin
-        if (wide_done) begin
+        if (grid.done) begin
           eng_next = EngIdle;
         end
       end
@@ -324,50 +292,35 @@ module ff_seq_track (
   always_ff @(posedge clk_i) begin
     case (eng_q)
       EngOffset:  offset_q <= ssb_offset_i;
-      EngMeas:    meas_q <= (fine_q[cell_q] << dec) - delay;
+      EngMeas:    meas_q <= (fine_q[cell_q] << grid.dec) - grid.delay;
       EngError:   error_q <= meas_q - expect_q[cell_q][LowW-1:0];
-      EngDrift:   advance_q <= (reported_q[cell_q] ? error_q : '0) + period;
+      EngDrift:   advance_q <= (reported_q[cell_q] ? error_q : '0) + grid.period;
       EngAdvance: advance_q <= advance_q + LowW'($signed(drift_q[cell_q]));
       EngIndex: begin
-        if (wide_done) begin
-          residue_q <= ResidueW'(wide_sum[LowW-1:0] & ((LowW'(1) << dec) - LowW'(1)));
+        if (grid.done) begin
+          residue_q <= ResidueW'(grid.total[LowW-1:0] & ((LowW'(1) << grid.dec) - LowW'(1)));
           lead_q    <= LeadW'(lead_span) + LeadW'(first_in_block);
         end
       end
-      EngSpan:    delta_q <= ((LowW'(lead_q) << dec) | LowW'(residue_q)) + open_span_q;
+      EngSpan:    delta_q <= ((LowW'(lead_q) << grid.dec) | LowW'(residue_q)) + open_span_q;
       default: begin
       end
     endcase
   end
 
-  // open time against the timebase, two stages
-  always_ff @(posedge clk_i) begin
-    now_high_q <= timebase_i[WideW-1:LowW];
-    for (int unsigned c = 0; c < NumCells; c++) begin
-      if (state_q[c] == CellWait) begin
-        time_low_q[c] <= {1'b0, timebase_i[LowW-1:0]} - {1'b0, open_time_q[c][LowW-1:0]};
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumCells; c++) begin
-      high_diff[c] = now_high_q - open_time_q[c][WideW-1:LowW] - HighW'(time_low_q[c][LowW]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waited_q  <= '0;
-      reached_q <= '0;
-      late_q    <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumCells; c++) begin
-        waited_q[c] <= state_q[c] == CellWait;
-        reached_q[c] <= waited_q[c] && (state_q[c] == CellWait) && !high_diff[c][HighW-1];
-        late_q[c] <= (high_diff[c] != '0) || (time_low_q[c][LowW-1:0] > LowW'(OpenMargin));
-      end
-    end
+  // open time against the timebase
+  for (genvar c = 0; c < NumCells; c++) begin : g_open_time
+    ff_seq_reach #(
+        .Margin(OpenMargin)
+    ) u_reach (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .sample_i  (state_q[c] == CellWait),
+        .timebase_i(timebase_i),
+        .time_i    (open_time_q[c]),
+        .reached_o (reached[c]),
+        .late_o    (late[c])
+    );
   end
 
   // open requests, lowest cell first
@@ -375,7 +328,7 @@ module ff_seq_track (
     open_ready = '0;
     open_pick  = '0;
     for (int c = NumCells - 1; c >= 0; c--) begin
-      open_ready[c] = reached_q[c] && (state_q[c] == CellWait);
+      open_ready[c] = reached[c] && (state_q[c] == CellWait);
       if (open_ready[c]) begin
         open_pick = CellW'(c);
       end
@@ -383,8 +336,8 @@ module ff_seq_track (
   end
 
   assign open_any  = (open_ready != '0) && !terminate_i && (!create_valid_q || create_ready_i);
-  assign open_skip = open_any && late_q[open_pick];
-  assign open_load = open_any && !late_q[open_pick];
+  assign open_skip = open_any && late[open_pick];
+  assign open_load = open_any && !late[open_pick];
 
   always_comb begin
     pick_cand = '0;
@@ -461,7 +414,7 @@ module ff_seq_track (
           CellCalc: begin
             if (terminate_i) begin
               state_q[c] <= CellDone;
-            end else if ((eng_q == EngStart) && wide_done && (cell_q == CellW'(c))) begin
+            end else if ((eng_q == EngStart) && grid.done && (cell_q == CellW'(c))) begin
               state_q[c] <= CellWait;
               init_q[c]  <= 1'b0;
             end
@@ -512,16 +465,16 @@ module ff_seq_track (
         index_q[c]  <= desc_i.cells[c].ssb_index;
         cfo_q[c]    <= desc_i.cells[c].cfo;
         expect_q[c] <= desc_i.cells[c].half_frame;
-      end else if ((cell_q == CellW'(c)) && ((wide_done && ((eng_q == EngBase) ||
+      end else if ((cell_q == CellW'(c)) && ((grid.done && ((eng_q == EngBase) ||
                                                             (eng_q == EngNext))) ||
-                                              (aligned && moved))) begin
-        expect_q[c] <= wide_sum;
+                                              (grid.aligned && grid.moved))) begin
+        expect_q[c] <= grid.total;
       end
-      if ((eng_q == EngIndex) && wide_done && (cell_q == CellW'(c))) begin
+      if ((eng_q == EngIndex) && grid.done && (cell_q == CellW'(c))) begin
         coarse_q[c] <= index_word;
       end
-      if ((eng_q == EngStart) && wide_done && (cell_q == CellW'(c))) begin
-        open_time_q[c] <= wide_sum;
+      if ((eng_q == EngStart) && grid.done && (cell_q == CellW'(c))) begin
+        open_time_q[c] <= grid.total;
       end
       if (sync_snoop_valid_i && (sync_snoop_i.cand.slot == SlotW'(c))) begin
         fine_q[c] <= sync_snoop_i.fine_timing;
@@ -569,14 +522,6 @@ module ff_seq_track (
     end
   end
 
-  a_create_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      create_valid_o && !create_ready_i && !terminate_i
-  ) || (create_valid_o && $stable(
-      create_cand_o
-  )))
-  else $error("window request withdrawn or changed");
-
   a_answer_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((created_i | stale_i) & ~cell_open) == '0)
@@ -589,5 +534,20 @@ module ff_seq_track (
   a_report_measured :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (reported_i & ~snooped_q) == '0)
   else $error("reported candidate without a fine timing");
+
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  logic create_stall;
+
+  assign create_stall = create_valid_o && !create_ready_i && !terminate_i;
+
+  a_create_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) create_stall |=> create_valid_o)
+  else $error("window request withdrawn");
+
+  a_create_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) create_stall |=> $stable(create_cand_o))
+  else $error("window request changed");
+`endif
 
 endmodule
