@@ -1,7 +1,7 @@
 SSS detector
 ============
 
-``ff_sss`` finds the physical-layer cell identity group N_ID1 of one candidate at a time. It reads the SSS resource elements and the PSS channel estimate of the candidate from the RE buffer, forms their antenna-combined products, and correlates the products coherently against the SSS of every N_ID1 for the candidate's N_ID2. The correlator has 16 lanes that take two subcarriers each per cycle, so the 336 hypotheses take 21 passes of 64 cycles. The sequences come from two 7-bit LFSRs. The unit reports the best two N_ID1 with their metrics, or ends the candidate as an identity failure and frees its RE buffer.
+``ff_sss`` finds the physical-layer cell identity group N_ID1 of one candidate at a time. It reads the SSS resource elements and the PSS channel estimate of the candidate from the RE buffer, forms their antenna-combined products, and correlates the products coherently against the SSS of every N_ID1 for the candidate's N_ID2. The correlator has 16 lanes that take two subcarriers each per cycle, so the 336 hypotheses take 21 passes of 64 cycles. The sequences come from two 7-bit LFSRs. The unit reports the best two N_ID1 with their metrics, or ends the candidate as an identity failure and frees its RE buffer. For the retry with an excluded N_ID1 it also measures the timing of the reported cell from that cell's own SSS.
 
 Ports
 -----
@@ -25,7 +25,7 @@ Ports
    * - ``thr_i``
      - in
      - ``ff_thresholds_t``
-     - ``sss_metric_min`` (THR_SSS)
+     - ``sss_metric_min`` (THR_SSS), ``fine_peak_fraction`` (FINE_SYNC)
    * - ``in_valid_i``, ``in_ready_o``, ``in_i``
      - in, out, in
      - ``demod_res_t`` (``ff_demod_res_t``)
@@ -124,7 +124,7 @@ A candidate that fails ends with ``EndIdentityFail`` on ``end_o`` and its RE buf
    * - Field of ``ff_sss_res_t``
      - Value
    * - ``demod``
-     - the demodulator's result as received
+     - the demodulator's result as received, except that ``sync.fine_timing`` holds the cell timing t_c for a measured candidate (see Cell timing)
    * - ``nid``
      - 3 h1 + N_ID2 for search, the candidate's ``nid`` for tracking
    * - ``sss_metric``
@@ -133,6 +133,71 @@ A candidate that fails ends with ``EndIdentityFail`` on ``end_o`` and its RE buf
      - h2 and M(h2) for search, h1 of the reduced set and its metric for tracking
    * - ``second_valid``
      - the reported second metric ≥ THR_SSS
+
+Cell timing
+-----------
+
+Two cells of one N_ID2 send the same PSS. When they share a list entry, fine sync of the retry with an excluded N_ID1 locks onto the stronger PSS, which can lie anywhere within the 64 SSB-rate samples of one candidate manager bin from the weaker cell that the retry reports, outside the fine-sync half range. The unit therefore measures the timing of the reported cell from its SSS, which no other cell shares. A search candidate (``nid_known`` clear) with ``exclude_valid`` set that passes is *measured*: its result carries the cell timing t_c in place of the fine timing. Every other candidate keeps its fine timing. The demodulator has already placed the FFT windows of the candidate at the fine timing, so only the reported timing changes.
+
+The notation is that of the sections above, with N_ID = 3 h1 + N_ID2 the reported cell and d(n) its SSS. t_f is the candidate's fine timing and f the earliest-path fraction ``fine_peak_fraction`` of FINE_SYNC (Q0.8).
+
+Narrowing. B_Y is the largest mb over the real and imaginary parts of Y_a(n), n = 0 to 126, over the antennas of the build, and s_Y = max(0, B_Y − 11). Each component of Y_a(n) is narrowed as
+
+  Y'_a(n) = (Y_a(n) + 2^(s_Y−1)) >> s_Y for s_Y > 0, Y'_a(n) = Y_a(n) for s_Y = 0,
+
+so it lies in [−2^11, 2^11]. The energy E_Y = Σ_a Σ_{n=0..126} |Y'_a(n)|² is exact and below 2^32.
+
+Delay profile. U_a(n) = d(n) × Y'_a(n). For a lag τ (a signed number of SSB-rate samples) and subcarrier n, the phase index is k = (n × τ) mod 256 and the octant o = ((k + 16) >> 5) mod 8. The twiddle W(o) is the integer pair nearest to 7 exp(+j2πo/8):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - o
+     - W(o)
+     - U × W(o)
+   * - 0
+     - 7
+     - 7 Re U + j 7 Im U
+   * - 1
+     - 5 + 5j
+     - 5 (Re U − Im U) + j 5 (Re U + Im U)
+   * - 2
+     - 7j
+     - −7 Im U + j 7 Re U
+   * - 3
+     - −5 + 5j
+     - −5 (Re U + Im U) + j 5 (Re U − Im U)
+   * - 4
+     - −7
+     - −7 Re U − j 7 Im U
+   * - 5
+     - −5 − 5j
+     - −5 (Re U − Im U) − j 5 (Re U + Im U)
+   * - 6
+     - −7j
+     - 7 Im U − j 7 Re U
+   * - 7
+     - 5 − 5j
+     - 5 (Re U + Im U) − j 5 (Re U − Im U)
+
+For every lag τ from −67 to +64 and every antenna,
+
+  g_a(τ) = Σ_{n=0..126} U_a(n) × W(o), exact (at most 23 bits signed per component),
+
+  K_a(τ) = (g_a(τ) + 64) >> 7, I and Q separately, and L(τ) = Σ_a |K_a(τ)|², 32 bits unsigned.
+
+The demodulator has removed the window advance, so a path that arrives Δ samples after t_f turns the phase of subcarrier n by −2πnΔ/256 plus a constant, and its energy collects in L(Δ). The SSS of another cell, the stronger one included, spreads evenly over the lags. The octant twiddles lose about 0.2 dB against exact ones, and their largest image of a path lies 17 dB below it.
+
+First path. The rule is fine sync's earliest-path rule over the span of four lags:
+
+- S(d) = L(d − 3) + L(d − 2) + L(d − 1) + L(d) for d from −64 to +64, exact,
+- L_max is the largest L(d) for d from −64 to +64,
+- the floor is F = (3 × E_Y) >> 7, about twice the mean span energy of lags that hold only noise and the SSS of other cells,
+- T = min(L_max, max((f × L_max) >> 8, F)), with (f × L_max) >> 8 formed from the exact 40-bit product,
+- d_c is the smallest d from −64 to +64 with S(d) ≥ T, an unsigned comparison.
+
+d_c always exists because S(d) ≥ L_max ≥ T at the lag of L_max. The cell timing is t_c = t_f + d_c modulo 2^32. The range covers the 64 SSB-rate samples of a candidate manager bin on either side of the fine timing, and the lags −67 to −65 give the first spans their full four lags. t_c is held to the timing tolerance of the fine sync section.
 
 Ratio
 -----
@@ -155,10 +220,19 @@ The unit accepts a candidate when its correlator is idle, even while the previou
 
 The THR_SSS value is sampled when the decision is taken. A candidate takes 1,452 cycles from acceptance to result or end, as measured by the unit test, against the budget of 1,500.
 
+Timing stage
+~~~~~~~~~~~~
+
+``ff_sss_time`` measures the cell timing in a stage of its own behind the decision, so the correlator takes the next candidate while it runs. The decision writes every passing candidate into the result register. An unmeasured candidate is offered at once, as before. A measured one is held there with ``res_valid_o`` low, and the stage starts with the candidate's buffer, N_ID, fine timing and the fraction f, which is sampled at the decision. The correlator does not write the result register while it is occupied, so results leave in acceptance order.
+
+The stage reads the SSS words through the unit's read port in the cycles in which the correlator does not read, and its reads wait while the correlator sweeps. It first forms the 127 SSS bits of the reported N_ID (eight per cycle) and reads the 16 SSS words of each antenna once to find B_Y. The profile then takes nine passes of 64 cycles, each reading the SSS words again. In each cycle 16 lanes take two subcarriers of both antennas for 16 consecutive lags, pass p holding lags −67 + 16p to −52 + 16p (lags above 64 are dropped). A lane forms k from a phase register that steps by 2τ per cycle. d(n) = −1 adds four to the octant, so the eight products of W with Y' are formed once per subcarrier and each lane only selects. E_Y is accumulated over passes 0 and 1, one antenna each. At the end of a pass the lane sums are copied to a holding register, and a serial stage narrows, squares and adds one lane per cycle during the next pass, forms S(d) from the last four L, and keeps L_max and the largest S of each pass.
+
+Three cycles after the last lag the threshold T is known, and the first pass p* whose largest S reaches T holds d_c. The stage computes passes p* − 1 and p* again (pass 0 alone when p* is 0), and d_c is the first lag of pass p* whose S reaches T. No S is stored, and no stored value is searched. t_c is then written into the result register and ``res_valid_o`` rises.
+
 Kill
 ~~~~
 
-A kill whose mask names the held slot, either the candidate in the correlator or the result waiting at ``res_o``, discards it within one cycle. No further read, result, end or free pulse follows for it. The demodulator frees the buffer of a killed slot itself.
+A kill whose mask names a held slot, the candidate in the correlator, the candidate in the timing stage or the result waiting at ``res_o``, discards it within one cycle. No further read, result, end or free pulse follows for it. The demodulator frees the buffer of a killed slot itself.
 
 Assertions
 ~~~~~~~~~~
@@ -176,3 +250,11 @@ The bit-accurate model should offer
 - ``nid2``: 0 to 2, ``exclude_nid1``: N_ID1 to leave out or −1, ``known_nid``: the known N_ID for tracking or −1, ``thr``: THR_SSS, ``antennas``: 1 or 2,
 
 returning the ints ``shift`` (s), ``energy`` (E), ``fail`` (0 or 1), ``nid``, ``sss_metric``, ``second_nid1``, ``second_metric``, ``second_valid``, and the int array ``power`` [336] of P(h) (0 for an excluded h). A second function ``ratio(n, d) -> int`` serves the DMRS detector. ``sss_sequence(nid) -> int array [127]`` returns d(n) as ±1 for the sequence test.
+
+The cell timing is a separate function,
+
+``sss_timing(re_re, re_im, nid, fraction, antennas) -> dict``
+
+- ``re_re``, ``re_im``: as above, ``nid``: the reported N_ID, ``fraction``: f, ``antennas``: 1 or 2,
+
+returning the ints ``shift`` (s_Y), ``energy`` (E_Y), ``floor`` (F), ``peak`` (L_max), ``threshold`` (T) and ``lag`` (d_c), and the int arrays ``power`` [132] of L(τ) from lag −67 and ``span`` [129] of S(d) from lag −64. The block model adds ``lag`` to the fine timing of every measured candidate when it leaves the SSS detector.
