@@ -195,9 +195,10 @@ First path. The rule is fine sync's earliest-path rule over the span of four lag
 - L_max is the largest L(d) for d from −64 to +64,
 - the floor is F = (3 × E_Y) >> 7, about twice the mean span energy of lags that hold only noise and the SSS of other cells,
 - T = min(L_max, max((f × L_max) >> 8, F)), with (f × L_max) >> 8 formed from the exact 40-bit product,
-- d_c is the smallest d from −64 to +64 with S(d) ≥ T, an unsigned comparison.
+- d_pk is the smallest d from −64 to +64 with L(d) = L_max, and d_lo = max(−64, d_pk − 18),
+- d_c is the smallest d from d_lo to d_pk with S(d) ≥ T, an unsigned comparison.
 
-d_c always exists because S(d) ≥ L_max ≥ T at the lag of L_max. The cell timing is t_c = t_f + d_c modulo 2^32. The range covers the 64 SSB-rate samples of a candidate manager bin on either side of the fine timing, and the lags −67 to −65 give the first spans their full four lags. t_c is held to the timing tolerance of the fine sync section.
+d_c always exists because S(d_pk) ≥ L_max ≥ T. The cell timing is t_c = t_f + d_c modulo 2^32. The range covers the 64 SSB-rate samples of a candidate manager bin on either side of the fine timing, and the lags −67 to −65 give the first spans their full four lags. The first path is looked for only within the cyclic prefix of 18 samples ahead of the peak. The range holds four times as many lags as fine sync searches, and the SSS of the other cell, 3 dB stronger in the case that the retry serves, lifts every lag, so a search over the whole range would take a span of interference far ahead of the cell in a few percent of faded candidates. t_c is held to the timing tolerance of the fine sync section.
 
 Ratio
 -----
@@ -225,9 +226,9 @@ Timing stage
 
 ``ff_sss_time`` measures the cell timing in a stage of its own behind the decision, so the correlator takes the next candidate while it runs. The decision writes every passing candidate into the result register. An unmeasured candidate is offered at once, as before. A measured one is held there with ``res_valid_o`` low, and the stage starts with the candidate's buffer, N_ID, fine timing and the fraction f, which is sampled at the decision. The correlator does not write the result register while it is occupied, so results leave in acceptance order.
 
-The stage reads the SSS words through the unit's read port in the cycles in which the correlator does not read, and its reads wait while the correlator sweeps. It first forms the 127 SSS bits of the reported N_ID (eight per cycle) and reads the 16 SSS words of each antenna once to find B_Y. The profile then takes nine passes of 64 cycles, each reading the SSS words again. In each cycle 16 lanes take two subcarriers of both antennas for 16 consecutive lags, pass p holding lags −67 + 16p to −52 + 16p (lags above 64 are dropped). A lane forms k from a phase register that steps by 2τ per cycle. d(n) = −1 adds four to the octant, so the eight products of W with Y' are formed once per subcarrier and each lane only selects. E_Y is accumulated over passes 0 and 1, one antenna each. At the end of a pass the lane sums are copied to a holding register, and a serial stage narrows, squares and adds one lane per cycle during the next pass, forms S(d) from the last four L, and keeps L_max and the largest S of each pass.
+The stage reads the SSS words through the unit's read port in the cycles in which the correlator does not read, and its reads wait while the correlator sweeps. It first forms the 127 SSS bits of the reported N_ID (eight per cycle) and reads the 16 SSS words of each antenna once to find B_Y. The profile then takes nine passes of 64 cycles, each reading the SSS words again. In each cycle 16 lanes take two subcarriers of both antennas for 16 consecutive lags, pass p holding lags −67 + 16p to −52 + 16p (lags above 64 are dropped). A lane forms k from a phase register that steps by 2τ per cycle. d(n) = −1 adds four to the octant, so the eight products of W with Y' are formed once per subcarrier and each lane only selects. E_Y is accumulated over passes 0 and 1, one antenna each. At the end of a pass the lane sums are copied to a holding register, and a serial stage narrows, squares and adds one lane per cycle during the next pass and keeps L_max and d_pk.
 
-Three cycles after the last lag the threshold T is known, and the first pass p* whose largest S reaches T holds d_c. The stage computes passes p* − 1 and p* again (pass 0 alone when p* is 0), and d_c is the first lag of pass p* whose S reaches T. No S is stored, and no stored value is searched. t_c is then written into the result register and ``res_valid_o`` rises.
+Three cycles after the last lag the threshold T and d_lo are known. The stage then computes the lags d_lo − 3 to d_lo + 28 again in two passes of 16 lanes, and d_c is the first lag from d_lo to d_pk whose S reaches T. No S is stored, and no stored value is searched. t_c is then written into the result register and ``res_valid_o`` rises.
 
 Kill
 ~~~~
@@ -257,4 +258,4 @@ The cell timing is a separate function,
 
 - ``re_re``, ``re_im``: as above, ``nid``: the reported N_ID, ``fraction``: f, ``antennas``: 1 or 2,
 
-returning the ints ``shift`` (s_Y), ``energy`` (E_Y), ``floor`` (F), ``peak`` (L_max), ``threshold`` (T) and ``lag`` (d_c), and the int arrays ``power`` [132] of L(τ) from lag −67 and ``span`` [129] of S(d) from lag −64. The block model adds ``lag`` to the fine timing of every measured candidate when it leaves the SSS detector.
+returning the ints ``shift`` (s_Y), ``energy`` (E_Y), ``floor`` (F), ``peak`` (L_max), ``peak_lag`` (d_pk), ``threshold`` (T) and ``lag`` (d_c), and the int arrays ``power`` [132] of L(τ) from lag −67 and ``span`` [129] of S(d) from lag −64. The block model adds ``lag`` to the fine timing of every measured candidate when it leaves the SSS detector.
