@@ -198,7 +198,7 @@ First path. The rule is fine sync's earliest-path rule over the span of four lag
 - d_pk is the smallest d from −64 to +64 with L(d) = L_max, and d_lo = max(−64, d_pk − 18),
 - d_c is the smallest d from d_lo to d_pk with S(d) ≥ T, an unsigned comparison.
 
-d_c always exists because S(d_pk) ≥ L_max ≥ T. The cell timing is t_c = t_f + d_c modulo 2^32. The range covers the 64 SSB-rate samples of a candidate manager bin on either side of the fine timing, and the lags −67 to −65 give the first spans their full four lags. The first path is looked for only within the cyclic prefix of 18 samples ahead of the peak. The range holds four times as many lags as fine sync searches, and the SSS of the other cell, 3 dB stronger in the case that the retry serves, lifts every lag, so a search over the whole range would take a span of interference far ahead of the cell in a few percent of faded candidates. t_c is held to the timing tolerance of the fine sync section.
+d_c always exists because S(d_pk) ≥ L_max ≥ T. The cell timing is t_c = t_f + d_c modulo 2^32. The range covers the 64 SSB-rate samples of a candidate manager bin on either side of the fine timing, and the lags −67 to −65 give the first spans their full four lags. The first path is looked for only within the cyclic prefix of 18 samples ahead of the peak. The range holds four times as many lags as fine sync searches, and the SSS of the other cell, 3 dB stronger in the case that the retry serves, lifts every lag, so a search over the whole range would more often take a span of interference far ahead of a faded cell. t_c is held to the timing tolerance of the fine sync section.
 
 Ratio
 -----
