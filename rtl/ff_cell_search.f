@@ -105,5 +105,8 @@ rtl/ff_sss_corr.sv
 rtl/ff_sss_prod.sv
 rtl/ff_sss_ratio.sv
 rtl/ff_sss_seq.sv
+rtl/ff_sss_lanes.sv
+rtl/ff_sss_span.sv
+rtl/ff_sss_time.sv
 rtl/ff_stream_in.sv
 rtl/ff_cell_search.sv

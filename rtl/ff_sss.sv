@@ -42,6 +42,7 @@ module ff_sss #(
   localparam int unsigned SssWord = 39;
   localparam int unsigned PssWord = 96;
   localparam int unsigned NumBufs = ff_pkg::NumReBufs;
+  localparam int unsigned LagW = 8;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -123,12 +124,31 @@ module ff_sss #(
   logic start;
   logic unused_job;
 
-  assign unused_job = ^{job_i, thr_i, pair_index};
-  assign tracking   = cand_q.sync.cand.nid_known;
-  assign kill_cand  = state_q != StIdle && kill_i[cand_q.sync.cand.slot];
-  assign kill_res   = res_valid_q && kill_i[res_q.demod.sync.cand.slot];
-  assign accept     = in_valid_i && in_ready_o;
-  assign start      = accept;
+  // cell timing of the retry with an excluded N_ID1
+  logic measured;
+  logic res_free;
+  logic hand_off;
+  logic hold_q;
+  logic hold_d;
+  logic kill_hold;
+  logic corr_reading;
+  logic time_busy;
+  logic time_done;
+  logic time_rebuf_valid;
+  logic [7:0] time_rebuf_addr;
+  logic signed [LagW-1:0] time_lag;
+
+  assign unused_job = ^{job_i, thr_i.pss_quality_min, thr_i.dmrs_metric_min, thr_i.fine_half_range,
+      thr_i.fft_advance, thr_i.exp_headroom, pair_index};
+  assign tracking = cand_q.sync.cand.nid_known;
+  assign kill_cand = state_q != StIdle && kill_i[cand_q.sync.cand.slot];
+  assign kill_res = res_valid_q && kill_i[res_q.demod.sync.cand.slot];
+  assign kill_hold = hold_q && kill_i[res_q.demod.sync.cand.slot];
+  assign accept = in_valid_i && in_ready_o;
+  assign start = accept;
+  assign measured = !tracking && cand_q.sync.cand.exclude_valid;
+  assign res_free = (!res_valid_q || res_ready_i) && !hold_q;
+  assign hand_off = state_q == StDecide && !kill_cand && !fail && res_free;
 
   // control
   always_comb begin
@@ -168,7 +188,7 @@ module ff_sss #(
           end
         end
         StDecide: begin
-          if (fail || !res_valid_q || res_ready_i) begin
+          if (fail || res_free) begin
             state_d = StIdle;
           end
         end
@@ -213,19 +233,25 @@ module ff_sss #(
   end
 
   // RE buffer reads: Y and H of antenna 0, then of antenna 1, per group of 8 subcarriers
+  assign corr_reading = state_q == StScan || state_q == StStore;
+
   always_comb begin
-    rebuf_req_o        = '0;
-    rebuf_req_o.buffer = cand_q.rebuf;
-    unique case (read_q[1:0])
-      2'd0: rebuf_req_o.addr = 8'(SssWord) + 8'(read_q[ReadW-1:2]);
-      2'd1: rebuf_req_o.addr = 8'(PssWord) + 8'(read_q[ReadW-1:2]);
-      2'd2: rebuf_req_o.addr = 8'(AntOffset + SssWord) + 8'(read_q[ReadW-1:2]);
-      default: rebuf_req_o.addr = 8'(AntOffset + PssWord) + 8'(read_q[ReadW-1:2]);
-    endcase
+    rebuf_req_o = '0;
+    if (corr_reading) begin
+      rebuf_req_o.buffer = cand_q.rebuf;
+      unique case (read_q[1:0])
+        2'd0: rebuf_req_o.addr = 8'(SssWord) + 8'(read_q[ReadW-1:2]);
+        2'd1: rebuf_req_o.addr = 8'(PssWord) + 8'(read_q[ReadW-1:2]);
+        2'd2: rebuf_req_o.addr = 8'(AntOffset + SssWord) + 8'(read_q[ReadW-1:2]);
+        default: rebuf_req_o.addr = 8'(AntOffset + PssWord) + 8'(read_q[ReadW-1:2]);
+      endcase
+    end else begin
+      rebuf_req_o.buffer = res_q.demod.rebuf;
+      rebuf_req_o.addr   = time_rebuf_addr;
+    end
   end
 
-  assign rebuf_valid_o = (state_q == StScan || state_q == StStore) && !kill_cand
-      && (Rx2 || !read_q[1]);
+  assign rebuf_valid_o = (corr_reading && !kill_cand && (Rx2 || !read_q[1])) || time_rebuf_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -402,35 +428,66 @@ module ff_sss #(
   assign nid           = tracking ? cand_q.sync.cand.nid
       : {best_nid1, 1'b0} + 10'(best_nid1) + 10'(cand_q.sync.cand.nid2);
 
+  ff_sss_time #(
+      .Cfg(Cfg)
+  ) u_time (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (kill_hold),
+      .start_i      (hand_off && measured),
+      .nid_i        (nid),
+      .fraction_i   (thr_i.fine_peak_fraction),
+      .block_i      (corr_reading),
+      .rebuf_valid_o(time_rebuf_valid),
+      .rebuf_addr_o (time_rebuf_addr),
+      .rebuf_rdata_i(rebuf_rdata_i),
+      .busy_o       (time_busy),
+      .done_o       (time_done),
+      .lag_o        (time_lag)
+  );
+
+  // a measured candidate waits in the result register for its cell timing
   always_ff @(posedge clk_i) begin
-    if (state_q == StDecide && !fail && (!res_valid_q || res_ready_i)) begin
+    if (hand_off) begin
       res_q.demod         <= cand_q;
       res_q.nid           <= nid;
       res_q.sss_metric    <= metric;
       res_q.second_nid1   <= second_id;
       res_q.second_metric <= second_metric;
       res_q.second_valid  <= second_metric >= thr_i.sss_metric_min;
+    end else if (hold_q && time_done) begin
+      res_q.demod.sync.fine_timing <= res_q.demod.sync.fine_timing + ff_pkg::ff_sidx_t'(time_lag);
     end
   end
 
   always_comb begin
     res_valid_d = res_valid_q;
+    hold_d      = hold_q;
     if (kill_res || (res_valid_q && res_ready_i)) begin
       res_valid_d = 1'b0;
     end
-    if (state_q == StDecide && !kill_cand && !fail && (!res_valid_q || res_ready_i)) begin
+    if (kill_hold) begin
+      hold_d = 1'b0;
+    end else if (hold_q && time_done) begin
+      hold_d      = 1'b0;
       res_valid_d = 1'b1;
+    end
+    if (hand_off) begin
+      res_valid_d = !measured;
+      hold_d      = measured;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_valid_q <= 1'b0;
+      hold_q      <= 1'b0;
       end_q       <= '0;
       free_q      <= '0;
       idle_q      <= 1'b1;
     end else begin
       res_valid_q <= res_valid_d;
+      hold_q      <= hold_d;
       end_q       <= '0;
       free_q      <= '0;
       if (state_q == StDecide && !kill_cand && fail) begin
@@ -439,7 +496,7 @@ module ff_sss #(
         end_q.code  <= ff_pkg::EndIdentityFail;
         free_q      <= NumBufs'(1) << cand_q.rebuf;
       end
-      idle_q <= state_d == StIdle && !res_valid_d;
+      idle_q <= state_d == StIdle && !res_valid_d && !hold_d;
     end
   end
 
@@ -451,14 +508,6 @@ module ff_sss #(
   assign idle_o       = idle_q;
 
   // assertions
-  a_res_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      res_valid_q && !res_ready_i && !kill_res
-  ) || (res_valid_q && res_q == $past(
-      res_q
-  )))
-  else $error("SSS result changed before it was taken");
-
   a_free_with_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (free_q != '0) == (end_q.valid && end_q.code == ff_pkg::EndIdentityFail))
@@ -469,8 +518,13 @@ module ff_sss #(
   else $error("more than one RE buffer freed");
 
   a_no_read_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rebuf_valid_o && state_q == StIdle))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rebuf_valid_o && state_q == StIdle && !hold_q))
   else $error("RE buffer read without a candidate");
+
+  a_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(time_rebuf_valid && corr_reading))
+  else $error("correlator and timing stage read in the same cycle");
 
   a_q_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !q_valid_q || ($signed(
@@ -480,8 +534,27 @@ module ff_sss #(
   ) >= -q_t'(1 << QMagBits)))
   else $error("product shift left a value outside 15 bits");
 
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  a_res_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_valid_q && !res_ready_i && !kill_res |=> res_valid_q && $stable(
+      res_q
+  ))
+  else $error("SSS result changed before it was taken");
+
   a_ready_only_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !in_ready_o || state_q == StIdle)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o |-> state_q == StIdle)
   else $error("input ready while a candidate is held");
+
+  a_hold_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q |-> !res_valid_q && (time_busy || time_done))
+  else $error("result offered before its cell timing");
+
+  a_done_while_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) time_done |-> hold_q)
+  else $error("cell timing without a held candidate");
+`endif
 
 endmodule

@@ -43,6 +43,8 @@ def received(rng, cells, snr_db, antennas, channel_kind="three_path", cfo_sc=0.0
         bits = rng.integers(0, 2, 864)
         grid = ssb_grid(cell["nid"], cell.get("ibar", 0), bits)
         h = channel(rng, channel_kind, antennas) * 10 ** (cell.get("power_db", 0.0) / 20)
+        # a cell that arrives later than the FFT window's reference turns the subcarriers
+        h = h * np.exp(-2j * np.pi * (np.arange(SUBCARRIERS) - SUBCARRIERS // 2) * cell.get("delay", 0) / NFFT)
         drift = np.exp(2j * np.pi * cfo_sc * SYMBOL_STEP * np.arange(4) / NFFT)
         rx += h[:, None, :] * grid[None, :, :] * drift[None, :, None]
         truth.append({"bits": bits, "h": h})

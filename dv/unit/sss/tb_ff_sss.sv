@@ -25,6 +25,11 @@ module tb_ff_sss;
     int exp_second_nid1;
     int exp_second_metric;
     int exp_second_valid;
+    int fine_timing;
+    int fraction;
+    int measured;
+    int lag_low;
+    int lag_high;
   } case_t;
 
   logic clk;
@@ -57,7 +62,11 @@ module tb_ff_sss;
   int cycle = 0;
   int checked;
   int accept_cycle[MaxCases];
+  int corr_end_cycle[MaxCases];
   int worst_cycles;
+  int worst_timing;
+  int lag;
+  logic in_ready_prev = 1'b1;
   int accepted;
   int outcome;
   logic stall;
@@ -125,7 +134,7 @@ module tb_ff_sss;
     int n;
     int re;
     int im;
-    int field[15];
+    int field[20];
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("TEST FAILED cannot open %s", path);
@@ -135,7 +144,7 @@ module tb_ff_sss;
     for (int c = 0; c < num_cases; c++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           field[0],
           field[1],
           field[2],
@@ -150,7 +159,12 @@ module tb_ff_sss;
           field[11],
           field[12],
           field[13],
-          field[14]
+          field[14],
+          field[15],
+          field[16],
+          field[17],
+          field[18],
+          field[19]
       );
       cases[c] = {
         field[0],
@@ -167,9 +181,14 @@ module tb_ff_sss;
         field[11],
         field[12],
         field[13],
-        field[14]
+        field[14],
+        field[15],
+        field[16],
+        field[17],
+        field[18],
+        field[19]
       };
-      if (n != 15) begin
+      if (n != 20) begin
         $display("TEST FAILED malformed case %0d", c);
         $finish;
       end
@@ -190,6 +209,7 @@ module tb_ff_sss;
     errors = 0;
     checked = 0;
     worst_cycles = 0;
+    worst_timing = 0;
     accepted = 0;
     running = 1'b1;
     rst_n = 1'b0;
@@ -219,6 +239,7 @@ module tb_ff_sss;
         buffer[drv.rebuf][w] = case_words[c][w];
       end
       thr.sss_metric_min = 16'(drv.thr);
+      thr.fine_peak_fraction = 8'(drv.fraction);
       in_data = '0;
       in_data.rebuf = ff_pkg::ff_rebuf_t'(drv.rebuf);
       in_data.sync.cand.slot = ff_pkg::ff_slot_t'(drv.slot);
@@ -229,6 +250,7 @@ module tb_ff_sss;
       in_data.sync.cand.tracking = drv.nid_known != 0;
       in_data.sync.cand.nid = 10'(drv.nid);
       in_data.pss_metric = 16'(c);
+      in_data.sync.fine_timing = ff_pkg::ff_sidx_t'(drv.fine_timing);
       in_valid = 1'b1;
       while (!in_ready) @(negedge clk);
       @(negedge clk);
@@ -256,6 +278,16 @@ module tb_ff_sss;
 
   assign res_ready = !stall;
 
+  // the correlator ends a candidate when it is ready for the next one
+  always @(posedge clk) begin
+    in_ready_prev <= in_ready;
+    if (rst_n && running && in_ready && !in_ready_prev && accepted > 0) begin
+      corr_end_cycle[accepted-1] = cycle;
+      outcome = cycle - accept_cycle[accepted-1];
+      if (outcome > worst_cycles) worst_cycles = outcome;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && running) begin
       if (checked < num_cases && chk.end_kind == EndKill && checked < accepted
@@ -272,8 +304,6 @@ module tb_ff_sss;
           if (rebuf_free != 3'(1 << chk.rebuf)) begin
             fail($sformatf("case %0d: free %b", checked, rebuf_free));
           end
-          outcome = cycle - accept_cycle[checked];
-          if (outcome > worst_cycles) worst_cycles = outcome;
           checked <= checked + 1;
         end
       end else if (rebuf_free != '0) begin
@@ -288,7 +318,8 @@ module tb_ff_sss;
               || res.second_nid1 != 9'(chk.exp_second_nid1)
               || res.second_metric != 16'(chk.exp_second_metric)
               || res.second_valid != (chk.exp_second_valid != 0)
-              || res.demod.pss_metric != 16'(checked)) begin
+              || res.demod.pss_metric != 16'(checked)
+              || res.demod.rebuf != ff_pkg::ff_rebuf_t'(chk.rebuf)) begin
             fail($sformatf(
                  "case %0d: nid %0d metric %0d second %0d %0d %0d, expected %0d %0d %0d %0d %0d",
                  checked,
@@ -304,12 +335,29 @@ module tb_ff_sss;
                  chk.exp_second_valid
                  ));
           end
+          // the cell timing replaces the fine timing of a measured candidate only
+          lag = int'($signed(res.demod.sync.fine_timing - ff_pkg::ff_sidx_t'(chk.fine_timing)));
+          if (chk.measured == 0 && lag != 0) begin
+            fail($sformatf("case %0d: fine timing moved by %0d", checked, lag));
+          end
+          if (chk.measured != 0 && (lag < chk.lag_low || lag > chk.lag_high)) begin
+            fail($sformatf(
+                 "case %0d: cell timing lag %0d, expected %0d to %0d",
+                 checked,
+                 lag,
+                 chk.lag_low,
+                 chk.lag_high
+                 ));
+          end
+          if (chk.measured != 0) begin
+            $display("case %0d: cell timing lag %0d", checked, lag);
+          end
           checked <= checked + 1;
         end
       end
-      if (res_valid && !res_valid_prev && checked < num_cases) begin
-        outcome = cycle - accept_cycle[checked];
-        if (outcome > worst_cycles) worst_cycles = outcome;
+      if (res_valid && !res_valid_prev && checked < num_cases && chk.measured != 0) begin
+        outcome = cycle - corr_end_cycle[checked];
+        if (outcome > worst_timing) worst_timing = outcome;
       end
       if (rebuf_valid && rebuf_req.write) begin
         fail("write on a read port");
@@ -323,8 +371,10 @@ module tb_ff_sss;
     repeat (20) @(posedge clk);
     running = 1'b0;
     if (!idle) fail("not idle at the end");
-    $display("worst cycles from acceptance to outcome: %0d", worst_cycles);
-    if (worst_cycles > Budget) fail("cycle budget exceeded");
+    $display("worst cycles from acceptance to the correlator's end: %0d", worst_cycles);
+    $display("worst cycles of the timing stage: %0d", worst_timing);
+    if (worst_cycles > Budget) fail("cycle budget of the correlator exceeded");
+    if (worst_timing > Budget) fail("cycle budget of the timing stage exceeded");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

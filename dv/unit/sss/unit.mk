@@ -1,10 +1,15 @@
 SSS_BUILD := $(BUILD)/sss
 SSS_DIR := dv/unit/sss
 SSS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
+  $(RTL_DIR)/ff_fifo.sv \
+  $(RTL_DIR)/ff_dmrs_sss.sv \
   $(RTL_DIR)/ff_sss_seq.sv \
   $(RTL_DIR)/ff_sss_prod.sv \
   $(RTL_DIR)/ff_sss_ratio.sv \
   $(RTL_DIR)/ff_sss_corr.sv \
+  $(RTL_DIR)/ff_sss_lanes.sv \
+  $(RTL_DIR)/ff_sss_span.sv \
+  $(RTL_DIR)/ff_sss_time.sv \
   $(RTL_DIR)/ff_sss.sv
 SSS_ALL_SRCS := $(PKG_SRCS) $(SSS_SRCS) $(SSS_DIR)/tb_ff_sss.sv
 SSS_PY := $(SSS_DIR)/sss_vectors.py $(SSS_DIR)/re_stim.py $(wildcard dv/py/ffmodel/*.py)
