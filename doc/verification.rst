@@ -700,7 +700,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
    * - Lines
      - Kind
      - Reason
-   * - ``ff_dmrs_sss.sv`` 34 to 54
+   * - ``ff_dmrs_sss.sv`` 23 to 29
      - elaboration
      - the state tables of the two m-sequences are localparams
    * - ``ff_fft_twiddle.sv`` 32 to 44

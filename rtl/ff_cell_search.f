@@ -18,6 +18,7 @@ rtl/ff_regs_pkg.sv
 rtl/ff_ring_pkg.sv
 rtl/ff_seq_pkg.sv
 rtl/ff_sss_recip_pkg.sv
+rtl/ff_sss_seq_pkg.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv

@@ -42,6 +42,7 @@ module ff_dmrs_chan #(
   localparam int unsigned SquareW = 2 * SumW;
   localparam int unsigned BandLow = 57;
   localparam int unsigned BandHigh = 181;
+  localparam int unsigned Stages = 6;
   localparam logic [1:0] PartInter = 2'd0;
   localparam logic [1:0] PartSym2 = 2'd1;
 
@@ -90,6 +91,7 @@ module ff_dmrs_chan #(
 
   // word kind and pilot elements
   kind_e kind;
+  logic [Stages:1] stage_valid_q;
   logic in_ant;
   logic [1:0] v;
   cval_t pilot[2];
@@ -203,7 +205,6 @@ module ff_dmrs_chan #(
   end
 
   // stage 1, operands of the rotation
-  logic s1_valid_q;
   kind_e s1_kind_q;
   logic s1_ant_q;
   logic [4:0] s1_pos_q;
@@ -230,7 +231,6 @@ module ff_dmrs_chan #(
   // stage 2, products with w, conj(w) or w0
   logic signed [RotW-1:0] rot_re;
   logic signed [RotW-1:0] rot_im;
-  logic s2_valid_q;
   kind_e s2_kind_q;
   logic s2_ant_q;
   logic [4:0] s2_pos_q;
@@ -265,7 +265,6 @@ module ff_dmrs_chan #(
   end
 
   // stage 3, rounded rotation, symbol 3 takes the conjugate
-  logic s3_valid_q;
   kind_e s3_kind_q;
   logic s3_ant_q;
   logic [4:0] s3_pos_q;
@@ -295,7 +294,6 @@ module ff_dmrs_chan #(
   end
 
   // stage 4, SSS added to the rotated PSS cell
-  logic s4_valid_q;
   kind_e s4_kind_q;
   logic s4_ant_q;
   logic [4:0] s4_pos_q;
@@ -320,7 +318,6 @@ module ff_dmrs_chan #(
   end
 
   // stage 5 and 6, PSS and SSS values to the DMRS scale
-  logic s5_valid_q;
   kind_e s5_kind_q;
   logic s5_ant_q;
   logic [4:0] s5_pos_q;
@@ -329,7 +326,6 @@ module ff_dmrs_chan #(
   logic signed [ScaleW-1:0] s5_im_q[2];
   dense_t s5_pass_re_q[2];
   dense_t s5_pass_im_q[2];
-  logic s6_valid_q;
   kind_e s6_kind_q;
   logic s6_ant_q;
   logic [4:0] s6_pos_q;
@@ -373,7 +369,7 @@ module ff_dmrs_chan #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (s6_valid_q) begin
+    if (stage_valid_q[6]) begin
       for (int c = 0; c < 2; c++) begin
         unique case (s6_kind_q)
           KindSym1: begin
@@ -445,35 +441,20 @@ module ff_dmrs_chan #(
   // valid pipeline, SSS words end at the gather
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      s3_valid_q  <= 1'b0;
-      s4_valid_q  <= 1'b0;
-      s5_valid_q  <= 1'b0;
-      s6_valid_q  <= 1'b0;
-      sum_valid_q <= 1'b0;
-      q1_valid_q  <= 1'b0;
-      q2_valid_q  <= 1'b0;
+      stage_valid_q <= '0;
+      sum_valid_q   <= 1'b0;
+      q1_valid_q    <= 1'b0;
+      q2_valid_q    <= 1'b0;
     end else if (flush_i || clear_i) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      s3_valid_q  <= 1'b0;
-      s4_valid_q  <= 1'b0;
-      s5_valid_q  <= 1'b0;
-      s6_valid_q  <= 1'b0;
-      sum_valid_q <= 1'b0;
-      q1_valid_q  <= 1'b0;
-      q2_valid_q  <= 1'b0;
+      stage_valid_q <= '0;
+      sum_valid_q   <= 1'b0;
+      q1_valid_q    <= 1'b0;
+      q2_valid_q    <= 1'b0;
     end else begin
-      s1_valid_q  <= in_valid_i && kind != KindSss;
-      s2_valid_q  <= s1_valid_q;
-      s3_valid_q  <= s2_valid_q;
-      s4_valid_q  <= s3_valid_q;
-      s5_valid_q  <= s4_valid_q;
-      s6_valid_q  <= s5_valid_q;
-      sum_valid_q <= s6_valid_q && s6_last_q;
-      q1_valid_q  <= s6_valid_q && s6_kind_q == KindSym3;
-      q2_valid_q  <= q1_valid_q;
+      stage_valid_q <= {stage_valid_q[Stages-1:1], in_valid_i && kind != KindSss};
+      sum_valid_q   <= stage_valid_q[Stages] && s6_last_q;
+      q1_valid_q    <= stage_valid_q[Stages] && s6_kind_q == KindSym3;
+      q2_valid_q    <= q1_valid_q;
     end
   end
 
@@ -485,8 +466,8 @@ module ff_dmrs_chan #(
   // assertions
   a_sym3_after_sym1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(s6_valid_q && s6_kind_q == KindSym3) || ($past(
-      s6_valid_q && s6_kind_q == KindSym1
+      !(stage_valid_q[6] && s6_kind_q == KindSym3) || ($past(
+      stage_valid_q[6] && s6_kind_q == KindSym1
   ) && $past(
       s6_ant_q
   ) == s6_ant_q))
@@ -494,7 +475,7 @@ module ff_dmrs_chan #(
 
   a_last_ends_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(s6_valid_q && s6_last_q) || s6_kind_q != KindSym1)
+      !(stage_valid_q[6] && s6_last_q) || s6_kind_q != KindSym1)
   else $error("group ended on a symbol-1 word");
 
 endmodule

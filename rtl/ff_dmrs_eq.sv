@@ -40,6 +40,7 @@ module ff_dmrs_eq #(
   localparam int signed SoftMax = 31;
   localparam int unsigned LastPilot = Pilots - 1;
   localparam int unsigned LastPilotSub = 236;
+  localparam int unsigned Stages = 8;
 
   typedef logic signed [ValW-1:0] val_t;
   typedef logic [1:0][ValW-1:0] cval_t;
@@ -75,6 +76,7 @@ module ff_dmrs_eq #(
   // word hold and element walk
   cval_t ant0_q[WordRes];
   cval_t word_q[NumAnt][WordRes];
+  logic [Stages:1] stage_valid_q;
   logic walk_q;
   logic [2:0] elem_q;
   logic [1:0] sym_q;
@@ -147,7 +149,6 @@ module ff_dmrs_eq #(
     end
   end
 
-  logic s1_valid_q;
   logic [1:0] s1_sym_q;
   logic [1:0] s1_delta_q;
   cval_t s1_y_q[NumAnt];
@@ -177,7 +178,6 @@ module ff_dmrs_eq #(
   val_t s2_h_re_q[NumAnt];
   val_t s2_h_im_q[NumAnt];
   cval_t s2_y_q[NumAnt];
-  logic s2_valid_q;
   logic [1:0] s2_sym_q;
 
   always_comb begin
@@ -200,7 +200,6 @@ module ff_dmrs_eq #(
 
   // stage 3, conj(H) y per antenna
   logic signed [ProdW-1:0] s3_prod_q[NumAnt][4];
-  logic s3_valid_q;
   logic [1:0] s3_sym_q;
 
   always_ff @(posedge clk_i) begin
@@ -218,7 +217,6 @@ module ff_dmrs_eq #(
   logic signed [CombW-1:0] comb_im;
   narrow_t s4_re_q;
   narrow_t s4_im_q;
-  logic s4_valid_q;
   logic [1:0] s4_sym_q;
 
   assign comb_re = CombW'(s3_prod_q[0][0]) + CombW'(s3_prod_q[0][1]) + CombW'(s3_prod_q[1][0])
@@ -238,13 +236,11 @@ module ff_dmrs_eq #(
   logic signed [RotProdW-1:0] s5_prod_q[4];
   narrow_t s5_re_q;
   narrow_t s5_im_q;
-  logic s5_valid_q;
   logic [1:0] s5_sym_q;
   logic signed [RotProdW:0] rotated_re;
   logic signed [RotProdW:0] rotated_im;
   narrow_t s6_re_q;
   narrow_t s6_im_q;
-  logic s6_valid_q;
 
   assign rot_re = $signed(rot_i[0]);
   assign rot_im = $signed(rot_i[1]);
@@ -285,10 +281,8 @@ module ff_dmrs_eq #(
   // stage 7 and 8, scaling to 6 bits
   scaled_t s7_re_q;
   scaled_t s7_im_q;
-  logic s7_valid_q;
   logic signed [SoftProdW:0] s8_re_q;
   logic signed [SoftProdW:0] s8_im_q;
-  logic s8_valid_q;
   logic [1:0][SoftW-1:0] out_q;
   logic out_valid_q;
 
@@ -302,35 +296,14 @@ module ff_dmrs_eq #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      s3_valid_q  <= 1'b0;
-      s4_valid_q  <= 1'b0;
-      s5_valid_q  <= 1'b0;
-      s6_valid_q  <= 1'b0;
-      s7_valid_q  <= 1'b0;
-      s8_valid_q  <= 1'b0;
-      out_valid_q <= 1'b0;
+      stage_valid_q <= '0;
+      out_valid_q   <= 1'b0;
     end else if (flush_i) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      s3_valid_q  <= 1'b0;
-      s4_valid_q  <= 1'b0;
-      s5_valid_q  <= 1'b0;
-      s6_valid_q  <= 1'b0;
-      s7_valid_q  <= 1'b0;
-      s8_valid_q  <= 1'b0;
-      out_valid_q <= 1'b0;
+      stage_valid_q <= '0;
+      out_valid_q   <= 1'b0;
     end else begin
-      s1_valid_q  <= walk_q && data_elem;
-      s2_valid_q  <= s1_valid_q;
-      s3_valid_q  <= s2_valid_q;
-      s4_valid_q  <= s3_valid_q;
-      s5_valid_q  <= s4_valid_q;
-      s6_valid_q  <= s5_valid_q;
-      s7_valid_q  <= s6_valid_q;
-      s8_valid_q  <= s7_valid_q;
-      out_valid_q <= s8_valid_q;
+      stage_valid_q <= {stage_valid_q[Stages-1:1], walk_q && data_elem};
+      out_valid_q   <= stage_valid_q[Stages];
     end
   end
 

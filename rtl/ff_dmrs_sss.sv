@@ -10,51 +10,26 @@ module ff_dmrs_sss (
     output logic [7:0] negate_o
 );
 
-  localparam int unsigned LfsrW = 7;
+  import ff_sss_seq_pkg::*;
+
   localparam int unsigned Positions = 8;
   localparam int unsigned GroupSize = 112;
   localparam int unsigned Nid1Mult = 683;
   localparam int unsigned Nid1Shift = 11;
 
-  localparam int unsigned Period = 127;
-
-  typedef logic [LfsrW-1:0] state_t;
   typedef logic [Period*LfsrW-1:0] table_t;
 
-  // state bit b holds x(n + b)
-  function automatic state_t step_x0(state_t s);
-    return {s[4] ^ s[0], s[LfsrW-1:1]};
-  endfunction
-
-  function automatic state_t step_x1(state_t s);
-    return {s[1] ^ s[0], s[LfsrW-1:1]};
-  endfunction
-
   // state at every position of the period, so a start is a constant select
-  function automatic table_t x0_table();
+  function automatic table_t state_table(bit second);
     table_t t;
-    state_t s;
-    s = state_t'(1);
     for (int unsigned p = 0; p < Period; p++) begin
-      t[p*LfsrW+:LfsrW] = s;
-      s = step_x0(s);
+      t[p*LfsrW+:LfsrW] = second ? x1_at(p) : x0_at(p);
     end
     return t;
   endfunction
 
-  function automatic table_t x1_table();
-    table_t t;
-    state_t s;
-    s = state_t'(1);
-    for (int unsigned p = 0; p < Period; p++) begin
-      t[p*LfsrW+:LfsrW] = s;
-      s = step_x1(s);
-    end
-    return t;
-  endfunction
-
-  localparam table_t X0Table = x0_table();
-  localparam table_t X1Table = x1_table();
+  localparam table_t X0Table = state_table(1'b0);
+  localparam table_t X1Table = state_table(1'b1);
 
   // cyclic shifts m0 and m1 of the cell
   logic [19:0] nid1_product;
@@ -63,8 +38,8 @@ module ff_dmrs_sss (
   logic [1:0] group;
   logic [5:0] m0;
   logic [6:0] m1;
-  state_t x0_start;
-  state_t x1_start;
+  lfsr_t x0_start;
+  lfsr_t x1_start;
   logic unused;
 
   assign nid1_product = 20'(nid_i) * 20'(Nid1Mult);
@@ -90,10 +65,10 @@ module ff_dmrs_sss (
   assign x1_start = X1Table[m1*LfsrW+:LfsrW];
 
   // eight positions per step
-  state_t x0_q;
-  state_t x1_q;
-  state_t x0_next;
-  state_t x1_next;
+  lfsr_t x0_q;
+  lfsr_t x1_q;
+  lfsr_t x0_next;
+  lfsr_t x1_next;
   logic [Positions-1:0] x0_window;
   logic [Positions-1:0] x1_window;
 

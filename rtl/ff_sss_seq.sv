@@ -13,46 +13,18 @@ module ff_sss_seq #(
     output logic [Lanes-1:0][1:0] negate_o
 );
 
-  localparam int unsigned LfsrW = 7;
+  import ff_sss_seq_pkg::*;
+
   localparam int unsigned WindowW = Lanes + 1;
   localparam int unsigned PassesPerGroup = 7;
   localparam int unsigned LaneShiftPerPass = 16;
   localparam int unsigned GroupShift = 15;
   localparam int unsigned Nid2Shift = 5;
 
-  typedef logic [LfsrW-1:0] state_t;
-
-  // one step of x0 (taps 4, 0) or x1 (taps 1, 0)
-  function automatic state_t step_x0(state_t s);
-    return {s[4] ^ s[0], s[LfsrW-1:1]};
-  endfunction
-
-  function automatic state_t step_x1(state_t s);
-    return {s[1] ^ s[0], s[LfsrW-1:1]};
-  endfunction
-
-  function automatic state_t x0_at(int unsigned position);
-    state_t s;
-    s = state_t'(1);
-    for (int unsigned i = 0; i < position; i++) begin
-      s = step_x0(s);
-    end
-    return s;
-  endfunction
-
-  function automatic state_t x1_at(int unsigned position);
-    state_t s;
-    s = state_t'(1);
-    for (int unsigned i = 0; i < position; i++) begin
-      s = step_x1(s);
-    end
-    return s;
-  endfunction
-
-  state_t x0_q;
-  state_t x1_q;
-  state_t x0_start;
-  state_t x1_start;
+  lfsr_t x0_q;
+  lfsr_t x1_q;
+  lfsr_t x0_start;
+  lfsr_t x1_start;
   logic [1:0] group;
   logic [2:0] pass_in_group;
   logic [WindowW-1:0] window;

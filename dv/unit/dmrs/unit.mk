@@ -1,6 +1,7 @@
 DMRS_BUILD := $(BUILD)/dmrs
 DMRS_DIR := dv/unit/dmrs
 DMRS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
+  $(RTL_DIR)/ff_sss_seq_pkg.sv \
   $(RTL_DIR)/ff_sss_seq.sv \
   $(RTL_DIR)/ff_sss_prod.sv \
   $(RTL_DIR)/ff_sss_ratio.sv \

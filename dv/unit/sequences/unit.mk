@@ -1,6 +1,6 @@
 SEQ_BUILD := $(BUILD)/sequences
 SEQ_DIR := dv/unit/sequences
-SEQ_SRCS := $(PKG_SRCS) $(RTL_DIR)/ff_sss_seq.sv $(RTL_DIR)/ff_dmrs_gold_pkg.sv \
+SEQ_SRCS := $(PKG_SRCS) $(RTL_DIR)/ff_sss_seq_pkg.sv $(RTL_DIR)/ff_sss_seq.sv $(RTL_DIR)/ff_dmrs_gold_pkg.sv \
   $(RTL_DIR)/ff_dmrs_jump.sv $(RTL_DIR)/ff_dmrs_gold.sv $(SEQ_DIR)/tb_ff_sequences.sv
 SEQ_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 

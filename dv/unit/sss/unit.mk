@@ -1,6 +1,7 @@
 SSS_BUILD := $(BUILD)/sss
 SSS_DIR := dv/unit/sss
 SSS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
+  $(RTL_DIR)/ff_sss_seq_pkg.sv \
   $(RTL_DIR)/ff_fifo.sv \
   $(RTL_DIR)/ff_dmrs_sss.sv \
   $(RTL_DIR)/ff_sss_seq.sv \
