@@ -372,26 +372,25 @@ module ff_cand_mgr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !take || !done_q)
   else $error("dispatch taken while done");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !($past(
-      offer_q && !dispatch_ready_i
-  ) && !$past(
-      wipe
-  )) || offer_q)
-  else $error("dispatch withdrawn before the transfer");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !($past(
-      offer_q && !dispatch_ready_i
-  ) && !$past(
-      wipe
-  )) || (dispatch_q == $past(
-      dispatch_q
-  )))
-  else $error("dispatch changed before the transfer");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) !head_pop || (lookup.state == EntryBusy))
   else $error("request for an entry that is not busy");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q <= PendingW'(TotalEntries))
   else $error("more pending retries than entries");
+
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  a_dispatch_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      offer_q && !dispatch_ready_i && !wipe |=> offer_q)
+  else $error("dispatch withdrawn before the transfer");
+
+  a_dispatch_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      offer_q && !dispatch_ready_i && !wipe |=> $stable(
+      dispatch_q
+  ))
+  else $error("dispatch changed before the transfer");
+`endif
 
 endmodule

@@ -471,12 +471,6 @@ module ff_seq_dispatch (
       (((stale_i | ended_i) & owned_q & pending_q) == '0))
   else $error("second outcome for one candidate");
 
-  a_dispatch_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      dispatch_valid_i && !dispatch_ready_o
-  ) || dispatch_valid_i)
-  else $error("dispatch withdrawn before it was taken");
-
   a_refusal_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(refuse && refuse_valid_q))
   else $error("refusal overwrote a refusal not yet sent");
@@ -484,5 +478,13 @@ module ff_seq_dispatch (
   a_warm_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !create_take || warm_q || ingress_run_i)
   else $error("candidate created while the ingress was stopped");
+
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  a_dispatch_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_valid_i && !dispatch_ready_o |=> dispatch_valid_i)
+  else $error("dispatch withdrawn before it was taken");
+`endif
 
 endmodule
