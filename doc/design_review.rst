@@ -26,7 +26,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Two cells with the same N_ID2, 3 dB apart at nearly the same timing, give one peak and one list entry. With only the best N_ID1 reported, the entry is confirmed and the weaker cell is never reported.
      - serious
      - The SSS detector reports its best two N_ID1. When the second passes the threshold within the dominance ratio, the entry is retried once with the first N_ID1 excluded. Fine sync of that retry keeps the shared PSS peak, so the SSS detector takes the timing of the reported cell from the first path of its own SSS.
-     - ``test-sss`` (two cells 3 dB apart with and without the exclusion), ``test-cand`` (case two_cells), ``test-pss`` (case two cells), and ``top_search_two_cells`` (two cells 12 samples apart in one overlap-save block, in ``make top-long``)
+     - ``test-sss`` (two cells 3 dB apart with and without the exclusion, and the cell timing of the weaker cell from 64 samples ahead of the fine timing to 64 after it), ``test-cand`` (case two_cells), ``test-pss`` (case two cells), and ``top_search_two_cells`` (two cells 12 samples apart in one overlap-save block, in ``make top-long``, a known failure until the model has the cell timing)
    * - 4
      - A soft reset with job A active and job B prefetched writes no completion for A and can lose B.
      - serious

@@ -219,14 +219,14 @@ Operation
 
 The unit accepts a candidate when its correlator is idle, even while the previous result still waits for ``res_ready_i``. The RE buffer is read in two sweeps of 64 cycles. Each sweep reads, for every group of eight subcarriers, Y and H of antenna 0 and then of antenna 1, one word per cycle (without RX2 the antenna-1 slots stay empty so the schedule is the same). Four complex multipliers form z for two subcarriers of both antennas per cycle. The first sweep only finds B. The second sweep forms q, accumulates E, writes q into a 64-entry array of subcarrier pairs in flops, and feeds pass 0 of the correlator directly. Passes 1 to 20 read the array. At the end of each pass the 16 lane sums are copied to a holding register, and a serial stage narrows, squares and ranks one lane per cycle during the next pass. After the last pass the two metrics (three in tracking) go through the ratio unit in turn, and the decision follows.
 
-The THR_SSS value is sampled when the decision is taken. A candidate takes 1,452 cycles from acceptance to result or end, as measured by the unit test, against the budget of 1,500.
+The THR_SSS value is sampled when the decision is taken. A candidate takes 1,452 cycles from acceptance to result or end, as measured by the unit test, against the budget of 1,500. A measured candidate then takes up to 1,145 cycles in the timing stage, which has a budget of 1,500 of its own, so its result leaves up to 2,597 cycles after acceptance.
 
 Timing stage
 ~~~~~~~~~~~~
 
 ``ff_sss_time`` measures the cell timing in a stage of its own behind the decision, so the correlator takes the next candidate while it runs. The decision writes every passing candidate into the result register. An unmeasured candidate is offered at once, as before. A measured one is held there with ``res_valid_o`` low, and the stage starts with the candidate's buffer, N_ID, fine timing and the fraction f, which is sampled at the decision. The correlator does not write the result register while it is occupied, so results leave in acceptance order.
 
-The stage reads the SSS words through the unit's read port in the cycles in which the correlator does not read, and its reads wait while the correlator sweeps. It first forms the 127 SSS bits of the reported N_ID (eight per cycle) and reads the 16 SSS words of each antenna once to find B_Y. The profile then takes nine passes of 64 cycles, each reading the SSS words again. In each cycle 16 lanes take two subcarriers of both antennas for 16 consecutive lags, pass p holding lags −67 + 16p to −52 + 16p (lags above 64 are dropped). A lane forms k from a phase register that steps by 2τ per cycle. d(n) = −1 adds four to the octant, so the eight products of W with Y' are formed once per subcarrier and each lane only selects. E_Y is accumulated over passes 0 and 1, one antenna each. At the end of a pass the lane sums are copied to a holding register, and a serial stage narrows, squares and adds one lane per cycle during the next pass and keeps L_max and d_pk.
+The stage reads the SSS words through the unit's read port in the cycles in which the correlator does not read, and its reads wait while the correlator sweeps. It first forms the 127 SSS bits of the reported N_ID (eight per cycle) and reads the 16 SSS words of each antenna once to find B_Y. The profile then takes nine passes of 64 cycles, each reading the SSS words again. In each cycle 16 lanes take two subcarriers of both antennas for 16 consecutive lags, pass p holding lags −67 + 16p to −52 + 16p (lags above 64 are dropped). A lane forms k from a phase register that steps by 2τ per cycle. d(n) = −1 adds four to the octant, so the eight products of W with Y' are formed once per subcarrier and each lane only selects. E_Y is accumulated over passes 0 to 3, one antenna and one component each. After each pass a serial stage reads the 16 lane sums, one per cycle, before the next pass starts, and narrows, squares and adds them and keeps L_max and d_pk.
 
 Three cycles after the last lag the threshold T and d_lo are known. The stage then computes the lags d_lo − 3 to d_lo + 28 again in two passes of 16 lanes, and d_c is the first lag from d_lo to d_pk whose S reaches T. No S is stored, and no stored value is searched. t_c is then written into the result register and ``res_valid_o`` rises.
 
@@ -238,7 +238,7 @@ A kill whose mask names a held slot, the candidate in the correlator, the candid
 Assertions
 ~~~~~~~~~~
 
-The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, and that the product shift leaves every q within 16 bits.
+The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, that the correlator and the timing stage never read in the same cycle, that a measured candidate is not offered before its cell timing, and that the product shift leaves every q within 16 bits. The timing stage checks that every SSS word finds room in its buffer, that no pass starts before the sequence is formed, that d_lo lies within 18 lags ahead of d_pk, and that a span reaches T by d_pk.
 
 Model interface
 ---------------
