@@ -137,7 +137,7 @@ A candidate that fails ends with ``EndIdentityFail`` on ``end_o`` and its RE buf
 Cell timing
 -----------
 
-Two cells of one N_ID2 send the same PSS. When they share a list entry, fine sync of the retry with an excluded N_ID1 locks onto the stronger PSS, which can lie anywhere within the 64 SSB-rate samples of one candidate manager bin from the weaker cell that the retry reports, outside the fine-sync half range. The unit therefore measures the timing of the reported cell from its SSS, which no other cell shares. A search candidate (``nid_known`` clear) with ``exclude_valid`` set that passes is *measured*: its result carries the cell timing t_c in place of the fine timing. Every other candidate keeps its fine timing. The demodulator has already placed the FFT windows of the candidate at the fine timing, so only the reported timing changes.
+Two cells of one N_ID2 send the same PSS. When they share a list entry, fine sync of the retry with an excluded N_ID1 locks onto the stronger PSS, and the weaker cell that the retry reports can lie up to 64 SSB-rate samples away (one bin of the candidate manager), outside the fine-sync half range. The unit therefore measures the timing of the reported cell from its SSS, which no other cell shares. A search candidate (``nid_known`` clear) with ``exclude_valid`` set that passes is *measured*: its result carries the cell timing t_c in place of the fine timing. Every other candidate keeps its fine timing. The demodulator has already placed the FFT windows of the candidate at the fine timing, so only the reported timing changes.
 
 The notation is that of the sections above, with N_ID = 3 h1 + N_ID2 the reported cell and d(n) its SSS. t_f is the candidate's fine timing and f the earliest-path fraction ``fine_peak_fraction`` of FINE_SYNC (Q0.8).
 
