@@ -35,6 +35,7 @@ module ff_dmrs_sss (
   logic [19:0] nid1_product;
   logic [8:0] nid1;
   logic [1:0] nid2;
+  group_t nid1_split;
   logic [1:0] group;
   logic [5:0] m0;
   logic [6:0] m1;
@@ -47,18 +48,9 @@ module ff_dmrs_sss (
   assign nid2 = 2'(nid_i - 10'({nid1, 1'b0}) - 10'(nid1));
   assign unused = ^nid1_product[Nid1Shift-1:0];
 
-  always_comb begin
-    if (nid1 >= 9'(2 * GroupSize)) begin
-      group = 2'd2;
-      m1 = 7'(nid1 - 9'(2 * GroupSize));
-    end else if (nid1 >= 9'(GroupSize)) begin
-      group = 2'd1;
-      m1 = 7'(nid1 - 9'(GroupSize));
-    end else begin
-      group = 2'd0;
-      m1 = 7'(nid1);
-    end
-  end
+  assign nid1_split = group_of(nid1, GroupSize);
+  assign group = nid1_split.group;
+  assign m1 = 7'(nid1_split.place);
 
   assign m0 = 6'({group, 4'd0} - 6'(group)) + 6'({nid2, 2'd0} + 4'(nid2));
   assign x0_start = X0Table[m0*LfsrW+:LfsrW];

@@ -25,23 +25,15 @@ module ff_sss_seq #(
   lfsr_t x1_q;
   lfsr_t x0_start;
   lfsr_t x1_start;
+  group_t pass_split;
   logic [1:0] group;
   logic [2:0] pass_in_group;
   logic [WindowW-1:0] window;
 
   // pass start positions
-  always_comb begin
-    if (pass_i >= 5'(2 * PassesPerGroup)) begin
-      group = 2'd2;
-      pass_in_group = 3'(pass_i - 5'(2 * PassesPerGroup));
-    end else if (pass_i >= 5'(PassesPerGroup)) begin
-      group = 2'd1;
-      pass_in_group = 3'(pass_i - 5'(PassesPerGroup));
-    end else begin
-      group = 2'd0;
-      pass_in_group = 3'(pass_i);
-    end
-  end
+  assign pass_split = group_of(9'(pass_i), PassesPerGroup);
+  assign group = pass_split.group;
+  assign pass_in_group = 3'(pass_split.place);
 
   always_comb begin
     x0_start = x0_at(0);

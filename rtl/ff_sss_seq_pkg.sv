@@ -33,4 +33,25 @@ package ff_sss_seq_pkg;
     return s;
   endfunction
 
+  // N_ID1 (or a pass number) split into its group of three and the place in the group
+  typedef struct packed {
+    logic [1:0] group;
+    logic [8:0] place;
+  } group_t;
+
+  function automatic group_t group_of(logic [8:0] value, int unsigned size);
+    group_t split;
+    if (value >= 9'(2 * size)) begin
+      split.group = 2'd2;
+      split.place = value - 9'(2 * size);
+    end else if (value >= 9'(size)) begin
+      split.group = 2'd1;
+      split.place = value - 9'(size);
+    end else begin
+      split.group = 2'd0;
+      split.place = value;
+    end
+    return split;
+  endfunction
+
 endpackage
