@@ -23,21 +23,12 @@ module ff_sss_ratio #(
 
   typedef logic [LenW-1:0] len_t;
 
-  function automatic len_t num_len(logic [NumW-1:0] value);
-    len_t len;
-    len = '0;
-    for (int unsigned b = 0; b < NumW; b++) begin
-      if (value[b]) begin
-        len = len_t'(b + 1);
-      end
-    end
-    return len;
-  endfunction
+  localparam int unsigned LenInW = (NumW > DenW) ? NumW : DenW;
 
-  function automatic len_t den_len(logic [DenW-1:0] value);
+  function automatic len_t bit_length(logic [LenInW-1:0] value);
     len_t len;
     len = '0;
-    for (int unsigned b = 0; b < DenW; b++) begin
+    for (int unsigned b = 0; b < LenInW; b++) begin
       if (value[b]) begin
         len = len_t'(b + 1);
       end
@@ -83,8 +74,8 @@ module ff_sss_ratio #(
   always_ff @(posedge clk_i) begin
     num_q     <= num_i;
     den_q     <= den_safe;
-    num_len_q <= num_len(num_i);
-    den_len_q <= den_len(den_safe);
+    num_len_q <= bit_length(LenInW'(num_i));
+    den_len_q <= bit_length(LenInW'(den_safe));
   end
 
   // top 16 bits of the numerator, 7 bits after the denominator's leading one
