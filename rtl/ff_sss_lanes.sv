@@ -31,6 +31,7 @@ module ff_sss_lanes #(
   localparam int unsigned PhaseW = 8;
   localparam int unsigned OctRound = 16;
   localparam int unsigned Depth = 5;
+  localparam int unsigned LaneStage = 2;
 
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [VW-1:0] v_t;
@@ -42,8 +43,8 @@ module ff_sss_lanes #(
   logic [Depth-1:0] valid_q;
   logic [Depth-1:0] first_q;
   logic [Depth-1:0] last_q;
-  logic signed [LagW-1:0] base_q[Depth];
-  logic [1:0] negate_q[Depth];
+  logic signed [LagW-1:0] base_q[LaneStage+1];
+  logic [1:0] negate_q[LaneStage+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,8 +62,10 @@ module ff_sss_lanes #(
     base_q[0]   <= base_i;
     negate_q[0] <= negate_i;
     for (int s = 1; s < Depth; s++) begin
-      first_q[s]  <= first_q[s-1];
-      last_q[s]   <= last_q[s-1];
+      first_q[s] <= first_q[s-1];
+      last_q[s]  <= last_q[s-1];
+    end
+    for (int s = 1; s <= LaneStage; s++) begin
       base_q[s]   <= base_q[s-1];
       negate_q[s] <= negate_q[s-1];
     end
@@ -110,10 +113,6 @@ module ff_sss_lanes #(
     end
   end
 
-  logic unused_tags;
-  assign unused_tags = ^{first_q[3:0], last_q[3:0], negate_q[0], negate_q[1], negate_q[3],
-      negate_q[4], base_q[0], base_q[1], base_q[3], base_q[4]};
-
   // lanes, lag base + lane
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     logic signed [LagW-1:0] tau;
@@ -128,18 +127,18 @@ module ff_sss_lanes #(
     logic signed [AccW-1:0] acc_re_q[NumAnt];
     logic signed [AccW-1:0] acc_im_q[NumAnt];
 
-    assign tau    = base_q[2] + LagW'(lane);
-    assign phase0 = first_q[2] ? '0 : phase_q;
+    assign tau    = base_q[LaneStage] + LagW'(lane);
+    assign phase0 = first_q[LaneStage] ? '0 : phase_q;
     assign phase1 = phase0 + phase_t'(tau);
     assign octant0 = oct_t'((phase0 + phase_t'(OctRound)) >> (PhaseW - OctW));
     assign octant1 = oct_t'((phase1 + phase_t'(OctRound)) >> (PhaseW - OctW));
 
     // d(n) = -1 turns the product by half a turn, four octants
     always_ff @(posedge clk_i) begin
-      if (valid_q[2]) begin
+      if (valid_q[LaneStage]) begin
         phase_q  <= phase0 + phase_t'({tau, 1'b0});
-        oct_q[0] <= octant0 ^ {negate_q[2][0], 2'b00};
-        oct_q[1] <= octant1 ^ {negate_q[2][1], 2'b00};
+        oct_q[0] <= octant0 ^ {negate_q[LaneStage][0], 2'b00};
+        oct_q[1] <= octant1 ^ {negate_q[LaneStage][1], 2'b00};
       end
     end
 

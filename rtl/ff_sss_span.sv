@@ -37,7 +37,11 @@ module ff_sss_span #(
   localparam int unsigned FloorShift = 7;
   localparam int unsigned ProductW = 40;
   localparam int unsigned FractionShift = 8;
-  localparam int unsigned Stages = 7;
+  localparam int unsigned StagePower = 3;
+  localparam int unsigned StagePair = 4;
+  localparam int unsigned StageSpan = 5;
+  localparam int unsigned StageEnd = 6;
+  localparam int unsigned Stages = StageEnd + 1;
   localparam int signed PeakFirst = -64;
   localparam int signed PeakLast = 64;
   localparam int signed SpanLead = 3;
@@ -169,17 +173,17 @@ module ff_sss_span #(
   logic in_peak_range;
   logic in_path_range;
 
-  assign in_peak_range = tag_lag_q[3] >= lag_t'(PeakFirst) && tag_lag_q[3] <= lag_t'(PeakLast);
-  assign in_path_range = tag_lag_q[5] >= low_lag_q && tag_lag_q[5] <= peak_lag_q;
-  assign profile_end = tag_valid_q[3] && tag_final_q[3] && !tag_refine_q[3];
-  assign refine_end = tag_valid_q[6] && tag_final_q[6] && tag_refine_q[6];
+  assign in_peak_range = tag_lag_q[StagePower] >= lag_t'(PeakFirst) && tag_lag_q[StagePower] <= lag_t'(PeakLast);
+  assign in_path_range = tag_lag_q[StageSpan] >= low_lag_q && tag_lag_q[StageSpan] <= peak_lag_q;
+  assign profile_end = tag_valid_q[StagePower] && tag_final_q[StagePower] && !tag_refine_q[StagePower];
+  assign refine_end = tag_valid_q[StageEnd] && tag_final_q[StageEnd] && tag_refine_q[StageEnd];
 
   always_ff @(posedge clk_i) begin
-    if (tag_valid_q[3]) begin
+    if (tag_valid_q[StagePower]) begin
       last_power_q <= power_q;
       pair_power_q <= PairPowerW'(power_q) + PairPowerW'(last_power_q);
     end
-    if (tag_valid_q[4]) begin
+    if (tag_valid_q[StagePair]) begin
       pair_history_q[0] <= pair_power_q;
       pair_history_q[1] <= pair_history_q[0];
       span_q            <= SpanW'(pair_power_q) + SpanW'(pair_history_q[1]);
@@ -203,7 +207,7 @@ module ff_sss_span #(
       found_q         <= 1'b0;
       found_lag_q     <= '0;
     end else if (start_i || flush_i) begin
-      fraction_q      <= fraction_i;
+      fraction_q      <= start_i ? fraction_i : fraction_q;
       step_q          <= '0;
       threshold_run_q <= 1'b0;
       refine_q        <= 1'b0;
@@ -213,10 +217,10 @@ module ff_sss_span #(
       refine_q <= 1'b0;
 
       // peak over the profile, ties to the earlier lag
-      if (tag_valid_q[3] && !tag_refine_q[3] && in_peak_range
+      if (tag_valid_q[StagePower] && !tag_refine_q[StagePower] && in_peak_range
           && (!peak_valid_q || power_q > peak_q)) begin
         peak_q       <= power_q;
-        peak_lag_q   <= tag_lag_q[3];
+        peak_lag_q   <= tag_lag_q[StagePower];
         peak_valid_q <= 1'b1;
       end
       if (profile_end) begin
@@ -247,10 +251,10 @@ module ff_sss_span #(
       end
 
       // first span from the low lag that reaches the threshold
-      if (tag_valid_q[5] && tag_refine_q[5] && in_path_range && !found_q
+      if (tag_valid_q[StageSpan] && tag_refine_q[StageSpan] && in_path_range && !found_q
           && span_q >= SpanW'(threshold_q)) begin
         found_q     <= 1'b1;
-        found_lag_q <= tag_lag_q[5];
+        found_lag_q <= tag_lag_q[StageSpan];
       end
     end
   end
@@ -280,7 +284,7 @@ module ff_sss_span #(
   else $error("no span reached the threshold up to the peak");
 
   a_low_before_peak :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tag_valid_q[5] && tag_refine_q[5])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tag_valid_q[StageSpan] && tag_refine_q[StageSpan])
       || (low_lag_q <= peak_lag_q && peak_lag_q - low_lag_q <= lag_t'(CpLags)))
   else $error("first-path range outside the cyclic prefix ahead of the peak");
 

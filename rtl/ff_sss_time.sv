@@ -301,7 +301,7 @@ module ff_sss_time #(
     end
   end
 
-  // narrowing to the 12-bit range
+  // narrowing to within 2^11
   logic p1_valid_q;
   logic p1_first_q;
   logic p1_last_q;
@@ -424,8 +424,13 @@ module ff_sss_time #(
   // serial stage, threshold and first path
   lag_t done_base_q;
   logic [PassW-1:0] done_pass_q;
+  logic done_refine;
+  logic done_final;
 
   assign serial_busy = lanes_last || span_busy;
+  assign done_refine = done_pass_q >= PassW'(ProfilePasses);
+  assign done_final  = done_pass_q == PassW'(ProfilePasses - 1)
+      || done_pass_q == PassW'(AllPasses - 1);
 
   always_ff @(posedge clk_i) begin
     if (pass_end) begin
@@ -445,8 +450,8 @@ module ff_sss_time #(
       .fraction_i(fraction_i),
       .pass_end_i(lanes_last),
       .pass_base_i(done_base_q),
-      .pass_refine_i(done_pass_q >= PassW'(ProfilePasses)),
-      .pass_final_i (done_pass_q == PassW'(ProfilePasses - 1) || done_pass_q == PassW'(AllPasses - 1)),
+      .pass_refine_i(done_refine),
+      .pass_final_i(done_final),
       .acc_re_i(acc_re),
       .acc_im_i(acc_im),
       .energy_i(energy_q),
@@ -485,9 +490,9 @@ module ff_sss_time #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rebuf_valid_o && block_i))
   else $error("timing read in a correlator read cycle");
 
-  a_sequence_before_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !beat || seq_ready)
-  else $error("profile pass before the sequence was formed");
+  a_ahead_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_q <= 2'(FifoDepth))
+  else $error("more positions read ahead than the buffers hold");
 
   a_refine_after_profile :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !refine_go || state_q == StProfile)
