@@ -706,10 +706,10 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
    * - ``ff_fft_twiddle.sv`` 32 to 44
      - elaboration
      - ``lane_factor`` sets a localparam of each lane
-   * - ``ff_demod.sv`` 257
+   * - ``ff_demod_read.sv`` 153
      - unreachable
      - a request fires only in the three request states that the case lists
-   * - ``ff_dmrs.sv`` 729, ``ff_meas.sv`` 435, ``ff_seq_track.sv`` 303, ``ff_seq_grid.sv`` 202
+   * - ``ff_dmrs_ctrl.sv`` 96, ``ff_meas.sv`` 435, ``ff_seq_track.sv`` 303, ``ff_seq_grid.sv`` 202
      - unreachable
      - default arm of a case that lists every state of its enum
 
@@ -819,7 +819,7 @@ In the ring's own sample count, which includes the ingress delay, the late SSB o
 Continuous integration
 ----------------------
 
-``.ci/run`` checks a clean clone with an empty HOME. It looks for every tool it uses, installs gcc and ccache with apt-get when they are missing, creates a Python environment in ``build/venv`` from ``dv/requirements.txt``, and then runs the six steps below as one ``make ci`` with ``CI_JOBS`` jobs (2 by default). A missing tool fails the run before the first step. The steps share the jobserver of that make, so a core that one step leaves idle is taken by another. Coverage and mutants start after the test step, because they read its results and reuse its objects, and the other steps start at once. Each step writes its output to ``build/ci/STEP.log`` and prints a line when it ends, and a failed step never stops the others. After the last step the logs are printed in the order of the table, then the verdict and wall time of every step, and the last line reads ``N passed, N failed`` over the six steps.
+``.ci/run`` checks a clean clone with an empty HOME. It looks for every tool it uses, installs gcc and ccache with apt-get when they are missing, creates a Python environment in ``build/venv`` from ``dv/requirements.txt``, and then runs the six steps below as one ``make ci`` with ``CI_JOBS`` jobs (by default as many as the machine has cores, from ``nproc``). A missing tool fails the run before the first step. The steps share the jobserver of that make, so a core that one step leaves idle is taken by another. Coverage and mutants start after the test step, because they read its results and reuse its objects, and the other steps start at once. Each step writes its output to ``build/ci/STEP.log`` and prints a line when it ends, and a failed step never stops the others. After the last step the logs are printed in the order of the table, then the verdict and wall time of every step, and the last line reads ``N passed, N failed`` over the six steps.
 
 .. list-table::
    :header-rows: 1

@@ -4,9 +4,11 @@ rtl/ff_cordic_pkg.sv
 rtl/ff_demod_tables_pkg.sv
 rtl/ff_dma_pkg.sv
 rtl/ff_dmrs_gold_pkg.sv
+rtl/ff_dmrs_pkg.sv
 rtl/ff_fft_pkg.sv
 rtl/ff_fft_twiddle_pkg.sv
 rtl/ff_fine_sync_tables_pkg.sv
+rtl/ff_phasor_pkg.sv
 rtl/ff_ingress_hb_pkg.sv
 rtl/ff_ingress_nco_pkg.sv
 rtl/ff_ingress_pkg.sv
@@ -44,6 +46,9 @@ rtl/ff_csr.sv
 rtl/ff_demod.sv
 rtl/ff_demod_extract.sv
 rtl/ff_demod_metric.sv
+rtl/ff_demod_read.sv
+rtl/ff_demod_align.sv
+rtl/ff_demod_feed.sv
 rtl/ff_dma.sv
 rtl/ff_dma_build.sv
 rtl/ff_dma_fetch.sv
@@ -59,6 +64,10 @@ rtl/ff_dmrs_pilot.sv
 rtl/ff_dmrs_read.sv
 rtl/ff_dmrs_smooth.sv
 rtl/ff_dmrs_sss.sv
+rtl/ff_dmrs_sequences.sv
+rtl/ff_dmrs_detect.sv
+rtl/ff_dmrs_drift.sv
+rtl/ff_dmrs_ctrl.sv
 rtl/ff_fft.sv
 rtl/ff_fft_butterfly.sv
 rtl/ff_fft_commutator.sv
@@ -73,6 +82,8 @@ rtl/ff_fine_sync_cp.sv
 rtl/ff_fine_sync_divider.sv
 rtl/ff_fine_sync_power.sv
 rtl/ff_fine_sync_rotator.sv
+rtl/ff_fine_sync_read.sv
+rtl/ff_fine_sync_freq.sv
 rtl/ff_halfband.sv
 rtl/ff_ingress.sv
 rtl/ff_ingress_bfp.sv
