@@ -1,5 +1,5 @@
-// reset with the port checks of the interface specification
-task automatic hard_reset(input int unsigned hold_cycles);
+// reset with the port checks of the interface specification, and a read of ID in the first cycle after it
+task automatic hard_reset(input int unsigned hold_cycles, input bit first_access = 1);
   @(negedge clk);
   #400;
   rst_n = 1'b0;
@@ -7,15 +7,51 @@ task automatic hard_reset(input int unsigned hold_cycles);
     @(posedge clk);
     if (axis_rsp.tready !== 1'b0) tb_error("tready not low in reset");
     if (apb_rsp.pready !== 1'b0) tb_error("pready not low in reset");
+    if (irq !== 1'b0) tb_error("irq_o not low in reset");
   end
   @(negedge clk);
   #700;
   rst_n = 1'b1;
+  reset_released();
+  if (first_access) read_after_reset();
+endtask
+
+// a reset pulse between two clock edges, which the flops must take without a clock
+task automatic short_reset();
+  @(negedge clk);
+  #400;
+  rst_n = 1'b0;
+  #100;
+  if (axis_rsp.tready !== 1'b0) tb_error("tready not low in a reset without a clock edge");
+  if (apb_rsp.pready !== 1'b0) tb_error("pready not low in a reset without a clock edge");
+  if (irq !== 1'b0) tb_error("irq_o not low in a reset without a clock edge");
+  #200;
+  rst_n = 1'b1;
+  reset_released();
+  read_after_reset();
+endtask
+
+task automatic reset_released();
   for (int e = 1; e <= 2; e++) begin
     @(posedge clk);
     if (axis_rsp.tready !== 1'b0) tb_error($sformatf("tready not low %0d edges after reset release", e));
     if (apb_rsp.pready !== 1'b0) tb_error($sformatf("pready not low %0d edges after reset release", e));
   end
+endtask
+
+// PSEL is high in the first cycle after the reset ends, and tready is high in it
+task automatic read_after_reset();
+  logic [31:0] value;
+  bit slverr;
+  fork
+    begin
+      @(posedge clk);
+      if (axis_rsp.tready !== 1'b1) tb_error("tready not high in the first cycle after reset");
+    end
+  join_none
+  u_apb.transfer(0, RegId, 32'h0, 4'h0, value, slverr, 1);
+  if (slverr || value !== IdValue)
+    tb_error($sformatf("read of ID in the first cycle after reset: 0x%08h, PSLVERR %0d", value, slverr));
 endtask
 
 // case inputs, read once before the test starts
@@ -28,7 +64,8 @@ task automatic prepare_case(input bit need_expected);
 endtask
 
 function automatic bit uses_model(input string name);
-  return !(name == "top_regs" || name == "top_beat_drop" || name == "top_err_completion" || name == "top_result_hold");
+  return !(name == "top_regs" || name == "top_beat_drop" || name == "top_err_completion" || name == "top_result_hold" ||
+           name == "top_reset_alone");
 endfunction
 
 // the block's timebase moved to the case's offset before any job runs
@@ -246,7 +283,7 @@ task automatic test_reset(input bit on_first_cell);
   tb_info($sformatf("hard reset after %0d completions and %0d cell records", sb_completions, sb_cells));
 
   // the stream keeps running through the reset
-  hard_reset(5);
+  hard_reset(5, 0);
   beats_at_release = u_stream.next_beat;
   u_apb.transfer(1, RegJobBaseLo, 32'h0000_1080, 4'hf, value, slverr, 1);
   if (slverr) tb_error("PSLVERR on the write in the first cycle after reset");
@@ -605,30 +642,39 @@ task automatic test_stale_window();
   u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
 endtask
 
-// neighbour windows that the specification rejects, each status decided here from the descriptor
+// search jobs that the specification rejects for their window or CELLS_WANTED, each status decided here from
+// the descriptor
 task automatic test_malformed_window();
   localparam logic [3:0] NeighbourType = 4'd2;
+  localparam int unsigned CellsWantedMax = 32;
   longint unsigned period;
   longint unsigned window_end;
+  int unsigned wanted;
   int unsigned rejected;
+  bit window_bad;
 
   rejected = 0;
   for (int j = 0; j < num_jobs; j++) begin
-    if (desc_type(job_words[j]) != NeighbourType) continue;
-    period = desc_period_samples(job_words[j]) >> job_words[j][1][6:4];
-    window_end = longint'(job_words[j][6][23:0]) + longint'(job_words[j][7][23:0]);
-    if (job_words[j][7][23:0] == 24'h0 || window_end > period) begin
+    if (desc_type(job_words[j]) != NeighbourType && desc_type(job_words[j]) != JobInitial) continue;
+    window_bad = 0;
+    if (desc_type(job_words[j]) == NeighbourType) begin
+      period = desc_period_samples(job_words[j]) >> job_words[j][1][6:4];
+      window_end = longint'(job_words[j][6][23:0]) + longint'(job_words[j][7][23:0]);
+      window_bad = job_words[j][7][23:0] == 24'h0 || window_end > period;
+    end
+    wanted = job_words[j][3][31:24];
+    if (window_bad || wanted == 0 || wanted > CellsWantedMax) begin
       job_status[j] = StatusMalformed;
       rejected++;
     end else begin
       job_status[j] = StatusDone;
     end
   end
-  if (rejected == 0) tb_error("the case posts no neighbour job with a malformed window");
+  if (rejected == 0) tb_error("the case posts no malformed search job");
 
   test_program();
   if (!irq_seen[IrqJobRejected]) tb_error("JOB_REJECTED not raised by the malformed jobs");
-  tb_info($sformatf("%0d neighbour jobs rejected as malformed", rejected));
+  tb_info($sformatf("%0d search jobs rejected as malformed", rejected));
 endtask
 
 // firmware posts one job, lets the ring run empty, then refills it
@@ -712,6 +758,44 @@ task automatic test_err_result(input bit on_soft);
   u_apb.check(RegCntBusError, 32'h1, 32'hffff_ffff, "CNT_BUS_ERROR");
 endtask
 
+// after a failed completion write: FATAL with no job held or prefetched from its first read, IDLE once every
+// unit has drained and no bus transaction is open, and every clock-gate enable low then
+task automatic check_fatal_status();
+  localparam longint unsigned DrainCycles = 20000;
+  logic [31:0] value;
+  longint unsigned since;
+  bit fatal_seen;
+  bit idle_seen;
+  fatal_seen = 0;
+  idle_seen = 0;
+  since = cycle;
+  while (!idle_seen && errors == 0 && cycle - since < DrainCycles) begin
+    u_apb.read(RegStatus, value);
+    if (value[StatusFatal]) begin
+      if (!fatal_seen) tb_info($sformatf("STATUS 0x%08h %0d cycles after the failed completion write", value,
+                                         cycle - since));
+      fatal_seen = 1;
+      if (value[StatusActive] || value[StatusPrefetched] || value[StatusResultWait])
+        tb_error($sformatf("STATUS 0x%08h after the failed completion write: a job held, prefetched or waiting",
+                           value));
+      if (value[StatusIdle]) begin
+        idle_seen = 1;
+        if (u_mem.outstanding() != 0)
+          tb_error($sformatf("STATUS.IDLE with %0d AXI transactions open", u_mem.outstanding()));
+        if (value[31:16] != 16'h0) tb_error($sformatf("STATUS 0x%08h names a job with none active", value));
+      end
+    end else if (fatal_seen) begin
+      tb_error($sformatf("STATUS.FATAL cleared without a reset: 0x%08h", value));
+    end
+  end
+  if (!fatal_seen) tb_error($sformatf("STATUS.FATAL not set %0d cycles after the failed completion write",
+                                      DrainCycles));
+  else if (!idle_seen) tb_error($sformatf("STATUS.IDLE not set %0d cycles after the failed completion write",
+                                          DrainCycles));
+  tb_info($sformatf("STATUS.IDLE %0d cycles after the failed completion write", cycle - since));
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables of the stopped engine");
+endtask
+
 // bus error on a completion write stops the engine until a hard reset
 task automatic test_err_completion();
   logic [31:0] value;
@@ -722,9 +806,8 @@ task automatic test_err_completion();
   hard_reset(8);
   fw_setup(1);
   while (u_mem.errors_injected == 0 && errors == 0) @(posedge clk);
+  check_fatal_status();
   repeat (200) @(posedge clk);
-  u_apb.read(RegStatus, value);
-  if (!value[StatusFatal]) tb_error("STATUS.FATAL clear after a failed completion write");
   u_apb.read(RegIrqStatus, value);
   if (!value[IrqFatal]) tb_error("FATAL cause not raised");
   if (!irq) tb_error("irq_o low with FATAL enabled");
@@ -735,8 +818,14 @@ task automatic test_err_completion();
   if (u_mem.write_log_size() != writes) tb_error("memory written after the engine stopped");
   u_apb.check(RegResPi, 32'(res_first), 32'hffff_ffff, "RES_PI after the failed completion");
   u_apb.check(RegJobCi, 32'(job_first), 32'hffff_ffff, "JOB_CI after the failed completion");
+
+  // an empty job ring with ENABLE set and IDLE raises no JOB_EMPTY in the stopped engine
+  u_apb.write(RegIrqStatus, 32'h0000_03ff);
+  u_apb.write(RegJobPi, 32'(job_first));
+  repeat (200) @(posedge clk);
+  u_apb.check(RegIrqStatus, 32'h0, 32'(1 << IrqJobEmpty), "JOB_EMPTY in the stopped engine");
   hard_reset(4);
-  u_apb.check(RegStatus, 32'h0, 32'h0000_000f, "STATUS after the hard reset");
+  u_apb.check(RegStatus, 32'h0, 32'hffff_ffef, "STATUS after the hard reset");
   u_apb.check(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the hard reset");
 endtask
 
@@ -928,23 +1017,43 @@ task automatic test_bus_error();
   u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
 endtask
 
-// a failed completion write of a search job stops the engine; after a hard reset both jobs run again
-task automatic test_search_fatal();
+function automatic int unsigned descriptor_reads(input int unsigned index);
+  axi_log_t entry;
+  int unsigned count;
+  count = 0;
+  for (int i = 0; i < u_mem.read_log_size(); i++) begin
+    entry = u_mem.read_log_entry(i);
+    if (entry.addr == descriptor_addr(index)) count++;
+  end
+  return count;
+endfunction
+
+// a failed completion write of the first job stops the engine with the second job prefetched; after a hard
+// reset both jobs run again
+task automatic test_fatal();
   string plain_dir;
   int unsigned index;
   int unsigned reads;
   int unsigned writes;
+  int unsigned fetched;
   irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError);
   if (!$value$plusargs("bus_index=%d", index)) index = 0;
   if (!$value$plusargs("plain=%s", plain_dir)) tb_error("the test names no +plain model run");
   if (expected_jobs != 0) tb_error($sformatf("the model writes %0d completions before the failed one", expected_jobs));
+  if (num_jobs < 2) tb_error("the case must post a second job to be prefetched");
   if (errors != 0) return;
   u_mem.inject_error(0, entry_addr(index), entry_addr(index) + 40'(RecordBytes - 1), 1, ff_pkg::AxiRespSlverr, 1);
   hard_reset(8);
   start_session();
-  while (!irq_seen[IrqFatal] && errors == 0) fw_sync();
+  while (u_mem.errors_injected == 0 && errors == 0) @(posedge clk);
+  check_fatal_status();
+
+  // the second descriptor was fetched before the failure, so the stopped engine discarded a prefetch
+  fetched = descriptor_reads(job_ring_index[1]);
+  if (fetched == 0) tb_error("the second job was not prefetched when the completion write failed");
 
   // the job's cell records are read, and nothing moves afterwards
+  while (!irq_seen[IrqFatal] && errors == 0) fw_sync();
   repeat (200) @(posedge clk);
   fw_sync();
   reads = u_mem.read_log_size();
@@ -965,7 +1074,7 @@ task automatic test_search_fatal();
 
   // both jobs again from the start of the stream, against the model's run without the error
   hard_reset(4);
-  u_apb.check(RegStatus, 32'h0, 32'h0000_000f, "STATUS after the hard reset");
+  u_apb.check(RegStatus, 32'h0, 32'hffff_ffef, "STATUS after the hard reset");
   u_apb.check(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the hard reset");
   u_mem.clear_errors();
   load_expected(plain_dir);
@@ -976,6 +1085,8 @@ task automatic test_search_fatal();
   u_stream.start();
   fw_start();
   finish_session(1);
+  fetched = descriptor_reads(job_ring_index[1]);
+  if (fetched < 2) tb_error("the discarded prefetch was not fetched again after the reset");
   u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
 endtask
 
@@ -1001,38 +1112,97 @@ task automatic test_beat_drop();
   if (rec_dropped(completion_record[0]) == 0) tb_error("the completion counts no dropped candidate");
 endtask
 
+// every register at its reset value, as far as the ports can show it
+task automatic check_reset_values(input string when);
+  logic [31:0] build;
+  build = {8'h01, 8'h00, 8'(SsbTableLen), 5'b0, BuildTrack, BuildFr2, BuildRx2};
+  u_apb.check(RegId, IdValue, 32'hffff_ffff, {when, "ID"});
+  u_apb.check(RegBuild, build, 32'hffff_ffff, {when, "BUILD"});
+  u_apb.check(RegCtrl, 32'h0, 32'hffff_ffff, {when, "CTRL reset"});
+  u_apb.check(RegStatus, 32'h0, 32'hffff_ffef, {when, "STATUS reset"});
+  u_apb.check(RegJobSize, 32'd2, 32'hffff_ffff, {when, "JOB_SIZE reset"});
+  u_apb.check(RegResSize, 32'd2, 32'hffff_ffff, {when, "RES_SIZE reset"});
+  u_apb.check(RegThrPssQuality, 32'h0800, 32'hffff_ffff, {when, "THR_PSS_QUALITY reset"});
+  u_apb.check(RegThrSss, 32'h0b00, 32'hffff_ffff, {when, "THR_SSS reset"});
+  u_apb.check(RegThrDmrs, 32'h0800, 32'hffff_ffff, {when, "THR_DMRS reset"});
+  u_apb.check(RegFineSync, 32'h0004_1080, 32'hffff_ffff, {when, "FINE_SYNC reset"});
+  u_apb.check(RegIngress, 32'h1, 32'hffff_ffff, {when, "INGRESS reset"});
+  u_apb.check(RegSearchCfar, 32'h0c00, 32'hffff_ffff, {when, "SEARCH_CFAR reset"});
+  u_apb.check(RegSearchDispatch, 32'h1000, 32'hffff_ffff, {when, "SEARCH_DISPATCH reset"});
+  u_apb.check(RegSearchDominance, 32'h0a, 32'hffff_ffff, {when, "SEARCH_DOMINANCE reset"});
+  u_apb.check(RegSearchMerge, 32'h0f, 32'hffff_ffff, {when, "SEARCH_MERGE reset"});
+  for (logic [11:0] a = RegJobBaseLo; a <= RegSoftBaseHi; a += 4)
+    if (a != RegJobSize && a != RegResSize) u_apb.check(a, 32'h0, 32'hffff_ffff, {when, "ring register reset"});
+  for (logic [11:0] a = RegIrqStatus; a <= RegCgStatus; a += 4)
+    if (a != 12'h04C) u_apb.check(a, 32'h0, 32'hffff_ffff, {when, "interrupt and counter reset"});
+  for (int i = 0; i < SsbTableLen; i++) u_apb.check(RegSsbTable + 12'(4 * i), 32'h0, 32'hffff_ffff, {when, "SSB_TABLE reset"});
+  u_apb.check(RegTimebaseHi, 32'h0, 32'hffff_ffff, {when, "TIMEBASE_HI reset"});
+endtask
+
+// registers away from their reset values, the job ring empty with ENABLE set and JOB_EMPTY raised, and a
+// stretch of stream for the timebase, all finished before the reset
+task automatic leave_reset_values();
+  u_apb.write(RegJobBaseLo, 32'h0001_0080);
+  u_apb.write(RegJobBaseHi, 32'h0000_0012);
+  u_apb.write(RegJobSize, 32'd8);
+  u_apb.write(RegJobCi, 32'd5);
+  u_apb.write(RegJobPi, 32'd5);
+  u_apb.write(RegResBaseLo, 32'h0002_0040);
+  u_apb.write(RegResSize, 32'd16);
+  u_apb.write(RegResPi, 32'd3);
+  u_apb.write(RegResCi, 32'd3);
+  u_apb.write(RegSoftBaseLo, 32'h0010_0400);
+  u_apb.write(RegThrSss, 32'h0000_0700);
+  u_apb.write(RegFineSync, 32'h0003_0f40);
+  u_apb.write(RegIngress, 32'h3);
+  u_apb.write(RegSearchMerge, 32'h0000_0021);
+  u_apb.write(RegSsbTable, 32'h0000_1234);
+  u_apb.write(RegIrqEnable, 32'h0000_03ff);
+  u_apb.write(RegCgOverride, 32'h0000_03ff);
+  u_apb.write(RegCtrl, 32'h1);
+  u_stream.rewind();
+  u_stream.start();
+  u_stream.wait_samples(2000);
+  u_stream.stop();
+  repeat (200) @(posedge clk);
+  u_apb.check(RegIrqStatus, 32'h8, 32'h8, "JOB_EMPTY before the reset");
+  u_apb.check(RegCgStatus, 32'h3ff, 32'h3ff, "forced clock-gate enables before the reset");
+  if (!irq) tb_error("irq_o low before the reset with JOB_EMPTY enabled");
+endtask
+
+// a reset with nothing else going on, held for one clock edge and then for none, each followed by an access in
+// its first cycle and every reset value
+task automatic test_reset_alone();
+  logic [31:0] value;
+  hard_reset(8);
+  u_stream.configure(3, 1, 0, seed);
+  leave_reset_values();
+  hard_reset(1);
+  check_reset_values("after a reset of one clock edge: ");
+  u_apb.check(RegTimebaseLo, 32'h0, 32'hffff_ffff, "timebase after a reset of one clock edge");
+  leave_reset_values();
+  short_reset();
+  check_reset_values("after a reset between two clock edges: ");
+  u_apb.check(RegTimebaseLo, 32'h0, 32'hffff_ffff, "timebase after a reset between two clock edges");
+
+  // the block still works: ENABLE on the empty ring raises JOB_EMPTY once more
+  u_apb.write(RegIrqEnable, 32'h8);
+  u_apb.write(RegCtrl, 32'h1);
+  repeat (200) @(posedge clk);
+  u_apb.read(RegIrqStatus, value);
+  if (!value[IrqJobEmpty] || !irq) tb_error("JOB_EMPTY not raised after the resets");
+endtask
+
 // register map, access rules and reset values
 task automatic test_regs();
   logic [31:0] value;
   logic [31:0] first;
-  logic [31:0] build;
   logic [11:0] locked[7];
   logic [11:0] unmapped[9];
   hard_reset(8);
-  build = {16'h0001, 8'(SsbTableLen), 5'b0, BuildTrack, BuildFr2, BuildRx2};
-
-  // reset values
-  u_apb.check(RegId, IdValue, 32'hffff_ffff, "ID");
-  u_apb.check(RegBuild, build, 32'hffff_ffff, "BUILD");
-  u_apb.check(RegCtrl, 32'h0, 32'hffff_ffff, "CTRL reset");
-  u_apb.check(RegStatus, 32'h0, 32'hffff_ffef, "STATUS reset");
-  u_apb.check(RegJobSize, 32'd2, 32'hffff_ffff, "JOB_SIZE reset");
-  u_apb.check(RegResSize, 32'd2, 32'hffff_ffff, "RES_SIZE reset");
-  u_apb.check(RegThrPssQuality, 32'h0800, 32'hffff_ffff, "THR_PSS_QUALITY reset");
-  u_apb.check(RegThrSss, 32'h0b00, 32'hffff_ffff, "THR_SSS reset");
-  u_apb.check(RegThrDmrs, 32'h0800, 32'hffff_ffff, "THR_DMRS reset");
-  u_apb.check(RegFineSync, 32'h0004_1080, 32'hffff_ffff, "FINE_SYNC reset");
-  u_apb.check(RegIngress, 32'h1, 32'hffff_ffff, "INGRESS reset");
-  u_apb.check(RegSearchCfar, 32'h0c00, 32'hffff_ffff, "SEARCH_CFAR reset");
-  u_apb.check(RegSearchDispatch, 32'h1000, 32'hffff_ffff, "SEARCH_DISPATCH reset");
-  u_apb.check(RegSearchDominance, 32'h0a, 32'hffff_ffff, "SEARCH_DOMINANCE reset");
-  u_apb.check(RegSearchMerge, 32'h0f, 32'hffff_ffff, "SEARCH_MERGE reset");
   foreach (locked[i]) locked[i] = 12'h0;
-  for (logic [11:0] a = RegJobBaseLo; a <= RegSoftBaseHi; a += 4)
-    if (a != RegJobSize && a != RegResSize) u_apb.check(a, 32'h0, 32'hffff_ffff, "ring register reset");
-  for (logic [11:0] a = RegIrqStatus; a <= RegCgStatus; a += 4)
-    if (a != 12'h04C) u_apb.check(a, 32'h0, 32'hffff_ffff, "interrupt and counter reset");
-  for (int i = 0; i < SsbTableLen; i++) u_apb.check(RegSsbTable + 12'(4 * i), 32'h0, 32'hffff_ffff, "SSB_TABLE reset");
+
+  check_reset_values("");
 
   // read-write fields
   write_read(RegJobBaseLo, 32'hffff_ffff, 32'hffff_ff80);
@@ -1217,6 +1387,9 @@ task automatic run_test(input string name);
     test_malformed_window();
   end else if (name == "top_reset_mid_job") begin
     test_reset(1);
+  end else if (name == "top_reset_alone") begin
+    max_cycles = 200_000;
+    test_reset_alone();
   end else if (name == "top_reset_resume") begin
     test_reset(0);
   end else if (name == "top_abort_in_flight") begin
@@ -1241,8 +1414,8 @@ task automatic run_test(input string name);
     test_track_abort_decision();
   end else if (name == "top_bus_error") begin
     test_bus_error();
-  end else if (name == "top_search_fatal") begin
-    test_search_fatal();
+  end else if (name == "top_fatal") begin
+    test_fatal();
   end else if (name == "top_beat_drop") begin
     test_beat_drop();
   end else begin

@@ -115,8 +115,23 @@ top_search_err_completion: $(TB_OUT)/default/build.stamp
 	  $(TB_PY) -m ffwave $(TB_CASES)/search_err_240k.json --out $(WAVE_OUT)/$@ && \
 	  $(TB_PY) -m ffmodel $(WAVE_OUT)/$@/program.json --out $(WAVE_OUT)/$@/expected --bus-error record:1 && \
 	  $(TB_PY) -m ffmodel $(WAVE_OUT)/$@/program.json --out $(WAVE_OUT)/$@/plain && \
-	  $(TB_OUT)/default/Vff_tb_top +test=top_search_fatal +case=$(WAVE_OUT)/$@ $(VERILATOR_RUN_FLAGS) \
+	  $(TB_OUT)/default/Vff_tb_top +test=top_fatal +case=$(WAVE_OUT)/$@ $(VERILATOR_RUN_FLAGS) \
 	  +max_cycles=2000000 +bus_index=1 +expect_fatal +plain=$(WAVE_OUT)/$@/plain'
+
+# control decisions: the stopped engine, CELLS_WANTED and resets
+TOP_TESTS += top_track_err_completion
+.PHONY: top_track_err_completion
+top_track_err_completion: $(TB_OUT)/default/build.stamp
+	@rm -rf $(WAVE_OUT)/$@
+	@$(RUN_TEST) $@ $(TB_OUT)/$@.log sh -c '\
+	  $(TB_PY) -m ffwave $(TB_CASES)/track_err_completion_240k.json --out $(WAVE_OUT)/$@ && \
+	  $(TB_PY) -m ffmodel $(WAVE_OUT)/$@/program.json --out $(WAVE_OUT)/$@/expected --bus-error record:2 && \
+	  $(TB_PY) -m ffmodel $(WAVE_OUT)/$@/program.json --out $(WAVE_OUT)/$@/plain && \
+	  $(TB_OUT)/default/Vff_tb_top +test=top_fatal +case=$(WAVE_OUT)/$@ $(VERILATOR_RUN_FLAGS) \
+	  +bus_index=2 +expect_fatal +plain=$(WAVE_OUT)/$@/plain'
+$(eval $(call TB_TEST,top_malformed_cells_wanted,default,malformed_cells_wanted_240k,top_malformed_window,model,+max_cycles=400000))
+$(eval $(call TB_TEST,top_reset_alone,default,regs,top_reset_alone,))
+$(eval $(call TB_TEST,top_reset_alone_min,min,regs_min,top_reset_alone,))
 
 # search jobs whose dwell covers whole 5 ms periods
 $(eval $(call TB_LONG_TEST,top_search_15k,default,search_15k,top_latency,model,+max_cycles=8000000))

@@ -518,8 +518,8 @@ class BlockModel:
         final.append(("CNT_OVERRUN", self.counters["CNT_OVERRUN"], FULL))
         final.append(("CNT_BUS_ERROR", self.counters["CNT_BUS_ERROR"], FULL))
         if self.fatal:
-            # the job whose completion failed stays held, so only FATAL is given
-            final.append(("STATUS", STATUS_FATAL, STATUS_FATAL))
+            # the stopped engine holds no job and discards its prefetch, so it reads idle once drained
+            final.append(("STATUS", STATUS_FATAL | STATUS_IDLE, FULL))
         else:
             # no job held, nothing prefetched or in flight once every posted job has completed
             final.append(("STATUS", STATUS_IDLE, FULL))

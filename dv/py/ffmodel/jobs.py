@@ -11,6 +11,8 @@ SCS_KHZ = {0: 15, 1: 30, 3: 120, 4: 240}
 SCS_MU = {0: 0, 1: 1, 3: 3, 4: 4}
 LMAX = {0: 4, 1: 8, 2: 64}
 PERIOD_MS = {0: 5, 1: 10, 2: 20, 3: 40, 4: 80, 5: 160}
+# the duplicate check of a search job holds this many reported cells
+CELLS_WANTED_MAX = 32
 
 # bits that carry a field, per word; every other bit is reserved
 COMMON_FIELDS = {
@@ -132,6 +134,8 @@ def decode(words, ring_index, build):
         reasons.append("PERIOD")
     if job.num_periods == 0:
         reasons.append("NUM_PERIODS")
+    if job.job_type in (INITIAL, NEIGHBOUR) and not 1 <= job.cells_wanted <= CELLS_WANTED_MAX:
+        reasons.append("CELLS_WANTED")
     if job.job_type == TRACKING:
         count = words[6] & 0xF
         if not 1 <= count <= 8:

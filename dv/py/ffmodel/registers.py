@@ -14,6 +14,8 @@ REGISTERS = {
     "SEARCH_DOMINANCE": 0x09C, "SEARCH_MERGE": 0x0A0,
 }
 SSB_TABLE = 0x100
+# major version in the upper byte, minor in the lower
+VERSION = 0x0100
 NAMES = {offset: name for name, offset in REGISTERS.items()}
 
 RESET = {
@@ -47,7 +49,7 @@ class RegisterFile:
         self.table_length = 64 if build["fr2"] else 8
         self.values = {name: RESET.get(name, 0) for name in REGISTERS}
         self.values["BUILD"] = (int(build["rx2"]) | int(build["fr2"]) << 1 | int(build["track"]) << 2
-                                | self.table_length << 8 | 0x0001 << 16)
+                                | self.table_length << 8 | VERSION << 16)
         self.ssb_table = [0] * 64
         self.errors = []
 

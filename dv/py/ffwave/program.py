@@ -42,6 +42,8 @@ SCS_CODE = {15: 0, 30: 1, 120: 3, 240: 4}
 LMAX_CODE = {4: 0, 8: 1, 64: 2}
 PERIOD_CODE = {5: 0, 10: 1, 20: 2, 40: 3, 80: 4, 160: 5}
 JOB_TYPE = {"initial": 1, "neighbour": 2, "tracking": 3}
+# search jobs take 1 to 32, and the largest leaves an early end to the cases that set it
+SEARCH_CELLS_WANTED = 32
 
 RING_DEFAULTS = {
     "job_base": 0x0001_0000,
@@ -129,6 +131,7 @@ class Program:
     def _common(self, job, words):
         wave = self.wave
         num = self.num
+        default_wanted = SEARCH_CELLS_WANTED if job["type"] in ("initial", "neighbour") else 0
         words[0] = JOB_TYPE[job["type"]] | (int(job.get("job_id", 0)) << 16)
         words[1] = (SCS_CODE[num.scs_khz]
                     | (num.decimation << 4)
@@ -141,7 +144,7 @@ class Program:
         f_ssb = int(wave.get("f0_hz", 0))
         words[3] = (symbol_phase_step(f_ssb, num.scs_hz)
                     | (int(job.get("exp_floor", 0)) << 16)
-                    | (int(job.get("cells_wanted", 0)) << 24))
+                    | (int(job.get("cells_wanted", default_wanted)) << 24))
         start = int(job.get("start", 0))
         words[4] = start & 0xFFFF_FFFF
         words[5] = (start >> 32) & 0xFFFF

@@ -248,3 +248,45 @@ class TrackingAbortTest(unittest.TestCase):
         registers = {name: value for name, value, _ in expected.registers}
         self.assertEqual(registers["CNT_BUS_ERROR"], 1)
         self.assertEqual(registers["RES_PI"], 5)
+
+    def test_failed_completion_write(self):
+        # the first job's completion takes entry 3, after its three cell records
+        values, expected = self.run_with(bus_errors=[{"kind": "record", "index": 3}])
+        self.assertEqual([record[0] & 0xF for record in values], [1, 1, 1])
+        registers = {name: (value, mask) for name, value, mask in expected.registers}
+        self.assertEqual(registers["STATUS"], (0x14, 0xFFFF_FFFF))
+        self.assertEqual(registers["RES_PI"][0], 3)
+        self.assertEqual(registers["JOB_CI"][0], 0)
+        self.assertEqual(registers["CNT_BUS_ERROR"][0], 1)
+
+
+class CellsWantedTest(unittest.TestCase):
+    """CELLS_WANTED of 1 to 32 in search jobs; tracking jobs do not check it."""
+
+    BUILD = {"rx2": True, "fr2": True, "track": True}
+
+    def decoded(self, job_type, cells_wanted):
+        words = [0] * 32
+        words[0] = job_type | 0x0042 << 16
+        words[1] = 4 | 1 << 24
+        words[3] = cells_wanted << 24
+        if job_type == jobs.INITIAL:
+            words[6] = 1
+        elif job_type == jobs.NEIGHBOUR:
+            words[7] = 100
+        else:
+            words[6] = 1
+        return jobs.decode(words, 0, self.BUILD)
+
+    def test_search_jobs(self):
+        for job_type in (jobs.INITIAL, jobs.NEIGHBOUR):
+            for value, status in ((0, jobs.STATUS_MALFORMED), (1, jobs.STATUS_DONE), (32, jobs.STATUS_DONE),
+                                  (33, jobs.STATUS_MALFORMED), (255, jobs.STATUS_MALFORMED)):
+                job = self.decoded(job_type, value)
+                self.assertEqual(job.status, status, (job_type, value, job.reason))
+                if status == jobs.STATUS_MALFORMED:
+                    self.assertEqual(job.reason, "CELLS_WANTED")
+
+    def test_tracking_jobs(self):
+        for value in (0, 33, 255):
+            self.assertEqual(self.decoded(jobs.TRACKING, value).status, jobs.STATUS_DONE)

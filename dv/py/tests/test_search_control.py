@@ -290,7 +290,7 @@ class BusErrorTest(unittest.TestCase):
         self.assertEqual([c["nid"] for c in cells], [555])
         self.assertEqual(completions, [])
         registers = self.registers(expected)
-        self.assertEqual(registers["STATUS"], (0x4, 0x4))
+        self.assertEqual(registers["STATUS"], (0x14, 0xFFFF_FFFF))
         self.assertEqual(registers["RES_PI"][0], 1)
         self.assertEqual(registers["JOB_CI"][0], 0)
         self.assertEqual(registers["CNT_BUS_ERROR"][0], 1)
