@@ -31,7 +31,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A soft reset with job A active and job B prefetched writes no completion for A and can lose B.
      - serious
      - There is no soft reset. Abort writes an aborted completion, clearing ENABLE stops fetching, and JOB_CI advances only when a completion has been written, so a prefetch lost to a hard reset is fetched again.
-     - ``top_reset_mid_job`` and ``top_reset_min`` with an APB access in the first cycle after reset, ``top_abort_in_flight``, ``test-seq``
+     - ``top_reset_mid_job`` and ``top_reset_min`` with an APB access in the first cycle after every reset, ``top_reset_alone``, ``top_track_err_completion`` and ``top_search_err_completion`` (the stopped engine discards its prefetched job, which is fetched again after the hard reset), ``top_abort_in_flight``, ``test-seq``
    * - 5
      - An entry crosses the dispatch threshold while all 8 slots are busy. With dispatch on the crossing only, it is never dispatched in a later burst.
      - serious
@@ -51,7 +51,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - In FR2 search only the 3 LSBs of the SSB index are known, so two beams of one cell whose indices differ in the MSBs share one measurement entry and its RSRP is wrong by up to 12 dB.
      - moderate
      - In FR2 search jobs the measurement key is N_ID with the timing phase in the burst period. Tracking and L_max of 4 or 8 use the full index.
-     - ``test-meas`` (two beams at 120 kHz whose indices differ in the MSBs, and SSBs across the wrap of the sample index)
+     - ``test-meas`` (two beams at 120 kHz whose indices differ in the MSBs, and SSBs across the wrap of the sample index), and ``top_meas_key_age`` (one cell at two numerologies and after a timebase jump past the age limit, each starting its own average)
    * - 9
      - Tracking at 15 kHz with a 6-block window and two warm-up blocks uses 2.87% of cycles, leaving almost no margin to 3%.
      - moderate
@@ -81,7 +81,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - After the ingress has been stopped for a multiple of 16 blocks, the block number derived from the write index names an older block than the one stored at that ring position, so a held window is overwritten without a drop.
      - serious
      - Each ring position stores the absolute block number it holds, and the overwrite check compares the open windows with that number.
-     - ``test-ring`` (phases stop for 5 blocks, stop for 300 blocks and index wrap), where a stop of 16 blocks or more restarts the ring
+     - ``test-ring`` (phases stop for 5 blocks, stop for 300 blocks and index wrap), where a stop of 16 blocks or more restarts the ring, and ``top_ring_stop`` (a stop of 2^32 − 16,384 input samples, after which a tracking window lies on exactly the 32-bit indices of the last one)
    * - R4
      - A new peak may replace a list entry whose candidate is in flight. The outcome of that candidate is then applied to the new cell, which is never searched.
      - serious

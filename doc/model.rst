@@ -48,7 +48,7 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas)``, which also returns the channel estimate ``h_re``, ``h_im`` and the rotators ``w`` and ``w0``, and ``dmrs_sequence(nid, issb)``
      - ``dmrs_detect_float(res, h_pss, nid, lmax, ssb_index)``, which returns the estimate ``h`` at the RE scale
    * - ``meas``
-     - ``MeasTable(antennas)`` with ``update(ssb, job, commit=True)`` returning ``(rsrp, rssi, sinr, count)``, ``instant(ssb, antennas)`` and ``db(x, e)``
+     - ``MeasTable(antennas)`` with ``update(ssb, job, commit=True)`` returning ``(rsrp, rssi, sinr, count)``, ``instant(ssb, antennas)`` and ``db(x, e)``; ``ssb`` carries ``extended_timing`` and ``job`` carries ``dec_stages``, as the measurement section lists
      - ``instant_float(signal, rssi, sinr)``
    * - ``chain``
      - ``process(x_re, x_im, exps, first, cand, settings)`` runs one candidate from fine sync to the DMRS detector and returns its end and every unit's result
@@ -61,7 +61,7 @@ The floating-point functions take complex samples at the ingress output scale. T
 Block model
 -----------
 
-``block.BlockModel(program, base_dir)`` takes the program that ``ffwave`` writes (build options, register writes, descriptors in ring order and the beat file) and returns the records, soft bits and final register values that the block must produce. It applies the register writes with their access rules, decodes each descriptor, and completes it as malformed, unsupported or done with the rules of the interface specification. A tracking job follows the schedule of the sequencer section: the first period of each cell, the window and coarse timing of each period, the issue order by window completion with the lowest slot first, the late skip, and the timing and drift update after each end. For every window the model runs the ingress from the warm-up deadline of the window's first block, takes the window through the ring and passes the candidate through the chain. Each reported candidate updates the measurement table, which is kept across jobs as in the block, and gives a cell record and its soft bits. The completion follows the job's cell records.
+``block.BlockModel(program, base_dir)`` takes the program that ``ffwave`` writes (build options, register writes, descriptors in ring order and the beat file) and returns the records, soft bits and final register values that the block must produce. It applies the register writes with their access rules, decodes each descriptor, and completes it as malformed, unsupported or done with the rules of the interface specification. A tracking job follows the schedule of the sequencer section: the first period of each cell, the window and coarse timing of each period, the issue order by window completion with the lowest slot first, the late skip, and the timing and drift update after each end. For every window the model runs the ingress from the warm-up deadline of the window's first block, takes the window through the ring and passes the candidate through the chain. Each reported candidate updates the measurement table, which is kept across jobs as in the block, and gives a cell record and its soft bits. The table is keyed by the job's SCS and DEC_STAGES as well, and ages its entries by the extended timing N of the measurement section, which the model forms from the record's TIMING moved by the timebase jumps of the program. The completion follows the job's cell records.
 
 A search job follows the search rules of the interface specification and the search schedule of the sequencer section. For each raster point the model forms the shift and the per-symbol phase, sets the point up after the previous one has drained, finds its first period and the search intervals of its periods, and merges the intervals that meet. An interval that starts while the ingress still runs for the previous one (its ingress tail or a window that has not completed) continues that run, so its first block needs no warm-up and the coverage rule counts the run from its start. Otherwise the ingress starts again with the interval. The PSS search output of every block comes from the ingress output with the point's shift, computed once per block. The candidate manager model takes the processed blocks of each interval and flushes at its end, and it is cleared at every new point. A candidate keeps the number of the point in which it was created, and its cell record gives that number as RASTER_POINT. An event list in timebase order then plays the sequencer: block ends, dispatches taken while a slot is free, the refusal rules (neighbour window, bound on the offset to the period grid, ingress coverage, early end), the stale answer of the ring, issue in the order of window completion, and the ends of fine sync, the SSS detector, the DMRS detector and the result DMA. The duplicate rule is applied when a candidate leaves the SSS detector, against the 32 cells reported last and the claims of the candidates ahead of it. Each end returns its outcome with the identity fields of the SSS result and the dominance of the second N_ID1. The completion counts come from the same list, and RETIRED is the manager's count after the last point.
 
@@ -69,7 +69,7 @@ An abort of a search job is taken at a timebase value. From then on every dispat
 
 An abort of a tracking job is applied to the job's candidates in issue order, each with the window it would have without the abort. The model times every candidate through fine sync, the demodulator, the SSS and DMRS detectors and the result DMA with the same bounds as the candidates of a search job, one candidate at a time per unit, and issues it when its window is complete. A window requested no later than the cycle after the abort creates its candidate, and a later window creates none and is in no count. A candidate that has ended two cycles after the abort keeps its end, and every other created candidate ends as aborted. The job decides its completion when its last candidate has ended, and an abort at or after that time is discarded.
 
-A failed write is given by its result ring entry. A record error fails the first record written to that entry, which is a cell record or a completion. A soft-bit error fails the first cell record written there. A failed cell record ends its candidate as aborted and stops the job like an abort taken when the write fails, which the model places at the DMRS end of the candidate and at the time its record would have become visible. The job completes with status bus error in the entry of the failed record, and CNT_BUS_ERROR counts one. A failed completion write leaves the job's cell records visible and stops the engine, so no later job runs, RES_PI stays at the completion's entry, JOB_CI stays at the job, and STATUS is expected to hold FATAL. A failed descriptor read completes its job at once with status bus error and no candidate, with JOB_ID 0 when the first beat failed, and CNT_BUS_ERROR counts every failed beat.
+A failed write is given by its result ring entry. A record error fails the first record written to that entry, which is a cell record or a completion. A soft-bit error fails the first cell record written there. A failed cell record ends its candidate as aborted and stops the job like an abort taken when the write fails, which the model places at the DMRS end of the candidate and at the time its record would have become visible. The job completes with status bus error in the entry of the failed record, and CNT_BUS_ERROR counts one. A failed completion write leaves the job's cell records visible and stops the engine, so no later job runs, RES_PI stays at the completion's entry, JOB_CI stays at the job, and STATUS is expected to read FATAL and IDLE with every other field 0. A failed descriptor read completes its job at once with status bus error and no candidate, with JOB_ID 0 when the first beat failed, and CNT_BUS_ERROR counts every failed beat.
 
 A killed candidate may have passed its measurement to the result DMA, which updates the measurement table, before the kill. When a kill falls between the DMRS end and the time the record would have become visible under any of the bounds, the model keeps the table both with and without that update. RSRP, RSSI, SINR and MEAS_COUNT of a later record are masked where the alternatives differ. The candidate of a failed record write has always updated the table.
 
@@ -151,10 +151,12 @@ The command line runs the model on a case folder:
      - numbers of the beats, counted from 0, that the ingress input FIFO drops
    * - ``bus_errors``
      - failed responses as objects with ``kind`` (``record``, ``soft`` or ``descriptor``), ``index`` and, for a descriptor, ``beats``, added to those of the options
+   * - ``timebase_jumps``
+     - forward moves of the block's timebase between jobs, as objects with ``before_job`` and ``by`` (input samples). They change only the age of measurement entries, because the descriptors and TIMING stay unmoved
 
 It writes ``records.hex`` and ``soft.hex`` in the format of the verification section, and two further files. ``registers.hex`` holds the expected register values after the last job, one line per register with its offset, value and mask in hex. ``notes.txt`` lists the reason of every rejected job. The command exits with status 1, and writes nothing, when the program asks for something the model cannot predict, such as a search job whose result depends on cycle timing.
 
-TIMING extends the 32-bit fine timing around the SSB-rate time of the candidate's window, as the result DMA extends it around the timebase. The expected registers are JOB_CI, RES_PI, the four counters (CNT_BEAT_DROP is the number of listed dropped beats) and STATUS, which holds only IDLE once every posted job has completed. After a failed completion write only the FATAL bit of STATUS is checked.
+TIMING extends the 32-bit fine timing around the SSB-rate time of the candidate's window, as the result DMA extends it around the timebase. The expected registers are JOB_CI, RES_PI, the four counters (CNT_BEAT_DROP is the number of listed dropped beats) and STATUS, which holds only IDLE once every posted job has completed, and only FATAL and IDLE after a failed completion write.
 
 Record fields that depend on cycle timing are masked. They are END_TIME in every completion, and CNT_SATURATION among the registers, because the ingress presents samples after a window's last one for a number of cycles that the model does not know. SLOT is the cell number in tracking jobs, as the sequencer assigns it.
 
@@ -217,7 +219,7 @@ Self-tests
    * - ``float``
      - the two modes agree on clean SSBs at 10 and 30 dB SNR: the same timing, N_ID and i_SSB, 0.5 dB on the three metrics, RSRP and RSSI (and the SINR at 10 dB), 3 units of 2^-12 subcarrier on the CFO, an RMS difference of the channel estimates below 2 %, and a soft-bit correlation above 0.99
    * - ``meas``
-     - the logarithm, the antenna offsets, the zero cases, the averaging steps, count saturation, both key forms with the phase tolerance and its wrap around the period, the phase match across the 32-bit index wrap (W = 2^32 mod P, four periods of one cell, an entry matched from before the wrap, and 64 and 65 samples from a whole period), replacement of the oldest entry, an uncommitted update, and RSRP, RSSI and SINR of an SSB of known level
+     - the logarithm, the antenna offsets, the zero cases, the averaging steps, count saturation, both key forms with the phase tolerance and its wrap around the period, the phase match across the 32-bit index wrap (W = 2^32 mod P, four periods of one cell, an entry matched from before the wrap, and 64 and 65 samples from a whole period), replacement of the oldest entry, an uncommitted update, the numerology key (another SCS, or the same SCS with another D, starts its own average), the epoch age on both sides of 2^28 and 2^29 samples, across the 48-bit wrap and after a stop of 2^32, and RSRP, RSSI and SINR of an SSB of known level
    * - ``meas_log``
      - the logarithm against 256 × 10 log10 within the 0.0125 dB that the measurement section states
    * - ``tracking``
@@ -229,6 +231,6 @@ Self-tests
    * - ``search``
      - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the dominance constant R(d), and the check that the two timing bounds agree
    * - ``search_control``
-     - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells, and failed record and soft-bit writes of the first cell record (status bus error, CREATED and ABORTED 1, the next job's cell reported), a failed record of the second job, a failed completion write that stops the engine (FATAL, RES_PI and JOB_CI held), a soft-bit error that passes over a completion, failed descriptor reads with and without word 0, and an abort together with a failed write refused
+     - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells, and failed record and soft-bit writes of the first cell record (status bus error, CREATED and ABORTED 1, the next job's cell reported), a failed record of the second job, a failed completion write that stops the engine (STATUS 0x14, RES_PI and JOB_CI held), a soft-bit error that passes over a completion, failed descriptor reads with and without word 0, and an abort together with a failed write refused
    * - ``block``
-     - a generated case with tracking, malformed and unsupported jobs: one completion per job in ring order, the count identity, REPORTED against the cell records, CREATED + SKIPPED against cells times periods, the cell records against the waveform's truth, the final STATUS, JOB_CI and RES_PI, and the reduced build, and a tracking job of three entries at 240 kHz aborted before its first window (CREATED 0, the next job's records unchanged), with a window open and a candidate in flight, and with its first candidate reported and the second in flight, aborts near an end refused, an abort after the last job discarded, and a failed write of the second cell record (status bus error, CNT_BUS_ERROR 1)
+     - a generated case with tracking, malformed and unsupported jobs: one completion per job in ring order, the count identity, REPORTED against the cell records, CREATED + SKIPPED against cells times periods, the cell records against the waveform's truth, the final STATUS, JOB_CI and RES_PI, and the reduced build, and a tracking job of three entries at 240 kHz aborted before its first window (CREATED 0, the next job's records unchanged), with a window open and a candidate in flight, and with its first candidate reported and the second in flight, aborts near an end refused, an abort after the last job discarded, a failed write of the second cell record (status bus error, CNT_BUS_ERROR 1), a failed completion write (three cell records, STATUS 0x14, RES_PI 3, JOB_CI 0), and CELLS_WANTED of 0, 1, 32, 33 and 255 in initial and neighbour descriptors and of 0, 33 and 255 in tracking descriptors

@@ -29,7 +29,7 @@ The AXI memory checks the manager side of the protocol: INCR bursts of 16-byte b
 
 Every test prints exactly one final line, ``TEST PASSED`` or ``TEST FAILED`` with the first error, and ends with ``$finish``. The watchdog fails a test that runs past its cycle limit.
 
-The Verilator builds also take every ``dv/tb/ff_tb_bind_*.sv``, which binds assertions into the block. A case that moves the timebase needs the hierarchical name of the block's sample counter below ``ff_tb_top``, given to make as ``TB_TIMEBASE_PATH``. The testbench forces the counter to the offset for one cycle before ENABLE and reads it back through TIMEBASE_LO and TIMEBASE_HI. Without the name such a test fails.
+The Verilator builds also take every ``dv/tb/ff_tb_bind_*.sv``, which binds assertions into the block. A case that moves the timebase needs the hierarchical name of the block's sample counter below ``ff_tb_top``, given to make as ``TB_TIMEBASE_PATH``. The testbench forces the counter to the offset for one cycle before ENABLE and reads it back through TIMEBASE_LO and TIMEBASE_HI. A case may also move the timebase forward between two jobs. Firmware then posts the jobs before the jump, waits for their completions, for STATUS.IDLE and for every clock-gate enable to fall, holds the stream for a few cycles, adds the jump to the counter in the same way and posts the remaining jobs. To the block this is a stop of the stream, with the ingress idle, as long as the jump. Without the name such a test fails.
 
 Waveforms
 ---------
@@ -76,6 +76,10 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
      - register writes by name, made after the ring set-up
    * - ``timebase_offset``
      - value of the block's timebase when the stream starts (0), in input samples
+   * - ``timebase_jumps``
+     - forward moves of the timebase between jobs, each as ``before_job`` (the number of the first job after it) and ``by`` (input samples)
+   * - ``segments``
+     - further ``wave`` objects whose streams follow that of ``wave``, at its input rate and with its antennas
    * - ``events``
      - stream samples at which a test acts, each named (``at``, ``hold``) and given as ``cell``, ``ssb_index`` (0), ``occurrence`` (0) and ``after``, input samples after that SSB's PSS useful-part start
    * - ``jobs``
@@ -115,7 +119,9 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
    * - ``type``
      - ``tracking``, ``initial``, ``neighbour``, or ``raw`` for a descriptor given only by ``words``
    * - ``job_id``, ``num_periods``, ``retry``, ``cells_wanted``, ``exp_floor``, ``start``
-     - common descriptor fields; SCS, DEC_STAGES, LMAX, PERIOD, NCO_STEP and SYMBOL_PHASE come from ``wave``
+     - common descriptor fields; SCS, DEC_STAGES, LMAX, PERIOD, NCO_STEP and SYMBOL_PHASE come from ``wave``. CELLS_WANTED is 32 in search jobs and 0 in tracking jobs unless given
+   * - ``segment``
+     - the segment of the stream (0 for ``wave``) whose numerology and cells the job uses
    * - ``cells``
      - tracking cells: ``cell`` (index into ``wave.cells``), ``ssb_index``, ``timing_error`` (input samples), ``cfo_error_sc``; HALF_FRAME is the first burst half-frame whose SSB starts at or after input sample ``lead`` (0)
    * - ``raster_count``, ``raster_step_hz``, ``raster_point``
@@ -155,7 +161,9 @@ Generated files
 
 The ring index of an SSB's last sample is the capture-ring index that the last SSB-rate sample of the SSB receives after the ingress delay. SSB-rate sample n represents input sample n × 2^D − G(D), with the group delay G(D) of the ingress specification, so the index is the PSS start plus G(D), divided by 2^D and rounded to the nearest sample, plus 1,077.
 
-``program.txt`` also carries the timebase offset, the events, and per expected cell its job, N_ID, PSS start modulo the burst period and earliest timing. When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged.
+``program.txt`` also carries the timebase offset, the events, and per expected cell its job, N_ID, PSS start modulo the burst period and earliest timing. When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged. A timebase jump moves the descriptors of the jobs after it in the same way, and ``program.txt`` gives each jump as a ``jump`` line. ``program.json`` lists the jumps in ``timebase_jumps``, because the measurement table ages by the block's own timebase.
+
+A segment is generated like ``wave`` with the case seed plus 7,919 times its number, and its SSBs are listed in ``truth.json`` and ``ssbs.txt`` at their place in the whole stream, with cell numbers counted on from those of the earlier segments. The SSB table is that of ``wave``, so the HALF_FRAME of a tracking cell in a later segment is set to put HALF_FRAME + 2^D × SSB_TABLE on the cell's PSS, which need not be a half-frame start.
 
 ``program.json`` holds ``build`` (the three options as booleans), ``antennas``, ``beats`` (the beat file, relative to the program), ``registers`` (pairs of register offset and value, written in order after reset), ``jobs`` (per job its ``ring_index`` and its 32 descriptor ``words``), and ``events`` (the stream sample of each named event of the case, as in ``program.txt``). After the registers, firmware writes the descriptors, sets JOB_PI past the last job and sets CTRL.ENABLE. The stream starts after ENABLE, so the timebase of the first beat is 0. Every job's first tracked occurrence lies far enough ahead that its first period is period 0.
 
@@ -200,7 +208,7 @@ Records of search jobs are also checked by rule. Every cell record must match a 
 Tests
 -----
 
-Every top-level test runs with assertions on and from random initial state (``--x-initial unique --x-assign unique`` at build, ``+verilator+rand+reset+2`` at run). The stream always carries the input rate of the case, 256 × SCS × 2^D samples per second, which is one beat every 192 / 2^D, 96 / 2^D, 24 / 2^D and 12 / 2^D cycles at 15, 30, 120 and 240 kHz. An SSB-rate sample therefore takes 96, 48, 12 and 6 cycles whatever D is, so most cases use D = 0 to keep the beat files short, and the control tests use 240 kHz, the fastest numerology. Only the latency tests run at the full input rate of 245.76 Msps.
+Every top-level test runs with assertions on and from random initial state (``--x-initial unique --x-assign unique`` at build, ``+verilator+rand+reset+2`` at run). Every hard reset of every test checks ``tready``, ``pready`` and ``irq_o`` low in reset and ``tready`` and ``pready`` low for the two cycles after it, and then reads ID with PSEL high in the first cycle after those two, in which ``tready`` must be high. The stream always carries the input rate of the case, 256 × SCS × 2^D samples per second, which is one beat every 192 / 2^D, 96 / 2^D, 24 / 2^D and 12 / 2^D cycles at 15, 30, 120 and 240 kHz. An SSB-rate sample therefore takes 96, 48, 12 and 6 cycles whatever D is, so most cases use D = 0 to keep the beat files short, and the control tests use 240 kHz, the fastest numerology. Only the latency tests run at the full input rate of 245.76 Msps.
 
 .. list-table::
    :header-rows: 1
@@ -229,10 +237,13 @@ Every top-level test runs with assertions on and from random initial state (``--
      - three jobs of four candidates whose windows complete within 6 SSB-rate samples of each other, with the SSB ending at positions 32, 128 and 224 of a capture-ring block after the ingress delay; every record against the model and its latency against 20,000 cycles
    * - ``top_reset_mid_job``
      - default
-     - hard reset after the first cell record with a job active and the next prefetched and the stream running; ``tready`` and ``pready`` low in reset and for two cycles after, no AXI valid; a write in the first cycle after that; reset values, timebase restarted; both jobs rerun to the model's records
+     - hard reset after the first cell record with a job active and the next prefetched and the stream running; ``tready`` and ``pready`` low in reset and for two cycles after, no AXI valid; a write in the first cycle after that instead of the read of ID; reset values, timebase restarted; after a further reset with the block idle, both jobs rerun to the model's records
    * - ``top_reset_min``
      - reduced
      - the same reset after the second completion of six rejected jobs, then firmware resumes behind the last completion it read, and every job completes exactly once
+   * - ``top_reset_alone``, ``top_reset_alone_min``
+     - default, reduced
+     - a reset with nothing else going on, after the ring and threshold registers, SSB_TABLE, IRQ_ENABLE and CG_OVERRIDE were written, ENABLE was set on an empty job ring (JOB_EMPTY and ``irq_o`` high) and 2,000 samples were streamed: once held over one clock edge and once released before the next edge, each followed by the read of ID in its first cycle, every reset value of ``top_regs`` and a timebase of zero, and then JOB_EMPTY raised again on the empty ring
    * - ``top_abort_in_flight``
      - default
      - ABORT 1,500 cycles after the first tracked SSB with a second window pending: status aborted, ABORTED at least one, earlier records against the model, the prefetched job runs afterwards, and a second ABORT with no job is discarded
@@ -259,7 +270,10 @@ Every top-level test runs with assertions on and from random initial state (``--
      - SLVERR on the second cell record write, or DECERR on one soft-bit burst of the first: that record never becomes visible, the completion takes its entry with status bus error, its candidate counts as aborted, CNT_BUS_ERROR is one
    * - ``top_err_completion``
      - default
-     - SLVERR on a completion write: FATAL in STATUS and IRQ_STATUS with ``irq_o``, no further fetch or write, RES_PI and JOB_CI unchanged, until a hard reset clears it
+     - SLVERR on the completion write of a malformed job with a second one prefetched: from its first read STATUS holds FATAL with ACTIVE, PREFETCHED, RESULT_WAIT and JOB_ID 0, and IDLE reads 1 within 20,000 cycles with no AXI transaction open and every clock-gate enable low; FATAL in IRQ_STATUS with ``irq_o``, no further fetch or write, RES_PI and JOB_CI unchanged, no JOB_EMPTY when firmware then empties the job ring, until a hard reset clears it
+   * - ``top_track_err_completion``
+     - default
+     - SLVERR on the completion of the first of two tracking jobs at 240 kHz (two entries, then one) after its two cell records, with the second job prefetched (checked in the read log): the STATUS checks of ``top_err_completion``, the cell records and the final registers against the model run with ``--bus-error record:2`` (STATUS 0x14), no fetch or write for 5,000 cycles, then after a hard reset both jobs run again from the start of the stream to the records of the model's run without the error, the second descriptor read again
    * - ``top_track_abort_early``, ``top_track_abort_window``, ``top_track_abort_in_flight``
      - default
      - ABORT in a tracking job of three entries of one cell at 240 kHz (SSB indices 0, 1 and 4), 1,200 input samples before the first SSB, 400 samples after the second SSB (the first candidate in the units and the second window open) and 1,600 samples after it (the first record visible, the second candidate in the units, the third window not yet requested): status aborted with CREATED 0, 2 and 2 and ABORTED 0, 2 and 1, the completion, the visible record and the next job of two entries against the model run with ``--abort at``, and every clock-gate enable low at the end
@@ -335,6 +349,10 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - five neighbour jobs that the interface specification rejects, then one that runs at 240 kHz: WINDOW_LENGTH zero, WINDOW_OFFSET + WINDOW_LENGTH one past the 5 ms period, the sum carried past 24 bits (an offset of 0xFF_FFFF with a length of 1, and an offset of 1 with a length of 0xFF_FFFF), and a sum one past a 160 ms period. The testbench derives each status from the descriptor by the rule of the specification, and every completion (malformed, no candidate) and the last job's record are checked against the model, with JOB_REJECTED raised
+   * - ``top_malformed_cells_wanted``
+     - default
+     - test
+     - two initial jobs with CELLS_WANTED 0 and 33 and three neighbour jobs with 0, 33 and 255, then a neighbour job at 240 kHz with CELLS_WANTED 1 that ends early after its one cell, and a tracking job with CELLS_WANTED 255, which tracking jobs ignore. The testbench derives the malformed statuses from the descriptors, and every completion and both cell records are checked against the model, with JOB_REJECTED raised. The other search tests set CELLS_WANTED 32, the largest value, because they count every candidate of the job
    * - ``top_search_abort``
      - default
      - test
@@ -354,7 +372,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_err_completion``
      - default
      - test
-     - SLVERR on the completion of the first job of ``top_search_err_record``: its cell record visible as the model says, FATAL, no fetch or write for 5,000 cycles, RES_PI and JOB_CI held. After a hard reset both jobs run again from the start of the stream to the records of the model's run without the error
+     - SLVERR on the completion of the first job of ``top_search_err_record``, with the second job prefetched: its cell record visible as the model says, the STATUS checks of ``top_err_completion``, STATUS 0x14 and the final registers against the model, no fetch or write for 5,000 cycles, RES_PI and JOB_CI held. After a hard reset both jobs run again from the start of the stream to the records of the model's run without the error, the second descriptor read again
    * - ``top_search_err_descriptor``
      - default
      - test
@@ -367,6 +385,14 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - the timebase forced to 2^32 − 16,384 before the stream, so that the 32-bit SSB-rate index wraps inside the window of a tracking job at 240 kHz and inside the timing window of a neighbour job at 30 kHz; every record against the model with TIMING moved by the offset
+   * - ``top_ring_stop``
+     - default
+     - test
+     - a tracking job of N_ID 640 at 240 kHz, then, with the ingress idle, the timebase moved forward by 2^32 − 16,384 input samples and a tracking job of N_ID 77, whose SSB lies 16,384 samples after that of N_ID 640 in the stream. The second window therefore lies on exactly the 32-bit SSB-rate indices of the first, whose samples the ring still holds, after a stop of more than 2^30 input samples. Both records against the model with TIMING moved by the jump
+   * - ``top_meas_key_age``
+     - default
+     - test
+     - four tracking jobs of N_ID 321, SSB index 0, on a stream of four segments at 61.44 Msps: 240 kHz with D = 0, then three at 120 kHz with D = 1, the last after a timebase jump of 2^31 input samples (2^30 SSB-rate samples). MEAS_COUNT must read 1, 1, 2 and 1, because the second numerology starts its own average, the third job continues it, and the jump leaves it too old. Every record against the model, whose table is keyed and aged in the same way
    * - ``top_gating_240k``
      - default
      - test
@@ -434,7 +460,7 @@ Cover points
    * - abort in flight and with no job; ENABLE cleared with a prefetched job
      - ``top_abort_in_flight``, ``top_enable_clear``
    * - hard reset with a job active and one prefetched, access in the first cycle after it
-     - ``top_reset_mid_job``, ``top_reset_min``
+     - ``top_reset_mid_job``, ``top_reset_min``, and the lone resets of ``top_reset_alone``
    * - each of the ten interrupt causes
      - all tests together, from the causes each test reports at its end
 

@@ -33,6 +33,12 @@ int unsigned stream_depth = 1;
 int unsigned stream_idle = 0;
 int unsigned oversample = 1;
 longint unsigned timebase_offset = 0;
+// timebase jumps made between jobs: the first job after each, and its size in input samples
+localparam int unsigned MaxJumps = 4;
+int unsigned num_jumps = 0;
+int unsigned jump_before[MaxJumps];
+longint unsigned jump_by[MaxJumps];
+longint unsigned jumps_made = 0;
 longint unsigned event_at = 0;
 longint unsigned event_hold = 0;
 
@@ -139,6 +145,7 @@ task automatic load_program(input string path);
   end
   num_regs = 0;
   num_jobs = 0;
+  num_jumps = 0;
   num_expect_cells = 0;
   for (int j = 0; j < MaxJobs; j++) begin
     expect_cells_listed[j] = 0;
@@ -173,6 +180,15 @@ task automatic load_program(input string path);
     end else if (keyword == "timebase") begin
       code = $fscanf(fd, "%h", a);
       timebase_offset = a;
+    end else if (keyword == "jump") begin
+      code = $fscanf(fd, "%d %h", a, b);
+      if (code != 2 || num_jumps == MaxJumps) begin
+        tb_error($sformatf("program %s: bad or too many jump lines", path));
+      end else begin
+        jump_before[num_jumps] = a;
+        jump_by[num_jumps] = b;
+        num_jumps++;
+      end
     end else if (keyword == "event") begin
       code = $fscanf(fd, "%s %d", keyword, a);
       if (keyword == "at") event_at = a;
@@ -336,6 +352,14 @@ task automatic load_expected(input string dir);
   expected_loaded = 1;
   tb_info($sformatf("expected %0d records for %0d jobs", expected_value.size(), expected_jobs));
 endtask
+
+// the block's timebase minus the stream's while a job runs
+function automatic logic [47:0] job_offset(input int unsigned job);
+  logic [47:0] offset;
+  offset = timebase_offset[47:0];
+  for (int k = 0; k < num_jumps; k++) if (jump_before[k] <= job) offset += jump_by[k][47:0];
+  return offset;
+endfunction
 
 // loop bounds kept in variables so that Verilator does not unroll the calls
 int unsigned record_beats = RecordBytes / 16;
@@ -514,7 +538,7 @@ task automatic sb_check_record(input int unsigned index);
         mask = expected_mask[expected_index];
         // RESULT_INDEX follows the ring and is checked against the entry above
         mask[9][11:0] = '0;
-        {expected[3][15:0], expected[2]} = {expected[3][15:0], expected[2]} + timebase_offset[47:0];
+        {expected[3][15:0], expected[2]} = {expected[3][15:0], expected[2]} + job_offset(job);
         if ((record & mask) != (expected & mask))
           tb_error($sformatf("cell record %0d of job %0d differs from the model\n  got     %s\n  expected%s\n  mask    %s",
                              sb_job_cells, job, record_text(record), record_text(expected), record_text(mask)));
@@ -588,9 +612,9 @@ task automatic sb_check_completion(input int unsigned index, input record_t reco
   if (rec_end_time(record) < sb_last_end_time)
     tb_error($sformatf("job %0d END_TIME %0d before the previous job's %0d", job, rec_end_time(record),
                        sb_last_end_time));
-  if (rec_end_time(record) > timebase_offset + u_stream.samples_sent())
+  if (rec_end_time(record) > timebase_offset + jumps_made + u_stream.samples_sent())
     tb_error($sformatf("job %0d END_TIME %0d after the %0d samples sent", job, rec_end_time(record),
-                       timebase_offset + u_stream.samples_sent()));
+                       timebase_offset + jumps_made + u_stream.samples_sent()));
   sb_last_end_time = rec_end_time(record);
   completion_record[job] = record;
   if (job_mode[job] == ModeExact && expected_loaded && job < expected_jobs) begin
@@ -636,7 +660,7 @@ task automatic sb_search_cell(input int unsigned index, input int unsigned job, 
   longint unsigned period;
   longint unsigned distance;
   int listed;
-  timing = (rec_timing(record) - timebase_offset[47:0]) & 48'hffff_ffff_ffff;
+  timing = (rec_timing(record) - job_offset(job)) & 48'hffff_ffff_ffff;
   period = desc_period_samples(job_words[job]);
   if (find_ssb(rec_nid(record), timing) < 0)
     tb_error($sformatf("search record at entry %0d (N_ID %0d, timing %0d) matches no SSB of the stream", index,
@@ -686,7 +710,7 @@ task automatic sb_latency(input int unsigned index, input record_t record);
   int unsigned position;
   int found;
   if (!latency_poll) return;
-  timing = rec_timing(record) - timebase_offset;
+  timing = (rec_timing(record) - job_offset(sb_job)) & 48'hffff_ffff_ffff;
   found = find_ssb(rec_nid(record), timing);
   if (found < 0) begin
     tb_error($sformatf("record at entry %0d (N_ID %0d, timing %0d) matches no SSB of the stream", index,

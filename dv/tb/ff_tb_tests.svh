@@ -83,11 +83,52 @@ task automatic force_timebase();
 `endif
 endtask
 
+// the block's timebase moved forward by some input samples while the stream and the ingress are still, as if
+// the stream had run on that long with the block idle
+task automatic jump_timebase(input longint unsigned by);
+`ifdef FF_TB_TIMEBASE
+  logic [47:0] value;
+  u_stream.stop();
+  repeat (8) @(posedge clk);
+  @(negedge clk);
+  value = `FF_TB_TIMEBASE;
+  force `FF_TB_TIMEBASE = value + by[47:0];
+  @(negedge clk);
+  release `FF_TB_TIMEBASE;
+  u_apb.check(RegTimebaseLo, 32'(value + by[47:0]), 32'hffff_ffff, "timebase after the jump");
+  u_apb.check(RegTimebaseHi, 32'((value + by[47:0]) >> 32), 32'hffff_ffff, "upper timebase after the jump");
+  jumps_made += by;
+  tb_info($sformatf("timebase moved from %0d by %0d at sample %0d", value, by, u_stream.samples_sent()));
+  u_stream.start();
+`else
+  tb_error("the case moves the timebase, but FF_TB_TIMEBASE does not name the block's sample counter");
+`endif
+endtask
+
+// jobs after a jump are posted once the jobs before it have completed, the block is idle and the jump is made
+task automatic make_jumps();
+  logic [31:0] status;
+  logic [31:0] gates;
+  for (int k = 0; k < num_jumps && errors == 0; k++) begin
+    wait_completions(jump_before[k]);
+    do begin
+      repeat (100) @(posedge clk);
+      u_apb.read(RegStatus, status);
+      u_apb.read(RegCgStatus, gates);
+    end while (!(status[StatusIdle] && gates[9:0] == 10'h0) && errors == 0);
+    jump_timebase(jump_by[k]);
+    fw_post_limit = (k + 1 < num_jumps) ? jump_before[k+1] : MaxJobs;
+    fw_sync();
+  end
+endtask
+
 task automatic start_session();
   force_timebase();
+  if (num_jumps != 0) fw_post_limit = jump_before[0];
   fw_setup(1);
   u_stream.start();
   fw_start();
+  make_jumps();
 endtask
 
 task automatic finish_session(input bit counters_zero);

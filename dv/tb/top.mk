@@ -133,6 +133,10 @@ $(eval $(call TB_TEST,top_malformed_cells_wanted,default,malformed_cells_wanted_
 $(eval $(call TB_TEST,top_reset_alone,default,regs,top_reset_alone,))
 $(eval $(call TB_TEST,top_reset_alone_min,min,regs_min,top_reset_alone,))
 
+# capture ring and measurement table across timebase jumps made between jobs
+$(eval $(call TB_TEST,top_ring_stop,default,ring_stop_240k,top_program,model))
+$(eval $(call TB_TEST,top_meas_key_age,default,meas_key_age_240k,top_program,model))
+
 # search jobs whose dwell covers whole 5 ms periods
 $(eval $(call TB_LONG_TEST,top_search_15k,default,search_15k,top_latency,model,+max_cycles=8000000))
 $(eval $(call TB_LONG_TEST,top_search_30k,default,search_30k,top_latency,model,+max_cycles=8000000))

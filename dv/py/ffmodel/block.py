@@ -176,6 +176,9 @@ class BlockModel:
         self.completed = 0
         self.fatal = False
         self.bus_errors = bus_errors_of(program, self.res_index, self.res_size)
+        # the block's timebase runs ahead of the stream by the jumps made before a job
+        self.jumps = jumps_of(program)
+        self.jump = 0
 
     def settings(self, job):
         regs = self.registers
@@ -200,6 +203,7 @@ class BlockModel:
                 self.expected.notes.append(f"job at ring index {ring_index} not run after the fatal error")
                 continue
             job = jobs.decode(entry["words"], ring_index, self.build)
+            self.jump = sum(by for before, by in self.jumps if before <= number)
             self.descriptor_error(job)
             self.run_job(job)
         self.finish(job_size, job_ci)
@@ -389,14 +393,14 @@ class BlockModel:
                 counts["aborted"] += 1
                 state = outcome["measured"].get(number)
                 if state is not None:
-                    self.meas.apply(state, measurement_input(cand_, entry.out), measurement_job(job))
+                    self.meas.apply(state, self.measurement(job, cand_, entry.out), measurement_job(job))
             elif code != cand.END_REPORTED:
                 counts["failed"] += 1
             else:
                 counts["reported"] += 1
                 out = entry.out
                 timing = record_timing(out["sync"]["fine_timing"], cand_.extra["expected"], job.dec_stages)
-                fields = self.meas.report(measurement_input(cand_, out), measurement_job(job))
+                fields = self.meas.report(self.measurement(job, cand_, out), measurement_job(job))
                 values, masks = cell_record(job, cand_, out, timing, fields, self.res_index)
                 self.write(values, masks, soft_bytes(out["dmrs"]["soft"]))
 
@@ -433,12 +437,12 @@ class BlockModel:
             out = event["out"]
             point_job = search.SearchJob.point_job_of(job, cand_.extra["point"])
             if event["state"] != "report":
-                self.meas.apply(event["state"], measurement_input(cand_, out), measurement_job(point_job))
+                self.meas.apply(event["state"], self.measurement(job, cand_, out), measurement_job(point_job))
                 continue
             report = next(reports)
             self.expected.candidates.append((job.job_id, cand_, out))
             timing = record_timing(out["sync"]["fine_timing"], cand_.extra["expected"], job.dec_stages)
-            fields = self.meas.report(measurement_input(cand_, out), measurement_job(point_job))
+            fields = self.meas.report(self.measurement(job, cand_, out), measurement_job(point_job))
             cand_.extra["slot"] = report["slot"]
             values, masks = cell_record(point_job, cand_, out, timing, fields, self.res_index)
             self.write(values, masks, soft_bytes(out["dmrs"]["soft"]))
@@ -447,6 +451,13 @@ class BlockModel:
         rate = jobs.SCS_KHZ[job.scs] * 256 << job.dec_stages
         self.start_cycles = TRACKING_JOB_CYCLES + -(-(result.end_high - result.end) * tracking.CLOCK_KHZ // rate)
         return status, result.end, result.end_high + self.samples(job, TRACKING_JOB_CYCLES)
+
+    def measurement(self, job, cand_, out):
+        """Measurement input with the extended timing N of the block's own timebase."""
+        timing = record_timing(out["sync"]["fine_timing"], cand_.extra["expected"], job.dec_stages)
+        block_timing = (timing + self.jump) & tracking.TIME_MASK
+        extended = ((block_timing + ingress.group_delay(job.dec_stages)) & tracking.TIME_MASK) >> job.dec_stages
+        return measurement_input(cand_, out, extended)
 
     # firmware actions at stream samples
     @staticmethod
@@ -568,12 +579,14 @@ def record_timing(fine, expected, stages):
     return ((extended << stages) - delay) & tracking.TIME_MASK
 
 
-def measurement_input(cand, out):
+def measurement_input(cand, out, extended=None):
+    """Fields of the measurement engine's input; extended is N, without which the table cannot be used."""
     det = out["dmrs"]
-    return {
+    fine = out["sync"]["fine_timing"] if extended is None else extended & 0xFFFF_FFFF
+    fields = {
         "nid": out["sss"]["nid"],
         "issb": det["issb"],
-        "fine_timing": out["sync"]["fine_timing"],
+        "fine_timing": fine,
         "index_known": cand.ssb_index_known,
         "ssb_index": cand.ssb_index,
         "signal_power": det["signal_power"],
@@ -583,10 +596,22 @@ def measurement_input(cand, out):
         "rssi_energy": out["demod"]["rssi_energy"],
         "rssi_exp": out["demod"]["rssi_exp"],
     }
+    if extended is not None:
+        fields["extended_timing"] = extended
+    return fields
 
 
 def measurement_job(job):
-    return {"lmax": job.lmax, "scs_code": job.scs, "period_code": job.period_code}
+    return {"lmax": job.lmax, "scs_code": job.scs, "period_code": job.period_code, "dec_stages": job.dec_stages}
+
+
+def jumps_of(program):
+    """Timebase jumps as (number of the first job after the jump, input samples), in job order."""
+    out = sorted((int(jump["before_job"]), int(jump["by"])) for jump in program.get("timebase_jumps", []))
+    for before, by in out:
+        if before <= 0 or by <= 0:
+            raise ModelError(f"timebase jump of {by} before job {before}")
+    return out
 
 
 def write_expected(expected, out_dir):

@@ -11,6 +11,8 @@ PHASE_TOLERANCE = 64
 SCS_MU = {0: 0, 1: 1, 3: 3, 4: 4}
 RSRP_OFFSET = {1: 6864, 2: 7635}
 RSSI_OFFSET = {1: 0, 2: 771}
+EPOCH_SHIFT = 28
+EPOCH_MASK = (1 << 20) - 1
 
 LOG_TABLE = [round(2560.0 * math.log10(1.0 + (i + 0.5) / 256.0)) for i in range(256)]
 
@@ -76,40 +78,54 @@ class MeasTable:
         self.pointer = 0
 
     def key(self, ssb, job):
+        numerology = (int(job["scs_code"]), int(job["dec_stages"]))
         if ssb["index_known"]:
-            return ("full", int(ssb["ssb_index"]), None, None, None)
+            return ("full", int(ssb["ssb_index"]), numerology, None, None, None)
         if job["lmax"] == 4:
-            return ("full", int(ssb["issb"]) % 4, None, None, None)
+            return ("full", int(ssb["issb"]) % 4, numerology, None, None, None)
         if job["lmax"] == 8:
-            return ("full", int(ssb["issb"]), None, None, None)
+            return ("full", int(ssb["issb"]), numerology, None, None, None)
         period, phase = timing_phase(ssb["fine_timing"], job["scs_code"], job["period_code"])
-        return ("phase", int(ssb["issb"]) & 7, phase, period, wrap_step(job["scs_code"], job["period_code"]))
+        return ("phase", int(ssb["issb"]) & 7, numerology, phase, period,
+                wrap_step(job["scs_code"], job["period_code"]))
 
-    def _matches(self, entry, nid, key, msbs):
-        if entry is None or entry["nid"] != nid or entry["key"][:2] != key[:2]:
+    @staticmethod
+    def epoch(ssb):
+        """Epoch of the extended timing N, whose low 32 bits are the fine timing."""
+        extended = int(ssb["extended_timing"])
+        if extended & 0xFFFF_FFFF != int(ssb["fine_timing"]) & 0xFFFF_FFFF:
+            raise ValueError("extended timing does not end in the fine timing")
+        return (extended >> EPOCH_SHIFT) & EPOCH_MASK
+
+    def _matches(self, entry, nid, key, epoch):
+        if entry is None or entry["nid"] != nid or entry["key"][:3] != key[:3]:
+            return False
+        if (epoch - entry["epoch"]) & EPOCH_MASK not in (0, 1, EPOCH_MASK):
             return False
         if key[0] == "full":
             return True
-        _, _, phase, period, step = key
-        # move the phase to the entry's side of the index wrap
-        if entry["msbs"] == 3 and msbs == 0:
+        _, _, _, phase, period, step = key
+        # move the phase to the entry's side of the index wrap, by the timing MSBs in epoch bits 3 and 2
+        entry_msbs = (entry["epoch"] >> 2) & 3
+        msbs = (epoch >> 2) & 3
+        if entry_msbs == 3 and msbs == 0:
             phase = (phase + step) % period
-        elif entry["msbs"] == 0 and msbs == 3:
+        elif entry_msbs == 0 and msbs == 3:
             phase = (phase - step) % period
-        distance = abs(phase - entry["key"][2])
+        distance = abs(phase - entry["key"][3])
         return min(distance, period - distance) <= PHASE_TOLERANCE
 
     def update(self, ssb, job, commit=True):
         """Averages and count after this SSB; the table changes only when commit is set."""
         nid = int(ssb["nid"])
         key = self.key(ssb, job)
-        msbs = (int(ssb["fine_timing"]) & 0xFFFF_FFFF) >> 30
+        epoch = self.epoch(ssb)
         values = instant(ssb, self.antennas)
-        match = next((n for n, entry in enumerate(self.entries) if self._matches(entry, nid, key, msbs)), None)
+        match = next((n for n, entry in enumerate(self.entries) if self._matches(entry, nid, key, epoch)), None)
         if match is None:
             averages, count = list(values), 1
             if commit:
-                self.entries[self.pointer] = {"nid": nid, "key": key, "msbs": msbs, "avg": averages,
+                self.entries[self.pointer] = {"nid": nid, "key": key, "epoch": epoch, "avg": averages,
                                               "count": count}
                 self.pointer = (self.pointer + 1) % ENTRIES
             return (*averages, count)
@@ -119,9 +135,9 @@ class MeasTable:
         averages = [a + ((x - a) >> k) for a, x in zip(entry["avg"], values)]
         count = min(c + 1, COUNT_MAX)
         if commit:
-            # the phase and the MSBs follow the entry's last SSB
+            # the phase and the epoch follow the entry's last SSB
             entry["key"] = key
-            entry["msbs"] = msbs
+            entry["epoch"] = epoch
             entry["avg"] = averages
             entry["count"] = count
         return (*averages, count)

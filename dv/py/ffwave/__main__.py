@@ -5,9 +5,15 @@ import json
 import os
 import sys
 
+import numpy as np
+
 from . import beats
+from .frame import SSB_LAST, Numerology
 from .program import Program
 from .waveform import generate
+
+# seeds of the segments after the first, which keeps the seed of the case
+SEGMENT_SEED_STEP = 7919
 
 
 def write_events(path, truth):
@@ -19,6 +25,35 @@ def write_events(path, truth):
                     f"{ssb['cell']} {ssb['nid']} {ssb['ssb_index']} "
                     f"{ssb['pss_start']} {ssb['last_sample']} {ssb['ring_last']}\n"
                 )
+
+
+def append_segments(quantized, truth, segments, seed):
+    """Streams of further waves after the first, at its input rate, with their SSBs in the stream's samples."""
+    parts = [quantized]
+    start = truth["samples"]
+    cells = len(truth["cells"])
+    truth["segments"] = [{"start": 0, "scs_khz": truth["scs_khz"], "decimation": truth["decimation"]}]
+    for number, wave in enumerate(segments, start=1):
+        part, part_truth = generate(wave, seed + SEGMENT_SEED_STEP * number)
+        if part_truth["sample_rate"] != truth["sample_rate"] or part_truth["antennas"] != truth["antennas"]:
+            raise ValueError(f"segment {number} differs from the first in input rate or antennas")
+        num = Numerology(part_truth["scs_khz"], part_truth["decimation"], part_truth["ssb_case"],
+                         part_truth["lmax"])
+        for ssb in part_truth["ssbs"]:
+            ssb["cell"] += cells
+            for key in ("pss_start", "last_sample", "nominal_pss_start"):
+                ssb[key] += start
+            ssb["ring_last"] = num.ring_index(ssb["pss_start"]) + SSB_LAST
+            truth["ssbs"].append(ssb)
+        truth["cells"].extend(part_truth["cells"])
+        truth["saturated"] += part_truth["saturated"]
+        truth["segments"].append({"start": start, "scs_khz": part_truth["scs_khz"],
+                                  "decimation": part_truth["decimation"], "scale": part_truth["scale"]})
+        parts.append(part)
+        cells += len(part_truth["cells"])
+        start += part_truth["samples"]
+    truth["samples"] = start
+    return np.concatenate(parts, axis=1), truth
 
 
 def main(argv=None):
@@ -38,6 +73,8 @@ def main(argv=None):
     seed = args.seed if args.seed is not None else int(case["seed"])
 
     quantized, truth = generate(wave, seed)
+    if case.get("segments"):
+        quantized, truth = append_segments(quantized, truth, case["segments"], seed)
     truth["case"] = case.get("name", os.path.splitext(os.path.basename(args.case))[0])
 
     os.makedirs(args.out, exist_ok=True)

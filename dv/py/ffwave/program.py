@@ -78,27 +78,43 @@ def signed_field(value, bits):
     return value & ((1 << bits) - 1)
 
 
+def segment_starts(waves):
+    """First input sample of each segment of the stream."""
+    starts = [0]
+    for wave in waves[:-1]:
+        starts.append(starts[-1] + int(wave["samples"]))
+    return starts
+
+
 class Program:
     def __init__(self, case):
         self.case = case
         wave = case["wave"]
         self.build_name = case.get("build", "default")
         self.build = BUILDS[self.build_name]
-        self.num = Numerology(int(wave["scs_khz"]), int(wave.get("decimation", 0)),
-                              wave.get("ssb_case"), wave.get("lmax"))
+        self.waves = [wave] + list(case.get("segments", []))
+        self.numerologies = [Numerology(int(w["scs_khz"]), int(w.get("decimation", 0)), w.get("ssb_case"),
+                                        w.get("lmax")) for w in self.waves]
+        self.segment_starts = segment_starts(self.waves)
+        for num in self.numerologies[1:]:
+            if num.sample_rate != self.numerologies[0].sample_rate:
+                raise ValueError("every segment of a stream must have the input rate of the first")
+        self.num = self.numerologies[0]
         self.wave = wave
         self.rings = dict(RING_DEFAULTS)
         self.rings.update(case.get("rings", {}))
         self.registers = []
         self.jobs = []
         self.timebase_offset = int(case.get("timebase_offset", 0))
+        self.jumps = [(int(j["before_job"]), int(j["by"])) for j in case.get("timebase_jumps", [])]
         self._registers()
         first = self.rings["job_first"]
         for number, job in enumerate(case.get("jobs", [])):
             index = (first + number) % self.rings["job_size"]
             self.jobs.append({"ring_index": index, "words": self._descriptor(job)})
-        self.testbench_words = [self._shifted(job, entry["words"])
-                                for job, entry in zip(case.get("jobs", []), self.jobs)]
+        self._check_jumps()
+        self.testbench_words = [self._shifted(job, entry["words"], self.job_offset(number))
+                                for number, (job, entry) in enumerate(zip(case.get("jobs", []), self.jobs))]
 
     def _registers(self):
         rings = self.rings
@@ -121,6 +137,28 @@ class Program:
             offset = self.num.pss_offset(index) // self.num.oversample
             write((SSB_TABLE + 4 * index, offset))
 
+    def job_offset(self, number):
+        """Timebase of the block minus that of the stream while job number runs."""
+        return self.timebase_offset + sum(by for before, by in self.jumps if before <= number)
+
+    def _check_jumps(self):
+        """A jump keeps ring blocks and the NCO phase of every later job, as the moved timebase must."""
+        previous = 0
+        for before, by in self.jumps:
+            if not 0 < before < len(self.jobs) or before <= previous or by <= 0:
+                raise ValueError("timebase jumps go forward, each before a later job other than the first")
+            previous = before
+            for entry in self.jobs[before:]:
+                stages = (entry["words"][1] >> 4) & 0x7
+                if by % (4096 << stages) or entry["words"][2]:
+                    raise ValueError(f"a jump of {by} needs a multiple of 4,096 x 2^D and NCO_STEP 0 in later jobs")
+
+    def segment_of(self, job):
+        number = int(job.get("segment", 0))
+        if not 0 <= number < len(self.waves):
+            raise ValueError(f"job names segment {number}, the case has {len(self.waves)}")
+        return number
+
     def fine_half_range(self):
         value = FINE_SYNC_RESET
         for offset, written in self.registers:
@@ -129,8 +167,9 @@ class Program:
         return (value >> 8) & 0x3F
 
     def _common(self, job, words):
-        wave = self.wave
-        num = self.num
+        segment = self.segment_of(job)
+        wave = self.waves[segment]
+        num = self.numerologies[segment]
         default_wanted = SEARCH_CELLS_WANTED if job["type"] in ("initial", "neighbour") else 0
         words[0] = JOB_TYPE[job["type"]] | (int(job.get("job_id", 0)) << 16)
         words[1] = (SCS_CODE[num.scs_khz]
@@ -149,10 +188,10 @@ class Program:
         words[4] = start & 0xFFFF_FFFF
         words[5] = (start >> 32) & 0xFFFF
 
-    def half_frame_start(self, cell, ssb_index, lead):
-        """First burst half-frame of a cell whose SSB lies at least lead input samples into the stream."""
-        wave = self.wave
-        num = self.num
+    def half_frame_start(self, cell, ssb_index, lead, segment=0):
+        """First burst half-frame of a cell whose SSB lies at least lead input samples into its segment."""
+        wave = self.waves[segment]
+        num = self.numerologies[segment]
         period = int(wave.get("period_ms", 20)) // 5
         origin = int(wave.get("frame_start", 0)) + int(cell.get("delay", 0))
         origin += int(wave.get("burst_half_frame", 0)) * num.half_frame
@@ -163,13 +202,14 @@ class Program:
         return start
 
     def _tracking(self, job, words):
-        num = self.num
+        segment = self.segment_of(job)
+        num = self.numerologies[segment]
         cells = job["cells"]
         if not 1 <= len(cells) <= 8 and not job.get("allow_bad_count"):
             raise ValueError("a tracking job lists 1 to 8 cells")
         words[6] = len(cells) & 0xF
         lead = int(job.get("lead", 0))
-        wave_cells = self.wave.get("cells", [])
+        wave_cells = self.waves[segment].get("cells", [])
         for c, entry in enumerate(cells):
             source = wave_cells[entry["cell"]] if "cell" in entry else {}
             nid = int(entry.get("nid", source.get("nid", 0)))
@@ -177,7 +217,12 @@ class Program:
             if "half_frame" in entry:
                 half_frame = int(entry["half_frame"])
             else:
-                half_frame = self.half_frame_start(source, ssb_index, lead)
+                half_frame = self.half_frame_start(source, ssb_index, lead, segment)
+            if segment:
+                # the SSB table holds the first segment's offsets, so HALF_FRAME is moved to put
+                # HALF_FRAME + 2^D x SSB_TABLE on the segment's PSS
+                table = self.num.pss_offset(ssb_index) // self.num.oversample
+                half_frame += self.segment_starts[segment] + num.pss_offset(ssb_index) - (table << num.decimation)
             half_frame += int(entry.get("timing_error", 0))
             if half_frame < 0:
                 raise ValueError("half-frame start before the stream; move frame_start later")
@@ -225,13 +270,12 @@ class Program:
             words[int(index)] |= int(value) & 0xFFFF_FFFF
         return words
 
-    def _shifted(self, job, words):
-        """Descriptor for a block whose timebase starts at timebase_offset instead of 0.
+    def _shifted(self, job, words, offset):
+        """Descriptor for a block whose timebase is ahead of the stream by offset while the job runs.
 
         The model runs on the unshifted program, and the testbench adds the
-        offset to the timing of every expected record.
+        offset to the timing of every expected record of the job.
         """
-        offset = self.timebase_offset
         words = list(words)
         if offset == 0:
             return words
@@ -257,6 +301,8 @@ class Program:
         }
         if truth is not None:
             view["events"] = dict(self.events(truth))
+        if self.jumps:
+            view["timebase_jumps"] = [{"before_job": before, "by": by} for before, by in self.jumps]
         return view
 
     def beat_interval(self):
@@ -312,6 +358,8 @@ class Program:
             handle.write(f"oversample {self.num.oversample}\n")
             if self.timebase_offset:
                 handle.write(f"timebase {self.timebase_offset:x}\n")
+            for before, by in self.jumps:
+                handle.write(f"jump {before} {by:x}\n")
             for offset, value in self.registers:
                 handle.write(f"reg {offset:x} {value:x}\n")
             for job, words in zip(self.jobs, self.testbench_words):

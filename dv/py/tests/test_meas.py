@@ -7,11 +7,13 @@ import synth
 from ffmodel import chain, meas
 from ffmodel.block import measurement_input
 
-TRACKED_JOB = {"lmax": 64, "scs_code": 3, "period_code": 2}
+TRACKED_JOB = {"lmax": 64, "scs_code": 3, "period_code": 2, "dec_stages": 0}
 
 
-def ssb_fields(nid=5, issb=0, timing=1000, known=True, index=0, signal=1 << 20, noise=1 << 16):
-    return {"nid": nid, "issb": issb, "fine_timing": timing, "index_known": known, "ssb_index": index,
+def ssb_fields(nid=5, issb=0, timing=1000, known=True, index=0, signal=1 << 20, noise=1 << 16, extended=None):
+    extended = timing if extended is None else extended
+    return {"nid": nid, "issb": issb, "fine_timing": extended & 0xFFFF_FFFF, "extended_timing": extended,
+            "index_known": known, "ssb_index": index,
             "signal_power": signal, "noise_power": noise, "power_exp": 20, "re_exp": 10,
             "rssi_energy": 1 << 28, "rssi_exp": 6}
 
@@ -72,7 +74,7 @@ class MeasTest(unittest.TestCase):
         self.assertEqual(table.update(ssb_fields(), TRACKED_JOB)[3], 1)
 
     def test_phase_key(self):
-        job = {"lmax": 64, "scs_code": 3, "period_code": 2}
+        job = {"lmax": 64, "scs_code": 3, "period_code": 2, "dec_stages": 0}
         period, phase = meas.timing_phase(5 * 75 * (1 << 13) + 777, 3, 2)
         self.assertEqual((period, phase), (75 << 13, 777))
         table = meas.MeasTable(1)
@@ -86,19 +88,19 @@ class MeasTest(unittest.TestCase):
     def test_phase_wraps_around_the_period(self):
         period, _ = meas.timing_phase(0, 0, 0)
         table = meas.MeasTable(1)
-        job = {"lmax": 64, "scs_code": 0, "period_code": 0}
+        job = {"lmax": 64, "scs_code": 0, "period_code": 0, "dec_stages": 0}
         table.update(ssb_fields(known=False, timing=period - 10), job)
         self.assertEqual(table.update(ssb_fields(known=False, timing=2 * period + 20), job)[3], 2)
 
     def test_phase_across_the_index_wrap(self):
         # 120 kHz, 20 ms: 2^32 is not a multiple of the period, so the phase jumps at the wrap
-        job = {"lmax": 64, "scs_code": 3, "period_code": 2}
+        job = {"lmax": 64, "scs_code": 3, "period_code": 2, "dec_stages": 0}
         period, _ = meas.timing_phase(0, 3, 2)
         self.assertEqual(meas.wrap_step(3, 2), (1 << 32) % period)
         table = meas.MeasTable(1)
 
         def count(nid, unwrapped):
-            return table.update(ssb_fields(nid=nid, known=False, timing=unwrapped & 0xFFFF_FFFF), job)[3]
+            return table.update(ssb_fields(nid=nid, known=False, extended=unwrapped), job)[3]
         first = (1 << 32) - 2 * period + 500
         self.assertEqual([count(7, first + k * period) for k in range(4)], [1, 2, 3, 4])
         # an entry made after the wrap, then an SSB one period before it
@@ -107,6 +109,37 @@ class MeasTest(unittest.TestCase):
         # across the wrap, 64 from a whole period matches and 65 does not
         self.assertEqual((count(9, after - 100 - period), count(9, after - 100 + 64)), (1, 2))
         self.assertEqual((count(10, after - 200 - period), count(10, after - 200 + 65)), (1, 1))
+
+    def test_numerology_key(self):
+        table = meas.MeasTable(1)
+        job = dict(TRACKED_JOB, lmax=8)
+        self.assertEqual(table.update(ssb_fields(index=2), job)[3], 1)
+        # another subcarrier spacing, or the same one with another D, starts its own average
+        self.assertEqual(table.update(ssb_fields(index=2), dict(job, scs_code=4))[3], 1)
+        self.assertEqual(table.update(ssb_fields(index=2), dict(job, dec_stages=1))[3], 1)
+        self.assertEqual(table.update(ssb_fields(index=2), job)[3], 2)
+        self.assertEqual(table.update(ssb_fields(index=2), dict(job, scs_code=4))[3], 2)
+        phase_job = dict(TRACKED_JOB)
+        self.assertEqual(table.update(ssb_fields(known=False, issb=1), phase_job)[3], 1)
+        self.assertEqual(table.update(ssb_fields(known=False, issb=1), dict(phase_job, dec_stages=2))[3], 1)
+
+    def test_epoch_age(self):
+        table = meas.MeasTable(1)
+
+        def count(index, extended):
+            return table.update(ssb_fields(index=index, extended=extended), TRACKED_JOB)[3]
+        # less than 2^28 back always matches, 2^29 or more never
+        base = 5 << 28
+        self.assertEqual((count(1, base + (1 << 28) - 1), count(1, base + 2 * (1 << 28) - 2)), (1, 2))
+        self.assertEqual((count(2, base), count(2, base + (1 << 29))), (1, 1))
+        # between the two bounds the epoch boundaries decide
+        self.assertEqual((count(3, base + (1 << 28) - 1), count(3, base + 2 * (1 << 28) + 10)), (1, 1))
+        self.assertEqual((count(4, base), count(4, base + (1 << 28) + 100)), (1, 2))
+        # the epoch wraps with the 48-bit timebase
+        top = (1 << 48) - 100
+        self.assertEqual((count(5, top), count(5, 100)), (1, 2))
+        # a stop of 2^32 leaves the same fine timing, which the age rule keeps apart
+        self.assertEqual((count(6, base + 4000), count(6, base + 4000 + (1 << 32))), (1, 1))
 
     def test_levels_of_a_known_ssb(self):
         rng = np.random.default_rng(81)
