@@ -6,7 +6,7 @@ Each line names a missing feature, a failing test, a missed or unmeasured target
 Failing tests
 -------------
 
-No test is listed as a known failure.
+- ``top_search_err_completion`` fails. After the failed completion write of the first neighbour job, with the second job prefetched, the first STATUS read that shows FATAL (16 cycles after the memory answered SLVERR) also shows PREFETCHED, and the next read, a few cycles later, shows FATAL and IDLE alone. The interface specification (Errors) gives STATUS after the failed write as FATAL 1 with PREFETCHED 0, and the test holds every read that shows FATAL to that. In ``top_track_err_completion`` and ``top_err_completion`` the first read with FATAL is already clean.
 
 Checks outside CI
 -----------------

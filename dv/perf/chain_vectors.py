@@ -18,7 +18,7 @@ RECORD_SPAN = 4096
 # thresholds of the short run, one record per end
 SHORT_THRESHOLDS = ((0, 0, 0), (0, 0, 0), (THRESHOLD_MAX, 0, 0), (0, THRESHOLD_MAX, 0),
                     (0, 0, THRESHOLD_MAX))
-MEAS_JOB = {"lmax": trials.LMAX, "scs_code": 1, "period_code": trials.PERIOD_CODE}
+MEAS_JOB = {"lmax": trials.LMAX, "scs_code": 1, "period_code": trials.PERIOD_CODE, "dec_stages": 0}
 
 
 def record_lines(record, trial, out, request, thresholds, table):
@@ -76,7 +76,10 @@ def record_lines(record, trial, out, request, thresholds, table):
     lines.append("soft " + " ".join(str(int(v)) for v in det["soft"]))
     moved = chain.Candidate(coarse_timing=cand.coarse_timing + base, coarse_cfo=cand.coarse_cfo,
                             nid2=cand.nid2)
-    rsrp, rssi, sinr, count = table.update(measurement_input(moved, result), MEAS_JOB, commit=True)
+    # the testbench holds the timebase at 0, so the extended timing is the fine timing sign-extended
+    fine = result["sync"]["fine_timing"] & 0xFFFF_FFFF
+    extended = (fine - ((fine >> 31) << 32)) & ((1 << 48) - 1)
+    rsrp, rssi, sinr, count = table.update(measurement_input(moved, result, extended), MEAS_JOB, commit=True)
     lines.append(f"meas {rsrp} {rssi} {sinr} {count}")
     return lines, result
 

@@ -804,36 +804,51 @@ endtask
 task automatic check_fatal_status();
   localparam longint unsigned DrainCycles = 20000;
   logic [31:0] value;
+  logic [31:0] wrong_value;
   longint unsigned since;
+  longint unsigned wrong_first;
+  longint unsigned wrong_last;
   bit fatal_seen;
   bit idle_seen;
+  bit wrong_seen;
   fatal_seen = 0;
   idle_seen = 0;
+  wrong_seen = 0;
   since = cycle;
+
+  // the whole drain is watched, so that a wrong field is reported with how long it lasted
   while (!idle_seen && errors == 0 && cycle - since < DrainCycles) begin
     u_apb.read(RegStatus, value);
     if (value[StatusFatal]) begin
       if (!fatal_seen) tb_info($sformatf("STATUS 0x%08h %0d cycles after the failed completion write", value,
                                          cycle - since));
       fatal_seen = 1;
-      if (value[StatusActive] || value[StatusPrefetched] || value[StatusResultWait])
-        tb_error($sformatf("STATUS 0x%08h after the failed completion write: a job held, prefetched or waiting",
-                           value));
+      if (value[StatusActive] || value[StatusPrefetched] || value[StatusResultWait] || value[31:16] != 16'h0) begin
+        if (!wrong_seen) begin
+          wrong_first = cycle - since;
+          wrong_value = value;
+        end
+        wrong_seen = 1;
+        wrong_last = cycle - since;
+      end
       if (value[StatusIdle]) begin
         idle_seen = 1;
         if (u_mem.outstanding() != 0)
           tb_error($sformatf("STATUS.IDLE with %0d AXI transactions open", u_mem.outstanding()));
-        if (value[31:16] != 16'h0) tb_error($sformatf("STATUS 0x%08h names a job with none active", value));
       end
     end else if (fatal_seen) begin
       tb_error($sformatf("STATUS.FATAL cleared without a reset: 0x%08h", value));
     end
   end
+  if (wrong_seen)
+    tb_error($sformatf("STATUS 0x%08h after the failed completion write, a job held, prefetched, waiting or named, %0d to %0d cycles after it",
+                       wrong_value, wrong_first, wrong_last));
+  if (errors != 0) return;
   if (!fatal_seen) tb_error($sformatf("STATUS.FATAL not set %0d cycles after the failed completion write",
                                       DrainCycles));
   else if (!idle_seen) tb_error($sformatf("STATUS.IDLE not set %0d cycles after the failed completion write",
                                           DrainCycles));
-  tb_info($sformatf("STATUS.IDLE %0d cycles after the failed completion write", cycle - since));
+  else tb_info($sformatf("STATUS.IDLE %0d cycles after the failed completion write", cycle - since));
   u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables of the stopped engine");
 endtask
 
