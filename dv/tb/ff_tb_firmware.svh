@@ -33,7 +33,7 @@ int unsigned stream_depth = 1;
 int unsigned stream_idle = 0;
 int unsigned oversample = 1;
 longint unsigned timebase_offset = 0;
-// timebase jumps made between jobs: the first job after each, and its size in input samples
+// timebase jumps made between jobs, each with the first job after it and its size in input samples
 localparam int unsigned MaxJumps = 4;
 int unsigned num_jumps = 0;
 int unsigned jump_before[MaxJumps];

@@ -799,8 +799,8 @@ task automatic test_err_result(input bit on_soft);
   u_apb.check(RegCntBusError, 32'h1, 32'hffff_ffff, "CNT_BUS_ERROR");
 endtask
 
-// after a failed completion write: FATAL with no job held or prefetched from its first read, IDLE once every
-// unit has drained and no bus transaction is open, and every clock-gate enable low then
+// STATUS after a failed completion write, which shows FATAL with no job held or prefetched from its first read
+// and IDLE once every unit has drained and no bus transaction is open, with every clock-gate enable low then
 task automatic check_fatal_status();
   localparam longint unsigned DrainCycles = 20000;
   logic [31:0] value;
@@ -841,8 +841,8 @@ task automatic check_fatal_status();
     end
   end
   if (wrong_seen)
-    tb_error($sformatf("STATUS 0x%08h after the failed completion write, a job held, prefetched, waiting or named, %0d to %0d cycles after it",
-                       wrong_value, wrong_first, wrong_last));
+    tb_error($sformatf("STATUS 0x%08h with FATAL names a job or shows one held, prefetched or waiting, %0d to %0d %s",
+                       wrong_value, wrong_first, wrong_last, "cycles after the failed completion write"));
   if (errors != 0) return;
   if (!fatal_seen) tb_error($sformatf("STATUS.FATAL not set %0d cycles after the failed completion write",
                                       DrainCycles));
@@ -1084,8 +1084,8 @@ function automatic int unsigned descriptor_reads(input int unsigned index);
   return count;
 endfunction
 
-// a failed completion write of the first job stops the engine with the second job prefetched; after a hard
-// reset both jobs run again
+// a failed completion write of the first job stops the engine with the second job prefetched, and after a
+// hard reset both jobs run again
 task automatic test_fatal();
   string plain_dir;
   int unsigned index;
@@ -1191,7 +1191,8 @@ task automatic check_reset_values(input string when);
     if (a != RegJobSize && a != RegResSize) u_apb.check(a, 32'h0, 32'hffff_ffff, {when, "ring register reset"});
   for (logic [11:0] a = RegIrqStatus; a <= RegCgStatus; a += 4)
     if (a != 12'h04C) u_apb.check(a, 32'h0, 32'hffff_ffff, {when, "interrupt and counter reset"});
-  for (int i = 0; i < SsbTableLen; i++) u_apb.check(RegSsbTable + 12'(4 * i), 32'h0, 32'hffff_ffff, {when, "SSB_TABLE reset"});
+  for (int i = 0; i < SsbTableLen; i++)
+    u_apb.check(RegSsbTable + 12'(4 * i), 32'h0, 32'hffff_ffff, {when, "SSB_TABLE reset"});
   u_apb.check(RegTimebaseHi, 32'h0, 32'hffff_ffff, {when, "TIMEBASE_HI reset"});
 endtask
 
@@ -1241,7 +1242,7 @@ task automatic test_reset_alone();
   check_reset_values("after a reset between two clock edges: ");
   u_apb.check(RegTimebaseLo, 32'h0, 32'hffff_ffff, "timebase after a reset between two clock edges");
 
-  // the block still works: ENABLE on the empty ring raises JOB_EMPTY once more
+  // ENABLE on the empty ring raises JOB_EMPTY once more
   u_apb.write(RegIrqEnable, 32'h8);
   u_apb.write(RegCtrl, 32'h1);
   repeat (200) @(posedge clk);

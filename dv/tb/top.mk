@@ -118,7 +118,7 @@ top_search_err_completion: $(TB_OUT)/default/build.stamp
 	  $(TB_OUT)/default/Vff_tb_top +test=top_fatal +case=$(WAVE_OUT)/$@ $(VERILATOR_RUN_FLAGS) \
 	  +max_cycles=2000000 +bus_index=1 +expect_fatal +plain=$(WAVE_OUT)/$@/plain'
 
-# control decisions: the stopped engine, CELLS_WANTED and resets
+# the stopped engine, CELLS_WANTED and resets
 TOP_TESTS += top_track_err_completion
 .PHONY: top_track_err_completion
 top_track_err_completion: $(TB_OUT)/default/build.stamp
