@@ -1,6 +1,7 @@
 DM_BUILD := $(BUILD)/demod
 DM_DIR := dv/unit/demod
 DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
+  $(RTL_DIR)/ff_phasor_pkg.sv \
   $(RTL_DIR)/ff_demod_tables_pkg.sv \
   $(RTL_DIR)/ff_fft_pkg.sv \
   $(RTL_DIR)/ff_fft_twiddle_pkg.sv \
@@ -21,6 +22,9 @@ DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
   $(RTL_DIR)/ff_fine_sync_divider.sv \
   $(RTL_DIR)/ff_demod_extract.sv \
   $(RTL_DIR)/ff_demod_metric.sv \
+  $(RTL_DIR)/ff_demod_read.sv \
+  $(RTL_DIR)/ff_demod_align.sv \
+  $(RTL_DIR)/ff_demod_feed.sv \
   $(RTL_DIR)/ff_demod.sv \
   $(RTL_DIR)/ff_rebuf.sv
 DM_SRCS := $(PKG_SRCS) $(DM_RTL) $(DM_DIR)/tb_ff_demod.sv
