@@ -37,7 +37,7 @@ Design weaknesses
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
 - After an exclusion retry the record of the weaker of two same-N_ID2 cells carries the stronger cell's timing (20 samples off in the model case of ``test-model-search``). Both cells send the same PSS, the retry keeps the coarse timing of the shared peak, and the weaker PSS, 20 samples later, lies outside the half range of 16, so fine sync cannot find it. A timing for the identified cell would have to come from its SSS, after the SSS detector.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
-- Only the last 32 reported cells of a job are kept for the duplicate check.
+- The model checks a search candidate for duplicates against the 32 cells its job reported last, while the block holds every cell the job reports, up to CELLS_WANTED + 7. A model run of a job that reports more than 32 cells can therefore expect a record that the block ends as a duplicate. No case reports that many.
 - The capture ring keeps its 32-bit compares exact only for windows opened within 2^30 SSB-rate samples of the current index (timebase >> D). It has no SSB-rate view of the timebase and does not check that rule, which the sequencer's windows keep by a wide margin.
 - The capture ring files a sample under the DEC_STAGES of the job in force when the sample arrives. Samples that the ingress still delivered after the next job's parameters were loaded would be taken for samples of the new decimation. The sequencer specification does not say that a job starts only after the ingress is idle, and this was not checked.
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.

@@ -63,7 +63,7 @@ Block model
 
 ``block.BlockModel(program, base_dir)`` takes the program that ``ffwave`` writes (build options, register writes, descriptors in ring order and the beat file) and returns the records, soft bits and final register values that the block must produce. It applies the register writes with their access rules, decodes each descriptor, and completes it as malformed, unsupported or done with the rules of the interface specification. A tracking job follows the schedule of the sequencer section: the first period of each cell, the window and coarse timing of each period, the issue order by window completion with the lowest slot first, the late skip, and the timing and drift update after each end. For every window the model runs the ingress from the warm-up deadline of the window's first block, takes the window through the ring and passes the candidate through the chain. Each reported candidate updates the measurement table, which is kept across jobs as in the block, and gives a cell record and its soft bits. The table is keyed by the job's SCS and DEC_STAGES as well, and ages its entries by the extended timing N of the measurement section, which the model forms from the record's TIMING moved by the timebase jumps of the program. The completion follows the job's cell records.
 
-A search job follows the search rules of the interface specification and the search schedule of the sequencer section. For each raster point the model forms the shift and the per-symbol phase, sets the point up after the previous one has drained, finds its first period and the search intervals of its periods, and merges the intervals that meet. An interval that starts while the ingress still runs for the previous one (its ingress tail or a window that has not completed) continues that run, so its first block needs no warm-up and the coverage rule counts the run from its start. Otherwise the ingress starts again with the interval. The PSS search output of every block comes from the ingress output with the point's shift, computed once per block. The candidate manager model takes the processed blocks of each interval and flushes at its end, and it is cleared at every new point. A candidate keeps the number of the point in which it was created, and its cell record gives that number as RASTER_POINT. An event list in timebase order then plays the sequencer: block ends, dispatches taken while a slot is free, the refusal rules (neighbour window, bound on the offset to the period grid, ingress coverage, early end), the stale answer of the ring, issue in the order of window completion, and the ends of fine sync, the SSS detector, the DMRS detector and the result DMA. The duplicate rule is applied when a candidate leaves the SSS detector, against the 32 cells reported last and the claims of the candidates ahead of it. Each end returns its outcome with the identity fields of the SSS result and the dominance of the second N_ID1. The completion counts come from the same list, and RETIRED is the manager's count after the last point.
+A search job follows the search rules of the interface specification and the search schedule of the sequencer section. For each raster point the model forms the shift and the per-symbol phase, sets the point up after the previous one has drained, finds its first period and the search intervals of its periods, and merges the intervals that meet. An interval that starts while the ingress still runs for the previous one (its ingress tail or a window that has not completed) continues that run, so its first block needs no warm-up and the coverage rule counts the run from its start. Otherwise the ingress starts again with the interval. The PSS search output of every block comes from the ingress output with the point's shift, computed once per block. The candidate manager model takes the processed blocks of each interval and flushes at its end, and it is cleared at every new point. A candidate keeps the number of the point in which it was created, and its cell record gives that number as RASTER_POINT. An event list in timebase order then plays the sequencer: block ends, dispatches taken while a slot is free, the refusal rules (neighbour window, bound on the offset to the period grid, ingress coverage, early end), the stale answer of the ring, issue in the order of window completion, and the ends of fine sync, the SSS detector, the DMRS detector and the result DMA. The duplicate rule is applied when a candidate leaves the SSS detector, against the 32 cells reported last and the claims of the candidates ahead of it. The block holds every reported cell, so the two agree only while a job reports at most 32 cells. Each end returns its outcome with the identity fields of the SSS result and the dominance of the second N_ID1. The completion counts come from the same list, and RETIRED is the manager's count after the last point.
 
 An abort of a search job is taken at a timebase value. From then on every dispatch is refused as aborted, the PSS search keeps only the blocks whose last sample came before the abort, the manager flushes, and every live candidate ends as aborted two cycles later, whatever stage it has reached. Candidates that ended before that keep their ends, and no later point is searched. The completion has status aborted, and RETIRED is the manager's count once the point has drained, so it includes entries still waiting for a retry but not retry requests that were refused after the abort. An abort that falls before the job starts, or after the job has decided its completion, is discarded and is tested against the next job. An ENABLE clear changes no record of the job in which it falls, and it delays the start of the next job by the time firmware takes to set ENABLE again.
 

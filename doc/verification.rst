@@ -467,7 +467,7 @@ Cover points
 Not covered yet
 ---------------
 
-Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. In ``top_search_hold`` the weakest entry, the last beam, is in flight when the stronger peak arrives. Review case R2 needs a queued dispatch whose window is older than every held window, because each drop of a held window frees a slot for the oldest queued dispatch. ``top_search_stale`` builds one from the order in which the manager queues the requests of one search block. A stale answer is not visible at the ports apart from the candidate that is not created, which a refusal would also leave out.
+Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. In ``top_search_hold`` the weakest entry, the last beam, is in flight when the stronger peak arrives. Review case R2 needs a queued dispatch whose window is older than every held window, because each drop of a held window frees a slot for the oldest queued dispatch. ``top_search_stale`` builds one from the order in which the manager queues the requests of one search block. A stale answer is not visible at the ports apart from the candidate that is not created, which a refusal would also leave out. A failed completion write kills every candidate, but at the ports none can be in flight then, because a job writes its completion only after all its candidates have ended and the next job starts only when JOB_CI advances. The ring's rule that a slot skipped by gaps never serves a block 2^24 blocks later needs 2^20 laps of the ring, which only the ring's own testbench reaches (phase gap laps). The duplicate check of a search job that reports more than 32 cells, up to CELLS_WANTED + 7, is not exercised at the top level, where the most cells reported by one job is 22.
 
 Runs
 ----
