@@ -7,6 +7,7 @@ Failing tests
 -------------
 
 - ``top_search_err_completion`` fails. After the failed completion write of the first neighbour job, with the second job prefetched, the first STATUS read that shows FATAL (16 cycles after the memory answered SLVERR) also shows PREFETCHED, and the next read, a few cycles later, shows FATAL and IDLE alone. The interface specification (Errors) gives STATUS after the failed write as FATAL 1 with PREFETCHED 0, and the test holds every read that shows FATAL to that. In ``top_track_err_completion`` and ``top_err_completion`` the first read with FATAL is already clean.
+- ``top_search_min_30k`` (``make top-long``) fails. In the reduced build the assertion ``a_no_open_on_waiting_read`` of ``ff_cell_search`` fires in cycle 1,255,371 of the initial search over two raster points, because a window is opened on the slot of a ring read that is still waiting. The test passed on the RTL before that assertion was added, when its job had CELLS_WANTED 0.
 
 Checks outside CI
 -----------------

@@ -388,7 +388,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_ring_stop``
      - default
      - test
-     - a tracking job of N_ID 640 at 240 kHz, then, with the ingress idle, the timebase moved forward by 2^32 − 16,384 input samples and a tracking job of N_ID 77, whose SSB lies 16,384 samples after that of N_ID 640 in the stream. The second window therefore lies on exactly the 32-bit SSB-rate indices of the first, whose samples the ring still holds, after a stop of more than 2^30 input samples. Both records against the model with TIMING moved by the jump
+     - a tracking job of N_ID 640 at 240 kHz, then, with the ingress idle, the timebase moved forward by 2^32 − 16,384 input samples and a tracking job of N_ID 77, whose SSB lies 16,384 samples after that of N_ID 640 in the stream. The ring's input then stops for less than a ring length short of 2^32 input samples, counting the stream between the two ingress runs, and the second window lies on exactly the 32-bit SSB-rate indices of the first, whose samples the ring still holds. Both records against the model with TIMING moved by the jump
    * - ``top_meas_key_age``
      - default
      - test
