@@ -480,7 +480,7 @@ The runs below were made with ``make top-tests`` and ``make top-long`` with two 
 
 The wall time of a test includes the waveform generator and the model. For the long tests it is the simulation alone.
 
-The tests of the stopped engine, CELLS_WANTED, the lone resets, the ring stop and the measurement key were added later and run with ``make top-tests`` and two jobs, on the RTL with the changes of the sequencer, register file, DMA, capture ring and measurement engine that they check. Every other test of ``make top-tests`` ran again with them, because every test now reads ID after each reset and every search case sets CELLS_WANTED. All passed except ``top_search_err_completion``, which is listed with the known issues, and each new test took under 10 s. On the RTL before those changes the new and changed checks failed as follows: ``top_err_completion`` with IDLE never set, ``top_track_err_completion`` and ``top_search_err_completion`` with STATUS 0x0000_0006, ``top_malformed_cells_wanted`` with the job of CELLS_WANTED 0 run, ``top_regs`` and ``top_reset_alone`` on the old BUILD version, ``top_ring_stop`` with the second window served the samples of N_ID 640 (an identity failure), and ``top_meas_key_age`` with MEAS_COUNT 2 in the second job. ``make top-long`` was not run on these changes.
+The tests of the stopped engine, CELLS_WANTED, the lone resets, the ring stop and the measurement key were added later and run with ``make top-tests`` and two jobs, on the RTL with the changes of the sequencer, register file, DMA, capture ring and measurement engine that they check. Every other test of ``make top-tests`` ran again with them, because every test now reads ID after each reset and every search case sets CELLS_WANTED. All passed except ``top_search_err_completion``, which is listed with the known issues, and each new test took under 10 s. On the RTL before those changes the new and changed checks failed as follows: ``top_err_completion`` with IDLE never set, ``top_track_err_completion`` and ``top_search_err_completion`` with STATUS 0x0000_0006, ``top_malformed_cells_wanted`` with the job of CELLS_WANTED 0 run, ``top_regs`` and ``top_reset_alone`` on the old BUILD version, ``top_ring_stop`` with the second window served the samples of N_ID 640 (an identity failure), and ``top_meas_key_age`` with MEAS_COUNT 2 in the second job. Every search test of ``make top-long`` was then run through its own make target with two jobs. All passed except ``top_search_min_30k``, which is listed with the known issues. ``top_drift_240k``, ``top_power`` and ``top_power_240k`` were not run again.
 
 .. list-table:: ``make top-tests``
    :header-rows: 1
