@@ -81,7 +81,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - After the ingress has been stopped for a multiple of 16 blocks, the block number derived from the write index names an older block than the one stored at that ring position, so a held window is overwritten without a drop.
      - serious
      - Each ring position stores the absolute block number it holds, and the overwrite check compares the open windows with that number.
-     - ``test-ring`` (phases stop for 5 blocks, stop for 300 blocks and index wrap), where a stop of 16 blocks or more restarts the ring, and ``top_ring_stop`` (a stop of 2^32 − 16,384 input samples, after which a tracking window lies on exactly the 32-bit indices of the last one)
+     - ``test-ring`` (phases stop for 5 blocks, stop for 300 blocks and index wrap), where a stop of 16 blocks or more restarts the ring, and ``top_ring_stop`` (the timebase moved on by 2^32 − 16,384 input samples while the ingress is stopped, after which a tracking window lies on exactly the 32-bit indices of the last one)
    * - R4
      - A new peak may replace a list entry whose candidate is in flight. The outcome of that candidate is then applied to the new cell, which is never searched.
      - serious
