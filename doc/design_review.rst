@@ -26,7 +26,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Two cells with the same N_ID2, 3 dB apart at nearly the same timing, give one peak and one list entry. With only the best N_ID1 reported, the entry is confirmed and the weaker cell is never reported.
      - serious
      - The SSS detector reports its best two N_ID1. When the second passes the threshold within the dominance ratio, the entry is retried once with the first N_ID1 excluded.
-     - ``test-sss`` (two cells 3 dB apart with and without the exclusion), ``test-cand`` (case two_cells), ``test-pss`` (case two cells), and ``top_search_two_cells`` (two cells 12 samples apart in one overlap-save block, in ``make top-long``)
+     - ``test-sss`` (two cells 3 dB apart with and without the exclusion), ``test-cand`` (case two_cells), ``test-pss`` (case two cells), ``test-model-search`` (the weaker cell's timing from its own SSS), and in ``make top-long`` at the reset values ``top_search_two_cells`` (two cells 12 samples apart, no channel), ``top_search_same_nid2_far`` and ``top_search_same_nid2_near`` (first paths 20 and 6 samples apart on the three-path channel), each record held to the timing tolerance of its own first path
    * - 4
      - A soft reset with job A active and job B prefetched writes no completion for A and can lose B.
      - serious

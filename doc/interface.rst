@@ -269,12 +269,12 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
    * - 0x084
      - THR_SSS
      - RW
-     - 0x0B00
+     - 0x0800
      - [15:0] minimum SSS metric, else identity failure
    * - 0x088
      - THR_DMRS
      - RW
-     - 0x0800
+     - 0x0700
      - [15:0] minimum DMRS metric, else DMRS failure
    * - 0x08C
      - FINE_SYNC
@@ -299,7 +299,7 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
    * - 0x09C
      - SEARCH_DOMINANCE
      - RW
-     - 0x0000_000A
+     - 0x0000_0008
      - [7:0] dominance ratio in whole dB
    * - 0x0A0
      - SEARCH_MERGE
@@ -313,6 +313,24 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
      - [19:0] PSS useful-part start of SSB index i within the half frame, in SSB-rate samples; i from 0 to 63 (0 to 7 without FR2)
 
 The ID and BUILD registers identify the block and its options to firmware. STATUS.IDLE is set when no job is active, no descriptor is prefetched and no descriptor read is in flight. SSB_TABLE, FINE_SYNC and the thresholds are read by the block while a job runs, so firmware must change them only while no job is active. JOB_CI and RES_PI are advanced by the block and written by firmware only to resume a ring after a hard reset. A new JOB_SIZE or RES_SIZE is not checked against the current indices, so firmware must bring every index of a ring below its size before it sets ENABLE. The thresholds are in the metric formats of the microarchitecture specification.
+
+Search settings
+~~~~~~~~~~~~~~~
+
+The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search, and they serve isolated cells and two cells of one N_ID2 a few dB apart. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 9 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. The test of the second N_ID1 (Fallback) must reach the 7.4 to 7.7 dB by which the SSS metric of a cell 3 dB weaker than a cell of the same N_ID2 lies below the stronger one's, because both are measured on the shared PSS channel estimate. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting of the performance specification (PSS quality 1,803, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
+
+Where several strong cells have SSBs that overlap within about one SSB, the SSS and PBCH symbols of all of them pass a mask of 8 dB and their candidates fill the eight slots (about 45 candidates for four cells in one neighbour window at 120 kHz). Firmware should then lower SEARCH_DOMINANCE to 5 dB. That setting does not find the weaker of two cells of one N_ID2 3 dB apart, whose second N_ID1 then falls outside the ratio.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Situation
+     - Setting
+   * - isolated cells, and two cells of one N_ID2 a few dB apart (review case 3 of the design review)
+     - reset values
+   * - several strong cells whose SSBs overlap within about one SSB
+     - reset values, with SEARCH_DOMINANCE 5
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~

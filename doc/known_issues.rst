@@ -6,7 +6,9 @@ Each line names a missing feature, a failing test, a missed or unmeasured target
 Failing tests
 -------------
 
-No test is listed as a known failure.
+- ``top_search_same_nid2_far`` (review case 3, first paths 20 samples apart, at the reset values). The retry with N_ID1 77 excluded finds N_ID 42 with an SSS metric of 2,264 and the model gives it a timing one sample ahead of its first path. The DMRS detector of that retry still works on the FFT windows and the PSS channel estimate of the shared peak, which the stronger cell dominates, so the weaker cell's DMRS metric is 1,362 against THR_DMRS 0x0700 (1,792) and its candidate ends as a DMRS failure. Candidates that the search cases create on a strong cell's own SSS and PBCH symbols reach DMRS metrics of up to 1,777, and up to 1,195 among those that pass THR_SSS, so a threshold low enough for the weaker cell would leave them a margin of about 0.5 dB. The reset THR_DMRS is kept at 0x0700 for that reason.
+- ``top_search_same_nid2_near`` (review case 3, first paths 6 samples apart, at the reset values). On the shared PSS channel estimate the weaker cell's SSS metric is 1,764 in the first candidate, 9.6 dB below the stronger cell's and below THR_SSS (2,048), so SECOND_VALID is clear and no retry is taken. With THR_SSS at 0x0600 and a ratio of 10 dB the retry is taken, but an unrelated N_ID1 (metric 1,562) then beats the weaker cell's (1,435).
+- ``top_search_two_cells``. The model gives the weaker cell's record the cell timing of the SSS detector (SSS detector, Cell timing), 45,459 against its first path at 45,460. The RTL of this branch does not have the timing stage yet and reports the fine timing of the shared peak, 12 samples earlier, so the record differs from the model in TIMING.
 
 Checks outside CI
 -----------------
@@ -26,7 +28,7 @@ Targets
 
 - Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
-- At the reset SEARCH_DOMINANCE of 10 dB, a strong cell's own SSS and PBCH symbols correlate 9 to 10 dB below its PSS peak and pass the dominance mask, so a search creates many candidates that fail (67 of 69 in ``top_search_min_30k``). The search tests set 5 dB. Review case 3 (a cell 3 dB weaker with the same N_ID2) needs a ratio of about 7 dB or more, and at the top level it passes only with THR_SSS 0x0800, THR_DMRS 0x0700 and a ratio of 8 dB.
+- No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (18 of 20 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k`` and ``top_search_stale`` take firmware's setting for overlapping cells, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. The setting for overlapping cells does not find the weaker of two cells of one N_ID2 3 dB apart. The margins of the reset values are small: review case 3 at 12 samples needs a ratio of 7.4 dB and a DMRS threshold of 1,893 or less, and at 20 samples a ratio of 7.7 dB.
 
 Design weaknesses
 -----------------
@@ -35,7 +37,7 @@ Design weaknesses
 - With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
-- After an exclusion retry the record of the weaker of two same-N_ID2 cells carries the stronger cell's timing (20 samples off in the model case of ``test-model-search``). Both cells send the same PSS, the retry keeps the coarse timing of the shared peak, and the weaker PSS, 20 samples later, lies outside the half range of 16, so fine sync cannot find it. A timing for the identified cell would have to come from its SSS, after the SSS detector.
+- In the retry with an excluded N_ID1 only the reported timing comes from the weaker cell's own SSS. The demodulator, the DMRS detector and the measurements still work at the fine timing and on the PSS channel estimate of the shared peak, which the stronger cell dominates. The weaker cell's SSS and DMRS metrics are therefore low (SSS 2,264 and DMRS 1,362 for a cell 3 dB weaker 20 samples behind the stronger one on the three-path channel), and they fall below the reset thresholds in both three-path cases of review case 3.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
 - Only the last 32 reported cells of a job are kept for the duplicate check.
 - After the ingress has been stopped for more than 2^31 samples, the first window opened before the first new sample is answered stale in about half of the cases, because the ring has no live index until that sample arrives. A stop of exactly a multiple of 2^32 samples (within 4,096) cannot be seen in the 32-bit index.

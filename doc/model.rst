@@ -42,8 +42,8 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``demod(x_re, x_im, exp, first, sync, advance, symbol_phase, antennas)`` and ``pss_metric(h_re, h_im)``
      - ``demod_float(x, first, sync, advance, symbol_phase, antennas)``
    * - ``sss``
-     - ``sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas)``, ``ratio(n, d)`` and ``sss_sequence(nid)``
-     - ``sss_detect_float(y, h, nid2, exclude_nid1, known_nid)``
+     - ``sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas)``, ``sss_timing(re_re, re_im, nid, fraction, antennas)``, ``ratio(n, d)`` and ``sss_sequence(nid)``
+     - ``sss_detect_float(y, h, nid2, exclude_nid1, known_nid)`` and ``sss_timing_float(y, nid, fraction)``
    * - ``dmrs``
      - ``dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas)``, which also returns the channel estimate ``h_re``, ``h_im`` and the rotators ``w`` and ``w0``, and ``dmrs_sequence(nid, issb)``
      - ``dmrs_detect_float(res, h_pss, nid, lmax, ssb_index)``, which returns the estimate ``h`` at the RE scale
@@ -55,6 +55,8 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``process_float(x, first, cand, settings)``, which adds the three measurements
 
 The candidate manager model follows the model interface of its section. ``offer()`` returns the dispatch the unit offers, and ``take_one()`` takes it, so a caller can take dispatches one at a time at the moments it chooses. Outcome codes are those of ``ff_end_e`` (reported 0, frequency failure 1, identity failure 2, DMRS failure 3, duplicate 4, dropped 5, aborted 6).
+
+A search candidate that carries an excluded N_ID1 and passes the SSS detector is measured by ``sss_timing``, and ``chain.process`` returns its fine-sync result with the cell timing in place of the fine timing, as the SSS detector's result does. The duplicate rule, the measurement table and TIMING of the block model all take that timing. ``sss_timing_float`` uses exact twiddles and no narrowing, and scales its floor by 2^14 / 49 so that the floor keeps its ratio to the profile.
 
 The floating-point functions take complex samples at the ingress output scale. Their metrics are in the units of the bit-accurate fields (Q8.8 metrics, CFO in 2^-12 subcarrier) but unrounded, so the two modes can be compared field by field. In the DMRS channel estimate the floating-point mode uses √2 where the unit multiplies by 181/128, and exact weights of 1/8, 1/3 and 1/2 for the averages. The floating-point PSS search computes the correlation of every lag exactly, with the bin shift as a rotation of the samples. The floating-point candidate manager keeps the floor as an exact power, uses 256 × log2 of the power for the levels and 256 × log2(10) / 10 per decibel, and accumulates the power over the floor without rounding.
 
@@ -227,7 +229,7 @@ Self-tests
    * - ``cand``
      - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, and the same dispatches from the floating-point manager
    * - ``search``
-     - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the dominance constant R(d), and the check that the two timing bounds agree
+     - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the weaker one within the timing tolerance of its own first path, the cell timing of both modes on a cell 3 dB below another of its N_ID2 with path delays from −40 to 60 samples, the dominance constant R(d), and the check that the two timing bounds agree
    * - ``search_control``
      - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells, and failed record and soft-bit writes of the first cell record (status bus error, CREATED and ABORTED 1, the next job's cell reported), a failed record of the second job, a failed completion write that stops the engine (FATAL, RES_PI and JOB_CI held), a soft-bit error that passes over a completion, failed descriptor reads with and without word 0, and an abort together with a failed write refused
    * - ``block``

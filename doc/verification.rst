@@ -281,7 +281,7 @@ A test that expects records from the model fails when the model has not run or w
 Search tests
 ~~~~~~~~~~~~
 
-The search tests run initial and neighbour jobs with the period of 5 ms, the shortest, and one period of dwell unless stated. An initial job needs its whole period (1.84 million cycles), and a second raster point starts two periods after the first, because a point is set up only after the previous one has drained. The Verilator testbench runs at 40,000 to 70,000 cycles per second, so every search test whose dwell covers whole periods runs in ``make top-long``, and ``make test`` keeps the neighbour, abort, enable and wrap tests, whose streams end shortly after their windows. ``top_gating_240k`` spans one whole period, but at 240 kHz that takes under 30 seconds, so it stays in ``make test``. Most cases set SEARCH_DOMINANCE to 5 dB. With the reset value of 10 dB, the correlation of the PSS with the SSS and PBCH symbols of a cell at 15 dB SNR leaves about 20 peaks per SSB within 10 dB of the PSS peak, each is dispatched and fails, and the model finds the outcome dependent on cycle timing.
+The search tests run initial and neighbour jobs with the period of 5 ms, the shortest, and one period of dwell unless stated. An initial job needs its whole period (1.84 million cycles), and a second raster point starts two periods after the first, because a point is set up only after the previous one has drained. The Verilator testbench runs at 40,000 to 70,000 cycles per second, so every search test whose dwell covers whole periods runs in ``make top-long``, and ``make test`` keeps the neighbour, abort, enable and wrap tests, whose streams end shortly after their windows. ``top_gating_240k`` spans one whole period, but at 240 kHz that takes under 30 seconds, so it stays in ``make test``. The cases run at the reset values of the thresholds and the search registers unless a row gives a setting and its reason. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of a clean cell at 20 dB SNR still leave some peaks within 8 dB of its PSS peak, and each of them is dispatched and fails (18 of the 20 candidates of ``top_search_dominance``). Where several strong cells overlap within about one SSB, the model finds the outcome of such a case dependent on cycle timing at 8 dB, so those cases take firmware's setting for overlapping cells, SEARCH_DOMINANCE 5 dB (interface specification, Search settings).
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +306,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_stale``
      - default
      - test
-     - review case R2 in a neighbour job at 120 kHz: four separate cells, then seven cells whose PSS lie within 210 SSB-rate samples of one search block, the N_ID2 2 cell (N_ID 500) first. Firmware leaves a result ring of two entries full until 4,500 input samples after N_ID 500. One record fills the ring and the next three candidates wait behind it in the demodulator and the detectors, so the seven requests meet five free slots. The manager queues the requests of a block by N_ID2, so the request of N_ID 500 waits behind six whose windows start in the same block as its own or later. No held window is older, so no slot frees before its first block is overwritten, and its open must be answered stale. Every peak is dispatched once, so the block must create exactly one candidate fewer than the model's run without the hold, report the model's four records, and end every other candidate as failed or dropped, with CNT_OVERRUN equal to DROPPED. THR_PSS_QUALITY is 0, so that fine sync frees no slot early. A refusal would also create no candidate, but no refusal rule applies to this window, whose first block lies after the warm-up of the running ingress
+     - review case R2 in a neighbour job at 120 kHz: four separate cells, then seven cells whose PSS lie within 210 SSB-rate samples of one search block, the N_ID2 2 cell (N_ID 500) first. Firmware leaves a result ring of two entries full until 4,500 input samples after N_ID 500. One record fills the ring and the next three candidates wait behind it in the demodulator and the detectors, so the seven requests meet five free slots. The manager queues the requests of a block by N_ID2, so the request of N_ID 500 waits behind six whose windows start in the same block as its own or later. No held window is older, so no slot frees before its first block is overwritten, and its open must be answered stale. Every peak is dispatched once, so the block must create exactly one candidate fewer than the model's run without the hold, report the model's four records, and end every other candidate as failed or dropped, with CNT_OVERRUN equal to DROPPED. THR_PSS_QUALITY is 0, so that fine sync frees no slot early, and SEARCH_DOMINANCE is 5 dB, the setting for overlapping cells, because at 8 dB the model finds the outcome dependent on cycle timing. A refusal would also create no candidate, but no refusal rule applies to this window, whose first block lies after the warm-up of the running ingress
    * - ``top_search_neighbour``
      - default
      - test
@@ -314,7 +314,11 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_two_cells``
      - default
      - top-long
-     - review case 3: two N_ID2 0 cells 12 SSB-rate samples apart, the second 3 dB weaker, over two periods of a neighbour job at 30 kHz; one entry, the first cell reported in period 0 and the second by the retry with the first N_ID1 excluded in period 1; THR_SSS 0x0800, THR_DMRS 0x0700 and SEARCH_DOMINANCE 8 dB, because the weaker cell's SSS metric lies 7.4 dB below the stronger one's and its DMRS metric is 1,890 when both share the PSS channel estimate
+     - review case 3: two N_ID2 0 cells 12 SSB-rate samples apart, the second 3 dB weaker, with no channel, over two periods of a neighbour job at 30 kHz; one entry, the first cell reported in period 0 and the second by the retry with the first N_ID1 excluded in period 1, each record against the model and within the fine-sync timing tolerance of its own first path. The weaker cell's SSS metric lies 7.4 dB below the stronger one's and its DMRS metric is 1,893, both on the shared PSS channel estimate, so the case passes the reset ratio of 8 dB and THR_DMRS 0x0700 by a small margin
+   * - ``top_search_same_nid2_far``, ``top_search_same_nid2_near``
+     - default
+     - top-long
+     - review case 3 at the reset values on the three-path channel: N_ID 231 at +0.15 subcarrier and N_ID 42 3 dB weaker at −0.2 subcarrier, with their first paths 20 and 6 SSB-rate samples apart, over two periods of a neighbour job at 30 kHz and 20 dB SNR. Both cells must be reported, the weaker one from period 1, with no duplicate record, the count identity held, every record against the model, and each record within the fine-sync timing tolerance of its own first path (``top_search_timing``)
    * - ``top_search_dominance``
      - default
      - test
@@ -330,7 +334,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_queue_15k``, ``_30k``, ``_120k``, ``_240k``
      - default
      - top-long
-     - four cells (N_ID 300, 100, 200 and 402) in a neighbour job at 20 dB SNR, their PSS 12, 31, 50 and 200 SSB-rate samples apart at 15, 30, 120 and 240 kHz, so that the four windows complete within 4,500 cycles, with THR_SSS 0x0800 and THR_DMRS 0x0700. Every record and the completion are checked against the model and the latency of each record against 20,000 cycles. At least four candidates must be created, the windows of all four SSBs must be complete before the first record is visible, and every reported candidate must have been in flight with a complete window together with the others (up to four). A window counts as complete 16 samples after its last ring index. Because the SSBs overlap, the model reports 3, 2, 2 and 4 of the cells at 15, 30, 120 and 240 kHz and ends the other candidates of the 14, 4, 34 and 15 created as failures
+     - four cells (N_ID 300, 100, 200 and 402) in a neighbour job at 20 dB SNR, their PSS 12, 31, 50 and 200 SSB-rate samples apart at 15, 30, 120 and 240 kHz, so that the four windows complete within 4,500 cycles. At 120 and 240 kHz they take SEARCH_DOMINANCE 5 dB, firmware's setting for overlapping cells, because at 8 dB the model finds their outcome dependent on cycle timing. Every record and the completion are checked against the model and the latency of each record against 20,000 cycles. At least four candidates must be created, the windows of all four SSBs must be complete before the first record is visible, and every reported candidate must have been in flight with a complete window together with the others (up to four). A window counts as complete 16 samples after its last ring index. Because the SSBs overlap, the model reports 3, 2, 2 and 4 of the cells at 15, 30, 120 and 240 kHz and ends the other candidates of the 48, 36, 34 and 15 created as failures
    * - ``top_malformed_window``
      - default
      - test
@@ -346,11 +350,11 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_err_record``, ``top_search_err_soft``
      - default
      - test
-     - the two neighbour jobs of ``top_search_abort`` with SLVERR on the write of the first cell record, or DECERR on its first soft-bit burst: the completion takes entry 0 with status bus error and CREATED and ABORTED of one, BUS_ERROR and CNT_BUS_ERROR of one, and the next job reports its cell, each record and the final registers against the model run with ``--bus-error``
+     - the two neighbour jobs of ``top_search_abort`` with SLVERR on the write of the first cell record, or DECERR on its first soft-bit burst: the completion takes entry 0 with status bus error, CREATED 2, FAILED 1 and ABORTED 1, BUS_ERROR and CNT_BUS_ERROR of one, and the next job reports its cell, each record and the final registers against the model run with ``--bus-error``
    * - ``top_search_err_younger``
      - default
      - test
-     - a neighbour job at 240 kHz and 20 dB SNR with N_ID 555 and, 1,100 input samples later and at the same time, N_ID 301 and 302, SEARCH_DOMINANCE 3 dB, and every memory response 875 to 1,000 cycles after its request. SLVERR on the second cell record, while the third record has issued soft-bit writes before the error returned (checked in the write log): the first record visible, the completion in entry 1 with status bus error, CREATED 3, REPORTED 1 and ABORTED 2, and the next job's cell in entry 2 after the killed record's soft bits, all against the model
+     - a neighbour job at 240 kHz and 20 dB SNR with N_ID 555 and, 1,100 input samples later and at the same time, N_ID 301 and 302, SEARCH_DOMINANCE 3 dB so that the cells' own three candidates are the only ones (at 5 dB a peak on an SSS symbol is dispatched too and the model finds the outcome dependent on cycle timing), and every memory response 875 to 1,000 cycles after its request. SLVERR on the second cell record, while the third record has issued soft-bit writes before the error returned (checked in the write log): the first record visible, the completion in entry 1 with status bus error, CREATED 3, REPORTED 1 and ABORTED 2, and the next job's cell in entry 2 after the killed record's soft bits, all against the model
    * - ``top_search_err_completion``
      - default
      - test

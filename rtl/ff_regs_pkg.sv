@@ -83,13 +83,13 @@ package ff_regs_pkg;
   localparam ff_reg_data_t TimebaseLoReset = 32'h0000_0000;
   localparam ff_reg_data_t TimebaseHiReset = 32'h0000_0000;
   localparam ff_reg_data_t ThrPssQualityReset = 32'h0000_0800;
-  localparam ff_reg_data_t ThrSssReset = 32'h0000_0B00;
-  localparam ff_reg_data_t ThrDmrsReset = 32'h0000_0800;
+  localparam ff_reg_data_t ThrSssReset = 32'h0000_0800;
+  localparam ff_reg_data_t ThrDmrsReset = 32'h0000_0700;
   localparam ff_reg_data_t FineSyncReset = 32'h0004_1080;
   localparam ff_reg_data_t IngressReset = 32'h0000_0001;
   localparam ff_reg_data_t SearchCfarReset = 32'h0000_0C00;
   localparam ff_reg_data_t SearchDispatchReset = 32'h0000_1000;
-  localparam ff_reg_data_t SearchDominanceReset = 32'h0000_000A;
+  localparam ff_reg_data_t SearchDominanceReset = 32'h0000_0008;
   localparam ff_reg_data_t SearchMergeReset = 32'h0000_000F;
   localparam ff_reg_data_t SsbTableReset = 32'h0000_0000;
 

@@ -1019,13 +1019,13 @@ task automatic test_regs();
   u_apb.check(RegJobSize, 32'd2, 32'hffff_ffff, "JOB_SIZE reset");
   u_apb.check(RegResSize, 32'd2, 32'hffff_ffff, "RES_SIZE reset");
   u_apb.check(RegThrPssQuality, 32'h0800, 32'hffff_ffff, "THR_PSS_QUALITY reset");
-  u_apb.check(RegThrSss, 32'h0b00, 32'hffff_ffff, "THR_SSS reset");
-  u_apb.check(RegThrDmrs, 32'h0800, 32'hffff_ffff, "THR_DMRS reset");
+  u_apb.check(RegThrSss, 32'h0800, 32'hffff_ffff, "THR_SSS reset");
+  u_apb.check(RegThrDmrs, 32'h0700, 32'hffff_ffff, "THR_DMRS reset");
   u_apb.check(RegFineSync, 32'h0004_1080, 32'hffff_ffff, "FINE_SYNC reset");
   u_apb.check(RegIngress, 32'h1, 32'hffff_ffff, "INGRESS reset");
   u_apb.check(RegSearchCfar, 32'h0c00, 32'hffff_ffff, "SEARCH_CFAR reset");
   u_apb.check(RegSearchDispatch, 32'h1000, 32'hffff_ffff, "SEARCH_DISPATCH reset");
-  u_apb.check(RegSearchDominance, 32'h0a, 32'hffff_ffff, "SEARCH_DOMINANCE reset");
+  u_apb.check(RegSearchDominance, 32'h08, 32'hffff_ffff, "SEARCH_DOMINANCE reset");
   u_apb.check(RegSearchMerge, 32'h0f, 32'hffff_ffff, "SEARCH_MERGE reset");
   foreach (locked[i]) locked[i] = 12'h0;
   for (logic [11:0] a = RegJobBaseLo; a <= RegSoftBaseHi; a += 4)
@@ -1195,6 +1195,45 @@ task automatic write_read(input logic [11:0] addr, input logic [31:0] data, inpu
   u_apb.check(addr, expected, 32'hffff_ffff, "read after write");
 endtask
 
+// search timing: every record of a search job lies within the fine-sync timing tolerance of its own first path
+task automatic test_search_timing();
+  logic [31:0] fine_sync;
+  longint unsigned timing;
+  longint unsigned pss;
+  longint unsigned early;
+  longint unsigned late;
+  int unsigned advance;
+  int unsigned checked;
+  int found;
+  record_t record;
+  test_program();
+  u_apb.read(RegFineSync, fine_sync);
+  advance = fine_sync[20:16];
+  checked = 0;
+  if (sb_records > res_size) begin
+    tb_error($sformatf("%0d records passed through a result ring of %0d entries", sb_records, res_size));
+    return;
+  end
+  for (int i = 0; i < sb_records; i++) begin
+    record = read_record((res_first + i) % res_size);
+    if (rec_type(record) != RecordCell) continue;
+    timing = (rec_timing(record) - timebase_offset[47:0]) & 48'hffff_ffff_ffff;
+    found = find_ssb(rec_nid(record), timing);
+    if (found < 0) continue;
+    pss = ssb_pss[found];
+    early = pss - longint'(18 - advance) * oversample;
+    late = pss + longint'(advance) * oversample;
+    if (timing < early || timing > late)
+      tb_error($sformatf("N_ID %0d reported at timing %0d, its first path at %0d allows %0d to %0d",
+                         rec_nid(record), timing, pss, early, late));
+    else
+      tb_info($sformatf("N_ID %0d at timing %0d, %0d samples from its first path", rec_nid(record), timing,
+                        longint'(timing) - longint'(pss)));
+    checked++;
+  end
+  if (checked == 0) tb_error("no search record to check against the timing tolerance");
+endtask
+
 task automatic run_test(input string name);
   if (name == "top_regs") begin
     max_cycles = 200_000;
@@ -1245,6 +1284,8 @@ task automatic run_test(input string name);
     test_search_fatal();
   end else if (name == "top_beat_drop") begin
     test_beat_drop();
+  end else if (name == "top_search_timing") begin
+    test_search_timing();
   end else begin
     tb_error($sformatf("unknown test '%s'", name));
   end

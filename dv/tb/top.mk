@@ -124,7 +124,7 @@ $(eval $(call TB_LONG_TEST,top_search_30k,default,search_30k,top_latency,model,+
 $(eval $(call TB_LONG_TEST,top_search_120k,default,search_120k,top_latency,model,+max_cycles=8000000))
 $(eval $(call TB_LONG_TEST,top_search_240k,default,search_240k,top_latency,model,+max_cycles=8000000))
 $(eval $(call TB_LONG_TEST,top_search_min_30k,min,search_min_30k,top_program,model,+max_cycles=8000000))
-$(eval $(call TB_LONG_TEST,top_search_two_cells,default,search_two_cells_30k,top_program,model,+max_cycles=4000000))
+$(eval $(call TB_LONG_TEST,top_search_two_cells,default,search_two_cells_30k,top_search_timing,model,+max_cycles=4000000))
 $(eval $(call TB_LONG_TEST,top_search_hold,default,search_hold_120k,top_result_hold,model,+max_cycles=6000000))
 # the model also runs the stream with the job one period later, for the outcome of a first dispatch in period 1
 TOP_LONG_TESTS += top_search_hold_restart
@@ -140,6 +140,11 @@ top_search_hold_restart: $(TB_OUT)/default/build.stamp
 	  $(TB_OUT)/default/Vff_tb_top +test=top_result_hold +case=$(WAVE_OUT)/$@ $(VERILATOR_RUN_FLAGS) \
 	  +max_cycles=6000000 +late=$(WAVE_OUT)/$@/late/expected'
 $(eval $(call TB_LONG_TEST,top_search_noise,default,search_noise_15k,top_program,model,+max_cycles=4000000))
+
+# review case 3 at the reset values: two cells of one N_ID2 3 dB apart on the three-path channel, their first
+# paths 20 and 6 SSB-rate samples apart, each record held to the timing tolerance of its own first path
+$(eval $(call TB_LONG_TEST,top_search_same_nid2_far,default,search_same_nid2_far_30k,top_search_timing,model,+max_cycles=4000000))
+$(eval $(call TB_LONG_TEST,top_search_same_nid2_near,default,search_same_nid2_near_30k,top_search_timing,model,+max_cycles=4000000))
 
 # search latency with four candidates queued
 $(eval $(call TB_LONG_TEST,top_search_queue_15k,default,search_queue_15k,top_search_queue,model,+max_cycles=3000000))

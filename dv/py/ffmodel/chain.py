@@ -16,8 +16,8 @@ END_DMRS_FAIL = "DMRS failure"
 class Settings:
     """Register and job settings that the candidate path reads."""
     pss_quality_min: int = 0x800
-    sss_metric_min: int = 0xB00
-    dmrs_metric_min: int = 0x800
+    sss_metric_min: int = 0x800
+    dmrs_metric_min: int = 0x700
     peak_fraction: int = 0x80
     half_range: int = 16
     advance: int = 4
@@ -75,6 +75,13 @@ def process(x_re, x_im, exps, first, cand, settings):
         out["end"] = END_IDENTITY_FAIL
         return out
 
+    # the retry with an excluded N_ID1 reports the timing of the cell's own SSS
+    if not cand.nid_known and cand.exclude_nid1 >= 0:
+        timing = sss.sss_timing(dem["rebuf_re"], dem["rebuf_im"], ident["nid"], settings.peak_fraction,
+                                settings.antennas)
+        out["cell_timing"] = timing
+        out["sync"] = dict(sync, fine_timing=(sync["fine_timing"] + timing["lag"]) & 0xFFFF_FFFF)
+
     det = dmrs.dmrs_detect(dem["rebuf_re"], dem["rebuf_im"], ident["nid"], settings.lmax,
                            cand.ssb_index if cand.ssb_index_known else -1,
                            settings.dmrs_metric_min, settings.antennas)
@@ -110,6 +117,10 @@ def process_float(x, first, cand, settings):
     if ident["sss_metric"] < settings.sss_metric_min:
         out["end"] = END_IDENTITY_FAIL
         return out
+    if not cand.nid_known and cand.exclude_nid1 >= 0:
+        timing = sss.sss_timing_float(res[:, 2, 56:183], ident["nid"], settings.peak_fraction)
+        out["cell_timing"] = timing
+        out["sync"] = dict(sync, fine_timing=sync["fine_timing"] + timing["lag"])
     det = dmrs.dmrs_detect_float(res, dem["pss_estimate"], ident["nid"], settings.lmax,
                                  cand.ssb_index if cand.ssb_index_known else -1)
     out["dmrs"] = det

@@ -18,9 +18,9 @@ NAMES = {offset: name for name, offset in REGISTERS.items()}
 
 RESET = {
     "ID": 0x4646_4353, "JOB_SIZE": 2, "RES_SIZE": 2,
-    "THR_PSS_QUALITY": 0x0800, "THR_SSS": 0x0B00, "THR_DMRS": 0x0800,
+    "THR_PSS_QUALITY": 0x0800, "THR_SSS": 0x0800, "THR_DMRS": 0x0700,
     "FINE_SYNC": 0x0004_1080, "INGRESS": 0x1, "SEARCH_CFAR": 0x0C00,
-    "SEARCH_DISPATCH": 0x1000, "SEARCH_DOMINANCE": 0x0A, "SEARCH_MERGE": 0x0F,
+    "SEARCH_DISPATCH": 0x1000, "SEARCH_DOMINANCE": 0x08, "SEARCH_MERGE": 0x0F,
 }
 
 # writable bits of the read-write registers

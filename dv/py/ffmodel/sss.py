@@ -156,3 +156,79 @@ def sss_detect_float(y, h, nid2, exclude_nid1=-1, known_nid=-1):
         return {"nid": known_nid, "sss_metric": own, "metrics": metrics}
     first = int(np.flatnonzero(allowed)[np.argmax(metrics[allowed])])
     return {"nid": 3 * first + int(nid2), "sss_metric": metrics[first], "metrics": metrics}
+
+
+# cell timing of the retry with an excluded N_ID1
+TIMING_LAG_LOW = -67
+TIMING_LAG_HIGH = 64
+TIMING_SPAN = 4
+TIMING_RANGE = 64
+TIMING_WIDTH = 11
+CP_SAMPLES = 18
+TWIDDLES = np.array([(7, 0), (5, 5), (0, 7), (-5, 5), (-7, 0), (-5, -5), (0, -7), (5, -5)], dtype=np.int64)
+
+
+def timing_profile_lags():
+    return np.arange(TIMING_LAG_LOW, TIMING_LAG_HIGH + 1)
+
+
+def sss_timing(re_re, re_im, nid, fraction, antennas):
+    """Bit-accurate cell timing of a measured candidate: the first path of its own SSS."""
+    y_re, y_im = gather(re_re, re_im, SSS_WORD, antennas)
+    shift = max(0, max_magnitude_bits(y_re, y_im) - TIMING_WIDTH)
+    y_re = round_shift(y_re, shift)
+    y_im = round_shift(y_im, shift)
+    energy = int((y_re**2 + y_im**2).sum())
+
+    d = sss_sequence(nid).astype(np.int64)
+    u_re = d * y_re
+    u_im = d * y_im
+    lags = timing_profile_lags()
+    n = np.arange(PSS_LEN)
+    octant = (((np.outer(lags, n) % 256) + 16) >> 5) % 8
+    w_re = TWIDDLES[octant, 0]
+    w_im = TWIDDLES[octant, 1]
+    power = np.zeros(lags.size, dtype=np.int64)
+    for a in range(antennas):
+        g_re = (u_re[a] * w_re - u_im[a] * w_im).sum(axis=1)
+        g_im = (u_re[a] * w_im + u_im[a] * w_re).sum(axis=1)
+        k_re = (g_re + 64) >> 7
+        k_im = (g_im + 64) >> 7
+        power += k_re**2 + k_im**2
+
+    span = np.convolve(power, np.ones(TIMING_SPAN, dtype=np.int64), mode="valid")
+    inner = power[TIMING_SPAN - 1:]
+    peak = int(inner.max())
+    peak_lag = int(np.argmax(inner)) - TIMING_RANGE
+    floor = (3 * energy) >> 7
+    threshold = min(peak, max((int(fraction) * peak) >> 8, floor))
+    lag = first_path(span, peak_lag, threshold)
+    return {"shift": shift, "energy": energy, "floor": floor, "peak": peak, "peak_lag": peak_lag,
+            "threshold": threshold, "lag": lag, "power": power, "span": span}
+
+
+def first_path(span, peak_lag, threshold):
+    """Smallest lag from the cyclic prefix ahead of the peak up to the peak whose span reaches the threshold."""
+    low = max(-TIMING_RANGE, peak_lag - CP_SAMPLES)
+    window = span[low + TIMING_RANGE:peak_lag + TIMING_RANGE + 1]
+    return low + int(np.flatnonzero(window >= threshold)[0])
+
+
+def sss_timing_float(y, nid, fraction):
+    """Floating-point cell timing with exact twiddles, on the SSS REs [antenna, 127]."""
+    y = np.asarray(y, dtype=complex)
+    u = sss_sequence(nid) * y
+    lags = timing_profile_lags()
+    n = np.arange(PSS_LEN)
+    rotation = np.exp(2j * np.pi * np.outer(lags, n) / 256.0)
+    power = np.sum(np.abs(u @ rotation.T) ** 2, axis=0)
+    span = np.convolve(power, np.ones(TIMING_SPAN), mode="valid")
+    inner = power[TIMING_SPAN - 1:]
+    peak = float(inner.max())
+    peak_lag = int(np.argmax(inner)) - TIMING_RANGE
+    # the profile has neither the twiddle gain of 49 nor the narrowing by 2^14, so the floor
+    # is scaled by 2^14 / 49 to keep its ratio to the profile
+    floor = 3.0 * float(np.sum(np.abs(y) ** 2)) / 128.0 * 16384.0 / 49.0
+    threshold = min(peak, max(fraction * peak / 256.0, floor))
+    lag = first_path(span, peak_lag, threshold)
+    return {"peak": peak, "peak_lag": peak_lag, "threshold": threshold, "lag": lag, "power": power, "span": span}

@@ -2,7 +2,9 @@ import json
 import os
 import unittest
 
-from ffmodel import block, cand, search
+import numpy as np
+
+from ffmodel import block, cand, search, sss
 from ffwave.__main__ import main as ffwave_main
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -13,6 +15,8 @@ WAVE = {"scs_khz": 15, "decimation": 0, "antennas": 2, "samples": 84000, "frame_
         "cells": [{"nid": 211, "ssb_indices": [0], "cfo_sc": 0.3},
                   {"nid": 874, "ssb_indices": [1], "power_db": -3, "cfo_sc": -0.6}]}
 REGISTERS = {"SEARCH_DOMINANCE": 6}
+# FFT window advance of the reset FINE_SYNC, which sets the timing tolerance
+ADVANCE = 4
 
 
 def run_case(name, jobs, wave=None, registers=None, seed=7):
@@ -132,11 +136,39 @@ class SearchJobTest(unittest.TestCase):
                             registers={"SEARCH_DOMINANCE": 8})
         cells, completions = decode(model.run())
         self.assertEqual(sorted(c["nid"] for c in cells), [211, 301])
-        # fine sync of the retry locks onto the stronger PSS, 20 samples ahead of the weaker cell's
-        self.check_truth(cells, truth, tolerance=22)
+        # fine sync of the retry locks onto the stronger PSS, 20 samples ahead of the weaker cell's, and
+        # the SSS detector moves the timing to the weaker cell's own first path
+        self.check_truth(cells, truth, tolerance=2)
+        for cell in cells:
+            first_path = [s["pss_start"] for s in truth["ssbs"] if s["nid"] == cell["nid"]]
+            self.assertTrue(any(p - 18 + ADVANCE <= cell["timing"] <= p + ADVANCE for p in first_path), cell)
         self.check_counts(completions[0])
 
 class PieceTest(unittest.TestCase):
+    def test_cell_timing_of_own_sss(self):
+        # the reported cell 3 dB below a stronger cell of the same N_ID2, its path delay d later
+        n = np.arange(sss.PSS_LEN)
+        rng = np.random.default_rng(3)
+        for delay in (-40, -6, 0, 6, 20, 60):
+            re_re = np.zeros((2 * sss.WORDS, 8), dtype=np.int64)
+            re_im = np.zeros((2 * sss.WORDS, 8), dtype=np.int64)
+            ys = []
+            for a in range(2):
+                strong = sss.sss_sequence(231) * np.exp(2j * np.pi * rng.uniform())
+                weak = sss.sss_sequence(42) * np.exp(2j * np.pi * (rng.uniform() - n * delay / 256.0))
+                y = 3000.0 * strong + 2120.0 * weak + rng.normal(0, 100, n.size) + 1j * rng.normal(0, 100, n.size)
+                ys.append(y)
+                words = np.zeros(128, dtype=complex)
+                words[:n.size] = np.round(y)
+                re_re[sss.WORDS * a + sss.SSS_WORD:sss.WORDS * a + sss.SSS_WORD + 16] = words.real.reshape(16, 8)
+                re_im[sss.WORDS * a + sss.SSS_WORD:sss.WORDS * a + sss.SSS_WORD + 16] = words.imag.reshape(16, 8)
+            fixed = sss.sss_timing(re_re, re_im, 42, 0x80, 2)
+            exact = sss.sss_timing_float(np.array(ys), 42, 0x80)
+            self.assertTrue(delay - 2 <= fixed["lag"] <= delay, (delay, fixed["lag"]))
+            self.assertTrue(delay - 2 <= exact["lag"] <= delay, (delay, exact["lag"]))
+            self.assertEqual(fixed["power"].size, 132)
+            self.assertEqual(fixed["span"].size, 129)
+
     def test_dominance_ratio(self):
         self.assertEqual(search.dominance_ratio(0), 65536)
         self.assertEqual(search.dominance_ratio(3), 32846)

@@ -142,13 +142,13 @@ module tb_ff_csr;
     add(12'h070, "TIMEBASE_LO", 32'h0, AccRo, 32'h0, 0);
     add(12'h074, "TIMEBASE_HI", 32'h0, AccRo, 32'h0, 0);
     add(12'h080, "THR_PSS_QUALITY", 32'h0800, AccRw, 32'h0000_FFFF, 0);
-    add(12'h084, "THR_SSS", 32'h0B00, AccRw, 32'h0000_FFFF, 0);
-    add(12'h088, "THR_DMRS", 32'h0800, AccRw, 32'h0000_FFFF, 0);
+    add(12'h084, "THR_SSS", 32'h0800, AccRw, 32'h0000_FFFF, 0);
+    add(12'h088, "THR_DMRS", 32'h0700, AccRw, 32'h0000_FFFF, 0);
     add(12'h08C, "FINE_SYNC", 32'h0004_1080, AccRw, 32'h001F_3FFF, 0);
     add(12'h090, "INGRESS", 32'h1, AccRw, 32'h0000_0007, 0);
     add(12'h094, "SEARCH_CFAR", 32'h0C00, AccRw, 32'h0000_FFFF, 0);
     add(12'h098, "SEARCH_DISPATCH", 32'h1000, AccRw, 32'h0000_FFFF, 0);
-    add(12'h09C, "SEARCH_DOMINANCE", 32'h000A, AccRw, 32'h0000_00FF, 0);
+    add(12'h09C, "SEARCH_DOMINANCE", 32'h0008, AccRw, 32'h0000_00FF, 0);
     add(12'h0A0, "SEARCH_MERGE", 32'h000F, AccRw, 32'h0000_00FF, 0);
     for (int i = 0; i < TableLen; i++) begin
       add(12'h100 + 12'(4 * i), $sformatf("SSB_TABLE[%0d]", i), 32'h0, AccRw, 32'h000F_FFFF, 0);
@@ -743,7 +743,7 @@ module tb_ff_csr;
     check(!apb_rsp.pready && !irq, "outputs active in reset");
     rst_n = 1'b1;
     apb(1'b0, 12'h084, 32'h0, 4'h0, rdata, error);
-    check(!error && rdata == 32'h0B00, "access in the first cycle after a mid-traffic reset");
+    check(!error && rdata == 32'h0800, "access in the first cycle after a mid-traffic reset");
     expect_reg(12'h080, 32'h0800, "THR_PSS_QUALITY reset mid-traffic");
     expect_reg(12'h044, 32'h0, "IRQ_ENABLE reset mid-traffic");
   endtask
