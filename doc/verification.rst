@@ -610,6 +610,34 @@ The wall time of a test includes the waveform generator and the model. For the l
 
 The latencies of ``top_search_15k`` to ``top_search_240k`` are not those of four queued candidates. Those of ``top_search_queue_15k`` to ``top_search_queue_240k`` are (see Latency). In an earlier run of the same tests on a sequencer that was changed since, every search job of the default build that had created a candidate never completed, and the first record of ``top_search_two_cells`` differed from the model by one sample of TIMING. Neither shows on the RTL of the runs above.
 
+Runs at the reset search settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the runs above (interface specification, Search settings), and the search cases dropped their own register settings except where the table of search tests gives one. The tests below were then run one at a time with their make targets, on the RTL in which the SSS detector measures the cell timing of the retry with an excluded N_ID1, with assertions on and from random initial state. Neither ``make top-tests`` nor ``make top-long`` was run as a whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Tests
+     - Result
+     - Measured
+   * - the top-level Verilator tests of ``make test`` in the default build (41 tests)
+     - passed
+     - ``top_search_dominance`` 20 candidates, 2 reported and 18 failed; ``top_search_err_record`` and ``top_search_err_soft`` CREATED 2, FAILED 1 and ABORTED 1; worst tracking latencies 11,595, 10,147, 9,045 and 8,905 cycles; ``top_gating_240k`` 0.71%
+   * - ``test-csr``, ``test-csr-icarus``, ``test-csr-icarus-min``, ``test-regs-header``, ``test-sss``, and ``test-model-search``, ``-search_control``, ``-block``, ``-detect`` and ``-float``
+     - passed
+     - ``test-sss`` takes the expected cell timing of every measured case from the model's ``sss_timing``
+   * - ``top_search_two_cells``
+     - passed
+     - 49 candidates, 2 reported and 47 failed; both records against the model, each one sample ahead of its own first path
+   * - ``top_search_same_nid2_far``
+     - failed (known issue)
+     - 45 candidates, 1 reported, 42 failed and 2 duplicates, as the model says; N_ID 42 not reported
+   * - ``top_search_same_nid2_near``
+     - failed (known issue)
+     - 3 candidates, 1 reported and 2 failed, as the model says; N_ID 42 not reported
+
 Open failures
 ~~~~~~~~~~~~~
 

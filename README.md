@@ -63,7 +63,7 @@ On two cores of a shared machine, `.ci/run` took 45 minutes and `make test` 21 m
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | record latency after the candidate's last SSB sample, four candidates queued, tracking, 15 kHz | 20,000 cycles | 11,595 cycles | `make latency` |
-| the same at 30 kHz | 20,000 cycles | 10,141 cycles | `make latency` |
+| the same at 30 kHz | 20,000 cycles | 10,147 cycles | `make latency` |
 | the same at 120 kHz | 20,000 cycles | 9,045 cycles | `make latency` |
 | the same at 240 kHz | 20,000 cycles | 8,905 cycles | `make latency` |
 | record latency in initial search, two cells, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 6,832 / 5,594 / 4,902 / 5,124 cycles | `make top-long` |
