@@ -326,7 +326,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_hold``
      - default
      - top-long
-     - review cases 5 and R4 over three periods of a neighbour job at 120 kHz: 16 beams of N_ID 300, then N_ID 303 6 dB stronger, so that its list is full when it arrives. Firmware leaves a result ring of two entries full until 600 input samples before the first SSB of period 1. The cells are those of the model's run without the hold, in which every cell is reported in period 0 by one candidate. Every record must be one of them and none may be reported twice. At most one cell of the full list may go unreported, which the replacement rule allows, and none whose SSB starts within 2,048 SSB-rate samples before N_ID 303. Such a cell's candidate is still in flight when the peak of N_ID 303 arrives, and in the model the last beam holds the weakest entry of the list (case R4). More cells must be reported after period 0 than can have lacked an entry there (case 5). CNT_OVERRUN must equal DROPPED
+     - review cases 5 and R4 over three periods of a neighbour job at 120 kHz: 16 beams of N_ID 300, then N_ID 303 6 dB stronger, so that its list is full when it arrives. Firmware leaves a result ring of two entries full until 600 input samples before the first SSB of period 1. The cells are those of the model's run without the hold, in which every cell is reported in period 0 by one candidate. Every record must be one of them and none may be reported twice. At most one cell of the full list may go unreported, which the replacement rule allows, and none whose SSB starts within 2,048 SSB-rate samples before N_ID 303. Such a cell's candidate is still in flight when the peak of N_ID 303 arrives, and in the model the last beam holds the weakest entry of the list (case R4). More cells must be reported after period 0 than can have lacked an entry there (case 5). CNT_OVERRUN must equal DROPPED. SEARCH_DOMINANCE is 5 dB, the setting for overlapping SSBs, because at 8 dB the SSS and PBCH symbols of the back-to-back beams take list entries and slots, and the model without the hold then creates 63 candidates and reports 14 of the 17 cells
    * - ``top_search_hold_restart``
      - default
      - top-long
