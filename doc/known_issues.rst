@@ -37,11 +37,14 @@ Design weaknesses
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
 - In the retry with an excluded N_ID1 only the reported timing comes from the weaker cell's own SSS. The demodulator, the DMRS detector and the measurements still work at the fine timing and on the PSS channel estimate of the shared peak, which the stronger cell dominates. The weaker cell's SSS and DMRS metrics are therefore low (SSS 2,264 and DMRS 1,362 for a cell 3 dB weaker 20 samples behind the stronger one on the three-path channel), and they fall below the reset thresholds in both three-path cases of review case 3.
+- Only the retry takes the cell timing. When the weaker cell's SSS beats the stronger one's in the first candidate of a shared entry, that candidate reports the weaker cell at the fine timing of the stronger PSS, and the retry reports the stronger cell.
+- The cell timing searches 64 SSB-rate samples on either side of the fine timing. Two cells of one entry lie within one bin of 64 samples unless SEARCH_MERGE is above 64, which merges peaks of different bins that lie farther apart.
+- In probes of ``top_search_two_cells`` run outside the make targets, the weaker cell was not reported, by the model and the RTL alike, with a three-path channel in place of the single path (one seed, 6 and 20 samples apart) and with the single path 40 samples apart. With three paths it was the second N_ID1 of the first candidate, 9.2 dB below the first, outside the SEARCH_DOMINANCE of 8 dB, so no retry was made. At 40 samples it was not the second N_ID1.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
 - Only the last 32 reported cells of a job are kept for the duplicate check.
 - The capture ring keeps its 32-bit compares exact only for windows opened within 2^30 SSB-rate samples of the current index (timebase >> D). It has no SSB-rate view of the timebase and does not check that rule, which the sequencer's windows keep by a wide margin.
 - The capture ring files a sample under the DEC_STAGES of the job in force when the sample arrives. Samples that the ingress still delivered after the next job's parameters were loaded would be taken for samples of the new decimation. The sequencer specification does not say that a job starts only after the ingress is idle, and this was not checked.
-- The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.
+- The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500. Its timing stage takes up to 1,145 cycles for the retry with an excluded N_ID1 in ``test-sss``, inside its own budget of 1,500, and delays that retry's record, and records queued behind it, by up to that much.
 - The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
 - The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
