@@ -613,7 +613,7 @@ The latencies of ``top_search_15k`` to ``top_search_240k`` are not those of four
 Runs at the reset search settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the runs above (interface specification, Search settings), and the search cases dropped their own register settings except where the table of search tests gives one. The tests below were then run one at a time with their make targets, on the RTL in which the SSS detector measures the cell timing of the retry with an excluded N_ID1, with assertions on and from random initial state. Neither ``make top-tests`` nor ``make top-long`` was run as a whole.
+The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the runs above (interface specification, Search settings), and the search cases dropped their own register settings except where the table of search tests gives one. The tests below were then run one at a time with their make targets, on the RTL in which the SSS detector measures the cell timing of the retry with an excluded N_ID1 and the capture ring expires after a long stop, with assertions on and from random initial state. Neither ``make top-tests`` nor ``make top-long`` was run as a whole.
 
 .. list-table::
    :header-rows: 1
@@ -637,6 +637,9 @@ The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the run
    * - ``top_search_same_nid2_near``
      - failed (known issue)
      - 3 candidates, 1 reported and 2 failed, as the model says; N_ID 42 not reported
+   * - ``top_search_hold``, ``top_search_hold_restart``
+     - passed
+     - as in the runs above: 16 of 17 cells reported, 12 after period 0, 29 candidates and 13 dropped; 22 of 25 cells, 18 after period 0, 44 candidates, 20 dropped and 2 retired
 
 Open failures
 ~~~~~~~~~~~~~
