@@ -211,17 +211,19 @@ module ff_pss_collect #(
   assign unused = ^{all_samples, queue_count};
 
   // assertions
+`ifndef __ICARUS__
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_q || queue_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_q |-> queue_ready)
   else $error("block queue overflow");
 
   a_block_exp_constant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(in_valid_q && collecting_q && contiguous && !block_start) || in_exp_q == block_exp_q)
+      in_valid_q && collecting_q && contiguous && !block_start |-> in_exp_q == block_exp_q)
   else $error("block exponent changed within a block");
 
   a_pop_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !block_pop_i || block_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_pop_i |-> block_valid_o)
   else $error("block popped from an empty queue");
+`endif
 
 endmodule

@@ -450,17 +450,18 @@ module ff_pss_issue #(
   assign unused = ^{fifo_count, ctrl5_q.align, ctrl5_q.ant};
 
   // assertions
+`ifndef __ICARUS__
   a_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid6_q || fifo_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid6_q |-> fifo_ready)
   else $error("issue FIFO overflow");
 
   a_spectrum_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !spec_re_o || ant_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_re_o |-> ant_ready)
   else $error("spectrum read before it is complete");
 
   a_frame_exp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !go || forward_q ||
-      ctrl0.exp <= ff_pkg::ff_fexp_t'(MaxFrameExp))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      go && !forward_q |-> ctrl0.exp <= ff_pkg::ff_fexp_t'(MaxFrameExp))
   else $error("inverse frame exponent too large for the engine");
 
   a_credit :
@@ -468,7 +469,8 @@ module ff_pss_issue #(
   else $error("issue credit out of range");
 
   a_no_start_without_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !block_pop_o || block_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_pop_o |-> block_valid_i)
   else $error("block popped while none waits");
+`endif
 
 endmodule

@@ -381,29 +381,34 @@ module ff_pss_result #(
   assign unused = ^{info_count, fft_out_beat_i.last};
 
   // assertions
+`ifndef __ICARUS__
   a_info_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !info_valid_i || info_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) info_valid_i |-> info_ready)
   else $error("block information queue overflow");
 
   a_info_present :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(region_done && tag.nid2 == Nid2W'(LastNid2)) || info_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      region_done && tag.nid2 == Nid2W'(LastNid2) |-> info_valid)
   else $error("region finished without its block");
 
   a_out_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_pending_q || out_ready_fifo)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_pending_q |-> out_ready_fifo)
   else $error("output FIFO overflow");
 
   a_no_write_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !best_we || !full_q[best_waddr[BestAddrW-1-:Nid2W]])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      best_we |-> !full_q[best_waddr[BestAddrW-1-:Nid2W]])
   else $error("region written while it waits to be read out");
 
   a_last_on_beat31 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !accept || fft_out_beat_i.last == (beat_q == LastBeat))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> fft_out_beat_i.last == (beat_q == LastBeat))
   else $error("engine frame boundary out of step");
 
   a_nid2_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(accept && fft_out_beat_i.inverse) ||
-      (tag.nid2 <= Nid2W'(LastNid2) && tag.hyp <= HypW'(LastHyp)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && fft_out_beat_i.inverse |-> tag.nid2 <= Nid2W'(LastNid2) && tag.hyp <= HypW'(LastHyp))
   else $error("inverse frame tag out of range");
+`endif
 
 endmodule

@@ -227,34 +227,42 @@ module ff_pss_search #(
   assign unused = ^{job_i, tag_count};
 
   // assertions
+`ifndef __ICARUS__
+  logic in_stalled;
+  logic out_stalled;
+
+  assign in_stalled  = fft_in_valid_o && !fft_in_ready_i;
+  assign out_stalled = out_valid_o && !out_ready_i;
+
   a_frame_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !frame_sent || tag_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_sent |-> tag_ready)
   else $error("more frames in the engine than tracked");
 
   a_result_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(fft_out_valid_i && fft_out_ready_o) ||
-      (tag_valid && tag_head == {fft_out_beat_i.inverse, fft_out_beat_i.tag}))
+      fft_out_valid_i && fft_out_ready_o
+      |-> tag_valid && tag_head == {fft_out_beat_i.inverse, fft_out_beat_i.tag})
   else $error("engine result out of order or unexpected");
 
   a_in_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      fft_in_valid_o && !fft_in_ready_i
-  ) || (fft_in_valid_o && fft_in_beat_o == $past(
-      fft_in_beat_o
-  )))
-  else $error("engine input withdrawn or changed while waiting");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stalled |=> fft_in_valid_o)
+  else $error("engine input withdrawn while waiting");
+
+  a_in_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stalled |=> $stable(fft_in_beat_o))
+  else $error("engine input changed while waiting");
 
   a_out_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      out_valid_o && !out_ready_i
-  ) || (out_valid_o && out_o == $past(
-      out_o
-  )))
-  else $error("output withdrawn or changed while waiting");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> out_valid_o)
+  else $error("output withdrawn while waiting");
+
+  a_out_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> $stable(out_o))
+  else $error("output changed while waiting");
 
   a_idle_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !idle_o || (!fft_in_valid_o && !out_valid_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !fft_in_valid_o && !out_valid_o)
   else $error("valid output while idle");
+`endif
 
 endmodule
