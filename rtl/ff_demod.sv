@@ -462,25 +462,29 @@ module ff_demod #(
   assign unused = ^{thr_i, job_i, flush_busy, rd_beat_i.last, fft_out_beat_i.inverse};
 
   // assertions
+`ifndef __ICARUS__
+  logic sync_stalled;
+  logic res_stalled;
+
+  assign sync_stalled = sync_valid_i && !sync_ready_o;
+  assign res_stalled  = res_valid_o && !res_ready_i && !held_killed;
+
   // Fine sync withdraws a result whose slot is killed, which can happen while this clock
   // is stopped, so the check only covers a result of the same slot that stays offered.
+  // verilog_format: off
   a_sync_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      sync_valid_i && !sync_ready_o
-  ) || !sync_valid_i || (sync_i.cand.slot != $past(
-      sync_i.cand.slot
-  )) || $stable(
-      sync_i
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sync_stalled ##1 sync_valid_i && $stable(sync_i.cand.slot) |-> $stable(sync_i))
   else $error("fine sync result changed before it was accepted");
+  // verilog_format: on
 
-  a_res_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      res_valid_o && !res_ready_i && !held_killed
-  ) || (res_valid_o && $stable(
-      res_o
-  )))
-  else $error("result withdrawn or changed before it was taken");
+  a_res_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_stalled |=> res_valid_o)
+  else $error("result withdrawn before it was taken");
+
+  a_res_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_stalled |=> $stable(res_o))
+  else $error("result changed before it was taken");
 
   a_free_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rebuf_free_i & ~busy_q) == '0)
@@ -488,7 +492,8 @@ module ff_demod #(
 
   a_write_own_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !rebuf_wr_valid_o || busy_q[rebuf_wr_o.buffer])
+      rebuf_wr_valid_o |-> busy_q[rebuf_wr_o.buffer])
   else $error("write to a buffer that the demodulator does not hold");
+`endif
 
 endmodule

@@ -200,9 +200,11 @@ module ff_demod_align #(
   assign rssi_o    = rssi_q;
 
   // assertions
+`ifndef __ICARUS__
   a_exponent_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !valid_i || (exp_i[0] <= exp_max_i && exp_i[Lanes-1] <= exp_max_i))
+      valid_i |-> exp_i[0] <= exp_max_i && exp_i[Lanes-1] <= exp_max_i)
   else $error("ring beat exponent above the window maximum");
+`endif
 
 endmodule

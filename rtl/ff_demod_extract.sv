@@ -320,12 +320,14 @@ module ff_demod_extract #(
   assign busy_o     = valid_q != '0 || wr_valid_q || sum_valid_q || energy_valid_q;
 
   // assertions
+`ifndef __ICARUS__
   a_exponent_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i || exp_i <= re_exp_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> exp_i <= re_exp_i)
   else $error("spectrum exponent above the common exponent");
 
   a_clear_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i || !busy_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !busy_o)
   else $error("PSS sums cleared with spectra in flight");
+`endif
 
 endmodule

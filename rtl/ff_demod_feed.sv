@@ -227,16 +227,22 @@ module ff_demod_feed #(
   assign unused = ^{fifo_count};
 
   // assertions
-  a_fft_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      fft_in_valid_o && !fft_in_ready_i
-  ) || (fft_in_valid_o && $stable(
-      fft_in_beat_o
-  )))
-  else $error("FFT beat withdrawn or changed before it was taken");
+`ifndef __ICARUS__
+  logic fft_stalled;
+
+  assign fft_stalled = fft_in_valid_o && !fft_in_ready_i;
+
+  a_fft_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fft_stalled |=> fft_in_valid_o)
+  else $error("FFT beat withdrawn before it was taken");
+
+  a_fft_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fft_stalled |=> $stable(fft_in_beat_o))
+  else $error("FFT beat changed before it was taken");
 
   a_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !fifo_in_valid || fifo_in_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_in_valid |-> fifo_in_ready)
   else $error("frame FIFO overflow, credits broken");
+`endif
 
 endmodule

@@ -156,13 +156,15 @@ module ff_demod_metric #(
   assign metric_o = metric_q;
 
   // assertions
+`ifndef __ICARUS__
   a_metric_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_o || metric_o <= 16'(MaxMetric))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> metric_o <= 16'(MaxMetric))
   else $error("PSS metric above 127");
 
   a_start_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !start_i || state_q == MetricIdle || state_q == MetricDone)
+      start_i |-> state_q == MetricIdle || state_q == MetricDone)
   else $error("metric restarted while busy");
+`endif
 
 endmodule

@@ -242,17 +242,23 @@ module ff_demod_read #(
   assign release_o    = release_q;
 
   // assertions
-  a_req_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      rd_req_valid_o && !rd_req_ready_i && !flush_i
-  ) || (rd_req_valid_o && $stable(
-      rd_req_o
-  )))
-  else $error("ring request withdrawn or changed before it was taken");
+`ifndef __ICARUS__
+  logic req_stalled;
+
+  assign req_stalled = rd_req_valid_o && !rd_req_ready_i && !flush_i;
+
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stalled |=> rd_req_valid_o)
+  else $error("ring request withdrawn before it was taken");
+
+  a_req_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stalled |=> $stable(rd_req_o))
+  else $error("ring request changed before it was taken");
 
   a_probe_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !run_i || (num_probes != '0 && num_probes <= ProbeW'(8)))
+      run_i |-> num_probes != '0 && num_probes <= ProbeW'(8))
   else $error("SSB spans more blocks than the probe counter allows");
+`endif
 
 endmodule
