@@ -421,32 +421,37 @@ module ff_fine_sync #(
   assign unused = ^{job_i, thr_i};
 
   // assertions
-  // the sequencer withdraws a killed candidate in the cycle of the kill
-  a_cand_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      cand_valid_i && !cand_ready_o
-  ) || kill_i[$past(
-      cand_i.slot
-  )] || (cand_valid_i && $stable(
-      cand_i
-  )))
-  else $error("candidate changed before it was accepted");
+`ifndef __ICARUS__
+  logic cand_stalled;
+  logic res_stalled;
 
-  a_res_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      res_valid_o && !res_ready_i && !held_killed
-  ) || (res_valid_o && $stable(
-      res_o
-  )))
-  else $error("result withdrawn or changed before it was taken");
+  assign cand_stalled = cand_valid_i && !cand_ready_o;
+  assign res_stalled  = res_valid_o && !res_ready_i && !held_killed;
+
+  // the sequencer withdraws a killed candidate in the cycle of the kill
+  // verilog_format: off
+  a_cand_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cand_stalled ##1 !kill_i[$past(cand_i.slot)] |-> cand_valid_i && $stable(cand_i))
+  else $error("candidate changed before it was accepted");
+  // verilog_format: on
+
+  a_res_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_stalled |=> res_valid_o)
+  else $error("result withdrawn before it was taken");
+
+  a_res_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_stalled |=> $stable(res_o))
+  else $error("result changed before it was taken");
 
   a_one_outcome :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(end_o.valid && res_valid_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_o.valid |-> !res_valid_o)
   else $error("candidate ended and produced a result");
 
   a_probe_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(state_q == FsSearch) || (num_probes != '0 && num_probes <= ProbeW'(8)))
+      state_q == FsSearch |-> num_probes != '0 && num_probes <= ProbeW'(8))
   else $error("window spans more blocks than the probe counter allows");
+`endif
 
 endmodule

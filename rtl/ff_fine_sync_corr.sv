@@ -187,16 +187,18 @@ module ff_fine_sync_corr #(
   end
 
   // assertions
+`ifndef __ICARUS__
+  logic in_pass;
+
+  assign in_pass = valid_i && !first_i;
+
   a_pass_starts_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_i && first_i) || (word_i == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && first_i |-> word_i == '0)
   else $error("pass does not start at word 0");
 
   a_shift_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_i && !first_i) || ($stable(
-      shift_i
-  ) && $stable(
-      nid2_i
-  )))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_pass |-> $stable({shift_i, nid2_i}))
   else $error("lag shift or N_ID2 changed inside a pass");
+`endif
 
 endmodule

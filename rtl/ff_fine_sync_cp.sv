@@ -253,14 +253,16 @@ module ff_fine_sync_cp #(
   assign zcp_im_o = zcp_im_q;
 
   // assertions
+`ifndef __ICARUS__
   a_clear_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(clear_i) || (!(valid_i || stage1_valid_q || stage2_valid_q || stage3_valid_q || stage4_valid_q)))
+      clear_i |-> !(valid_i || stage1_valid_q || stage2_valid_q || stage3_valid_q || stage4_valid_q))
   else $error("accumulators cleared with data in flight");
 
   a_cp_first_offset :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(valid_i && cp_mode_i && first_i) || (rel_i <= 0 && rel_i > -rel_t'(Lanes)))
+      valid_i && cp_mode_i && first_i |-> rel_i <= 0 && rel_i > -rel_t'(Lanes))
   else $error("CP pass does not start in the word of the first CP sample");
+`endif
 
 endmodule

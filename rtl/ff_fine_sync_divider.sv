@@ -62,8 +62,10 @@ module ff_fine_sync_divider #(
   assign quot_o = quot_q;
 
   // assertions
+`ifndef __ICARUS__
   a_quotient_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i) || (num_i < den_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> num_i < den_i)
   else $error("divider started with a quotient of QuotW bits or more");
+`endif
 
 endmodule

@@ -396,34 +396,37 @@ module ff_fine_sync_power #(
   assign zs_im_o      = zs_im_q;
 
   // assertions
+`ifndef __ICARUS__
+  logic splitting;
+
+  assign splitting = state_q == PowerSplit;
+
   a_pass_while_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pass_valid_i) || (state_q == PowerIdle))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_i |-> state_q == PowerIdle)
   else $error("pass result arrived while the previous pass was being read");
 
   a_scan_finds_peak :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(state_q == PowerScan) || ({1'b0, group_q, 3'd0} <= {1'b0, peak_index_q}))
+      state_q == PowerScan |-> {1'b0, group_q, 3'd0} <= {1'b0, peak_index_q})
   else $error("scan passed the peak lag without a hit");
 
   a_floor_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == PowerSplit) || $stable(
-      energy_i
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) splitting |-> $stable(energy_i))
   else $error("PSS energy changed while the threshold was formed");
 
   a_peak_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(state_q == PowerSplit) || (!product_valid_q && !power_valid_q))
+      splitting |-> !product_valid_q && !power_valid_q)
   else $error("lag power still in flight when the threshold was started");
 
   a_spans_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !scan_read || (!pair_valid_q && !span_valid_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_read |-> !pair_valid_q && !span_valid_q)
   else $error("span banks read before the last span energy was stored");
 
   a_power_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(product_valid_q && !product_split_q) || (power_sum[ZW-1:PowerW] == '0))
+      product_valid_q && !product_split_q |-> power_sum[ZW-1:PowerW] == '0)
   else $error("lag power exceeds 32 bits");
+`endif
 
 endmodule

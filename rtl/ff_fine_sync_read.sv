@@ -298,23 +298,29 @@ module ff_fine_sync_read #(
   assign sample_o = align_sample_q;
 
   // assertions
-  a_req_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      rd_req_valid_o && !rd_req_ready_i && !flush_i
-  ) || (rd_req_valid_o && $stable(
-      rd_req_o
-  )))
-  else $error("ring request withdrawn or changed before it was taken");
+`ifndef __ICARUS__
+  logic req_stalled;
+
+  assign req_stalled = rd_req_valid_o && !rd_req_ready_i && !flush_i;
+
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stalled |=> rd_req_valid_o)
+  else $error("ring request withdrawn before it was taken");
+
+  a_req_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stalled |=> $stable(rd_req_o))
+  else $error("ring request changed before it was taken");
 
   a_exponent_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(beat_fire && rx_state_q != RxProbe)
-      || (rd_beat_i.exp[0] <= exp_max_q && rd_beat_i.exp[Lanes-1] <= exp_max_q))
+      beat_fire && rx_state_q != RxProbe
+      |-> rd_beat_i.exp[0] <= exp_max_q && rd_beat_i.exp[Lanes-1] <= exp_max_q)
   else $error("ring beat exponent above the window maximum");
 
   a_beat_ends_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(beat_fire && rx_state_q == RxPass) || (rd_beat_i.last == beat_last_of_pass))
+      beat_fire && rx_state_q == RxPass |-> rd_beat_i.last == beat_last_of_pass)
   else $error("ring beat count disagrees with the last flag");
+`endif
 
 endmodule

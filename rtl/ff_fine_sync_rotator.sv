@@ -145,8 +145,10 @@ module ff_fine_sync_rotator #(
   assign meta_o  = meta_q[Stages-1];
 
   // assertions
+`ifndef __ICARUS__
   a_cfo_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_q[0]) || ($stable(cfo_i)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[0] |-> $stable(cfo_i))
   else $error("rotator CFO changed under data");
+`endif
 
 endmodule
