@@ -101,10 +101,13 @@ module ff_fft #(
   assign idle_o   = idle_q;
   assign active_o = in_active || (|stage_active) || out_active;
 
+  // assertions
+`ifndef __ICARUS__
   a_idle_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !idle_o || out_valid_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> out_valid_o == '0);
 
   a_active_while_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|stage_valid) || !move || active_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|stage_valid) && move |-> active_o);
+`endif
 
 endmodule

@@ -77,12 +77,15 @@ module ff_fft_butterfly #(
     ctrl_o <= ctrl_i;
   end
 
+  // assertions
   // the frame shift rule leaves headroom, so saturation is a design error
+`ifndef __ICARUS__
   a_no_saturation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i || overflow == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> overflow == '0);
 
   a_shift_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !valid_i || ctrl_i.shift <= ff_fft_shift_t'(FftMaxShift));
+      valid_i |-> ctrl_i.shift <= ff_fft_shift_t'(FftMaxShift));
+`endif
 
 endmodule

@@ -53,12 +53,14 @@ module ff_fft_commutator #(
 
   assign ctrl_o = ctrl_line[Delay-1];
 
+  // assertions
   // the swap timing relies on the beats of a frame arriving on consecutive edges
+`ifndef __ICARUS__
+  // verilog_format: off
   a_frame_contiguous :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i || ctrl_i.beat == '0 || ($past(
-      valid_i
-  ) && $past(
-      ctrl_i.beat
-  ) == ctrl_i.beat - 1'b1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && ctrl_i.beat != '0 |-> $past(valid_i) && $past(ctrl_i.beat) == ctrl_i.beat - 1'b1);
+  // verilog_format: on
+`endif
 
 endmodule

@@ -316,19 +316,18 @@ module ff_fft_in #(
   assign busy_o   = recv_active || in_valid_q || (|slot_full) || read_valid || valid_o;
   assign active_o = fire || ram_en || launch_en;
 
-  // client handshakes hold until accepted
+  // assertions
+`ifndef __ICARUS__
   for (genvar client = 0; client < NumClients; client++) begin : g_client_checks
+    logic stalled;
+
+    assign stalled = in_valid_i[client] && !in_ready_o[client];
+
     a_valid_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-        in_valid_i[client] && !in_ready_o[client]
-    ) || in_valid_i[client]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stalled |=> in_valid_i[client]);
 
     a_beat_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-        in_valid_i[client] && !in_ready_o[client]
-    ) || in_beat_i[client] == $past(
-        in_beat_i[client]
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stalled |=> $stable(in_beat_i[client]));
   end
 
   a_ready_one_client :
@@ -336,30 +335,31 @@ module ff_fft_in #(
 
   a_last_on_beat_31 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !in_valid_q || in_beat_q.last == (in_index_q == LastBeat));
+      in_valid_q |-> in_beat_q.last == (in_index_q == LastBeat));
 
   a_frame_fields_constant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !fire || recv_beat == '0 || (fire_beat.tag == in_beat_q.tag
-      && fire_beat.inverse == in_beat_q.inverse && fire_beat.exp == in_beat_q.exp));
+      fire && recv_beat != '0 |-> fire_beat.tag == in_beat_q.tag
+      && fire_beat.inverse == in_beat_q.inverse && fire_beat.exp == in_beat_q.exp);
 
   a_write_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !in_valid_q || !slot_full[in_slot_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_q |-> !slot_full[in_slot_q]);
 
   a_exponent_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !launch_o || exp_sum <= MaxExp);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_o |-> exp_sum <= MaxExp);
 
   a_exponent_not_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !launch_o || ExpSumW'(slot_exp[read_slot]) + ExpSumW'(slot_shift[read_slot])
+      launch_o |-> ExpSumW'(slot_exp[read_slot]) + ExpSumW'(slot_shift[read_slot])
       >= ExpSumW'(slot_norm[read_slot]));
 
   a_normalized_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(in_valid_q && in_index_q == LastBeat) || frame_scale_next.norm <= FftNormW'(FftNormLevel));
+      in_valid_q && in_index_q == LastBeat |-> frame_scale_next.norm <= FftNormW'(FftNormLevel));
 
   a_scale_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(move_i && read_valid) || (&scale_exact));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) move_i && read_valid |-> &scale_exact);
+`endif
 
   a_clients_supported :
   assert property (@(posedge clk_i) NumClients >= 1 && NumClients <= (1 << FftClientW));

@@ -248,23 +248,29 @@ module ff_fft_out #(
       || (fifo_count != '0);
   assign active_o = ram_en || read_pending;
 
+  // assertions
+`ifndef __ICARUS__
+  logic out_stalled;
+
+  assign out_stalled = |(out_valid_o & ~out_ready_i);
+
   a_shift_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !valid_i || ctrl_i.shift <= ff_fft_shift_t'(FftMaxShift));
+      valid_i |-> ctrl_i.shift <= ff_fft_shift_t'(FftMaxShift));
 
   a_info_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !launch_i || info_pop || info_count < (InfoPtrW + 1)'(InfoDepth));
+      launch_i && !info_pop |-> info_count < (InfoPtrW + 1)'(InfoDepth));
 
   a_info_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !info_pop || info_count != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) info_pop |-> info_count != '0);
 
   a_fifo_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !read_pending || pop || fifo_count < FifoCountW'(FifoDepth));
+      read_pending && !pop |-> fifo_count < FifoCountW'(FifoDepth));
 
   a_fifo_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pop || fifo_count != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> fifo_count != '0);
 
   a_valid_one_client :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -272,20 +278,18 @@ module ff_fft_out #(
 
   // a stalled output keeps its beat until the client takes it
   a_output_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      |(out_valid_o & ~out_ready_i)
-  ) || (out_valid_o == $past(
-      out_valid_o
-  ) && out_beat_o == $past(
-      out_beat_o
-  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> $stable(out_valid_o));
+
+  a_output_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> $stable(out_beat_o));
 
   a_write_allocated_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !write_en || first_beat || (slot_busy[write_slot] && !slot_full[write_slot]));
+      write_en && !first_beat |-> slot_busy[write_slot] && !slot_full[write_slot]);
 
   a_read_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(read_issue && write_en) || read_slot != write_slot);
+      read_issue && write_en |-> read_slot != write_slot);
+`endif
 
 endmodule

@@ -235,19 +235,18 @@ module ff_fft_stage #(
   assign busy_o   = pre_busy || first_valid_q || mid_busy || second_valid_q || tail_busy;
   assign active_o = pre_en || mid_en || core_en;
 
+  // assertions
   // beats leave in frame order without gaps, whatever the stage latency
+`ifndef __ICARUS__
+  // verilog_format: off
   a_output_contiguous :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      move_i && valid_o && ctrl_o.beat != '1
-  ) || (valid_o && ctrl_o.beat == $past(
-      ctrl_o.beat
-  ) + 1'b1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      move_i && valid_o && ctrl_o.beat != '1 |=> valid_o && ctrl_o.beat == $past(ctrl_o.beat) + 1'b1);
+  // verilog_format: on
 
   a_output_frame_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      move_i
-  ) || !valid_o || $past(
-      valid_o
-  ) || ctrl_o.beat == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      move_i && !valid_o ##1 valid_o |-> ctrl_o.beat == '0);
+`endif
 
 endmodule

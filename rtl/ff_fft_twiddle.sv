@@ -118,7 +118,10 @@ module ff_fft_twiddle #(
     data_o <= result;
   end
 
+  // assertions
+`ifndef __ICARUS__
   a_no_saturation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i || overflow == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> overflow == '0);
+`endif
 
 endmodule
