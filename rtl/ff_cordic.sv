@@ -225,14 +225,16 @@ module ff_cordic #(
   assign first_x_negative = x_q[0][DataW-1];
 
   // assertions
+`ifndef __ICARUS__
   a_vector_right_half :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(valid_q[0] && vector_q[0]) || !first_x_negative)
+      valid_q[0] && vector_q[0] |-> !first_x_negative)
   else $error("vectoring pre-rotation left x negative");
 
   a_no_saturation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !valid_q[StageSum] || OutW <= InW || saturate == '0)
+      valid_q[StageSum] && OutW > InW |-> saturate == '0)
   else $error("output saturated although the width holds every result");
+`endif
 
 endmodule

@@ -436,9 +436,14 @@ module ff_halfband #(
   assert property (@(posedge clk_i) Lanes <= TreeTerms - 1)
   else $error("at most three lanes");
 
+`ifndef __ICARUS__
+  logic mul_final;
+
+  assign mul_final = mul_valid_q && mul_last_q;
+
   a_kept_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !kept || !run_q || cycle_q == CycleW'(Cycles - 1))
+      kept && run_q |-> cycle_q == CycleW'(Cycles - 1))
   else $error("kept sample before the previous result has read its pairs");
 
   a_input_known :
@@ -446,9 +451,8 @@ module ff_halfband #(
   else $error("halfband valid unknown");
 
   a_tokens_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mul_valid_q && mul_last_q) || $past(
-      run_q, 3
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_final |-> $past(run_q, 3))
   else $error("accumulator token lost");
+`endif
 
 endmodule

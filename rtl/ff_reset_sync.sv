@@ -24,12 +24,14 @@ module ff_reset_sync (
   assign rst_no = test_mode_i ? rst_ni : sync_q[Stages-1];
 
   // assertions
+`ifndef __ICARUS__
   a_assert_follows :
-  assert property (@(posedge clk_i) rst_ni || !rst_no)
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
   else $error("reset output high while reset input is low");
 
   a_release_delayed :
-  assert property (@(posedge clk_i) test_mode_i || !rst_no || $past(rst_ni, Stages))
+  assert property (@(posedge clk_i) rst_no && !test_mode_i |-> $past(rst_ni, Stages))
   else $error("reset released early");
+`endif
 
 endmodule
