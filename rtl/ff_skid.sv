@@ -57,6 +57,8 @@ module ff_skid #(
   assign out_data_o  = out_data_q;
 
   // assertions
+  // The formal proofs read this module with read_slang, which takes no implication, so every
+  // check is a single expression.
   logic stalled;
 
   assign stalled = out_valid_o && !out_ready_i;
@@ -73,12 +75,11 @@ module ff_skid #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(stalled) || out_valid_o)
   else $error("skid output withdrawn while stalled");
 
+  // verilog_format: off
   a_out_data_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      stalled
-  ) || out_data_o == $past(
-      out_data_o
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$past(stalled) || out_data_o == $past(out_data_o))
   else $error("skid output changed while stalled");
+  // verilog_format: on
 
 endmodule
