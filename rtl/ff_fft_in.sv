@@ -318,16 +318,18 @@ module ff_fft_in #(
 
   // assertions
 `ifndef __ICARUS__
-  for (genvar client = 0; client < NumClients; client++) begin : g_client_checks
-    logic stalled;
+  // The stall flags are formed outside the client loop, because Verilator samples a net
+  // declared inside a generate loop too late for the antecedent of |=>.
+  logic [NumClients-1:0] stalled;
 
-    assign stalled = in_valid_i[client] && !in_ready_o[client];
+  assign stalled = in_valid_i & ~in_ready_o;
 
+  for (genvar c = 0; c < NumClients; c++) begin : g_client_checks
     a_valid_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) stalled |=> in_valid_i[client]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stalled[c] |=> in_valid_i[c]);
 
     a_beat_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) stalled |=> $stable(in_beat_i[client]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stalled[c] |=> $stable(in_beat_i[c]));
   end
 
   a_ready_one_client :
@@ -359,9 +361,9 @@ module ff_fft_in #(
 
   a_scale_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) move_i && read_valid |-> &scale_exact);
-`endif
 
   a_clients_supported :
   assert property (@(posedge clk_i) NumClients >= 1 && NumClients <= (1 << FftClientW));
+`endif
 
 endmodule
