@@ -706,7 +706,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
    * - ``ff_fft_twiddle.sv`` 32 to 44
      - elaboration
      - ``lane_factor`` sets a localparam of each lane
-   * - ``ff_demod_read.sv`` 153
+   * - ``ff_demod_read.sv`` 177
      - unreachable
      - a request fires only in the three request states that the case lists
    * - ``ff_dmrs_ctrl.sv`` 96, ``ff_meas.sv`` 435, ``ff_seq_track.sv`` 303, ``ff_seq_grid.sv`` 202
@@ -783,14 +783,14 @@ Of the 74 missed lines and 82 missed arms, 44 lines and 39 arms belong to arms t
    * - File
      - Lines
      - What would reach them
-   * - ``ff_fine_sync.sv``
-     - 562 to 565
+   * - ``ff_fine_sync_freq.sv``
+     - 130 to 133
      - a candidate whose coarse CFO lies near the 20-bit limit, which only the PSS search or a unit case can issue, because a tracking descriptor holds 16 bits
    * - ``ff_fine_sync.sv``
-     - 624 to 629
+     - 353 to 358
      - a fine-sync unit case with an all-zero window, and one whose correlation peak reaches the window energy
-   * - ``ff_fine_sync.sv``, ``ff_demod.sv``
-     - 280, 322
+   * - ``ff_fine_sync_read.sv``, ``ff_demod_read.sv``
+     - 219, 241
      - a beat after the last one requested, which the ring never sends, so no test reaches these default arms
    * - ``ff_demod_metric.sv``
      - 136 to 141

@@ -66,6 +66,8 @@ rtl/ff_dmrs_sequences.sv
 rtl/ff_dmrs_detect.sv
 rtl/ff_dmrs_drift.sv
 rtl/ff_dmrs_ctrl.sv
+rtl/ff_exponent_align.sv
+rtl/ff_exponent_probe.sv
 rtl/ff_fft.sv
 rtl/ff_fft_butterfly.sv
 rtl/ff_fft_commutator.sv

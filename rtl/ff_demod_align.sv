@@ -35,40 +35,27 @@ module ff_demod_align #(
 
   import ff_pkg::*;
 
-  localparam int unsigned AlignW = RingSampleW + 16;
   localparam int unsigned SquareW = 2 * RingSampleW;
 
   // exponent alignment
-  function automatic logic signed [RingSampleW-1:0] align(logic signed [RingSampleW-1:0] value,
-                                                          logic [BlockExpW-1:0] shift);
-    logic signed [AlignW-1:0] wide;
-    wide = AlignW'(value);
-    if (shift != '0) begin
-      wide = wide + (AlignW'(1) << (shift - 1));
-    end
-    return RingSampleW'(wide >>> shift);
-  endfunction
-
   logic align_valid_q;
   logic align_frame_q;
   logic [1:0] align_symbol_q;
   logic align_ant_q;
   logic [WordsW-1:0] align_word_q;
-  logic signed [RingSampleW-1:0] align_re_q[NumAnt][Lanes];
-  logic signed [RingSampleW-1:0] align_im_q[NumAnt][Lanes];
+  ff_iq10_t [NumAnt-1:0][Lanes-1:0] align_sample;
 
-  for (genvar a = 0; a < NumAnt; a++) begin : g_align_ant
-    for (genvar i = 0; i < Lanes; i++) begin : g_align_lane
-      logic [BlockExpW-1:0] shift;
-
-      assign shift = exp_max_i - exp_i[i];
-
-      always_ff @(posedge clk_i) begin
-        align_re_q[a][i] <= align(sample_i[a][i].re, shift);
-        align_im_q[a][i] <= align(sample_i[a][i].im, shift);
-      end
-    end
-  end
+  ff_exponent_align #(
+      .NumAnt(NumAnt)
+  ) u_align (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (valid_i),
+      .exp_max_i(exp_max_i),
+      .exp_i    (exp_i),
+      .sample_i (sample_i),
+      .sample_o (align_sample)
+  );
 
   always_ff @(posedge clk_i) begin
     align_frame_q  <= frame_i;
@@ -80,8 +67,7 @@ module ff_demod_align #(
   // realignment to 32 beats starting at the window start of the symbol
   logic [2:0] align_offset;
   logic realign_emit;
-  logic signed [RingSampleW-1:0] prev_re_q[NumAnt][Lanes];
-  logic signed [RingSampleW-1:0] prev_im_q[NumAnt][Lanes];
+  ff_iq10_t [NumAnt-1:0][Lanes-1:0] prev_sample_q;
   logic realign_valid_q;
   logic realign_frame_q;
   logic [1:0] realign_symbol_q;
@@ -99,12 +85,7 @@ module ff_demod_align #(
 
   always_ff @(posedge clk_i) begin
     if (align_valid_q) begin
-      for (int a = 0; a < NumAnt; a++) begin
-        for (int i = 0; i < Lanes; i++) begin
-          prev_re_q[a][i] <= align_re_q[a][i];
-          prev_im_q[a][i] <= align_im_q[a][i];
-        end
-      end
+      prev_sample_q <= align_sample;
     end
     realign_frame_q  <= align_frame_q;
     realign_symbol_q <= align_symbol_q;
@@ -118,24 +99,11 @@ module ff_demod_align #(
   for (genvar a = 0; a < NumAnt; a++) begin : g_realign_ant
     for (genvar i = 0; i < Lanes; i++) begin : g_realign_lane
       logic [3:0] pick;
-      logic signed [RingSampleW-1:0] pick_re;
-      logic signed [RingSampleW-1:0] pick_im;
 
       assign pick = (align_offset == '0) ? 4'(i + Lanes) : 4'(i) + 4'(align_offset);
 
-      always_comb begin
-        if (pick[3]) begin
-          pick_re = align_re_q[a][pick[2:0]];
-          pick_im = align_im_q[a][pick[2:0]];
-        end else begin
-          pick_re = prev_re_q[a][pick[2:0]];
-          pick_im = prev_im_q[a][pick[2:0]];
-        end
-      end
-
       always_ff @(posedge clk_i) begin
-        realign_sample_q[a][i].re <= pick_re;
-        realign_sample_q[a][i].im <= pick_im;
+        realign_sample_q[a][i] <= pick[3] ? align_sample[a][pick[2:0]] : prev_sample_q[a][pick[2:0]];
       end
     end
   end
@@ -198,13 +166,5 @@ module ff_demod_align #(
   assign sample_o  = realign_sample_q;
   assign dropped_o = align_valid_q && align_frame_q && !realign_emit;
   assign rssi_o    = rssi_q;
-
-  // assertions
-`ifndef __ICARUS__
-  a_exponent_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |-> exp_i[0] <= exp_max_i && exp_i[Lanes-1] <= exp_max_i)
-  else $error("ring beat exponent above the window maximum");
-`endif
 
 endmodule

@@ -64,16 +64,47 @@ module ff_demod_read #(
   assign last_block  = 24'((window_start_i + ff_sidx_t'(SsbSpan)) >> BlockLenW);
   assign num_probes  = ProbeW'(last_block - first_block + 24'd1);
 
-  // read requests
+  // exponent probes
   req_state_e req_state_q;
-  logic [ProbeW-1:0] probe_req_q;
+  rx_state_e rx_state_q;
+  logic req_fire;
+  logic beat_fire;
+  logic probe_req_fire;
+  logic probe_beat_fire;
+  ff_sidx_t probe_start;
+  logic probe_req_last;
+  logic probe_beat_last;
+  ff_bexp_t exp_max;
+
+  assign probe_req_fire  = req_fire && req_state_q == ReqProbe;
+  assign probe_beat_fire = beat_fire && rx_state_q == RxProbe;
+
+  ff_exponent_probe #(
+      .ProbeW(ProbeW)
+  ) u_probe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .flush_i      (flush_i),
+      .window_base_i({window_start_i[SampleIndexW-1:3], 3'b000}),
+      .first_block_i(first_block),
+      .num_probes_i (num_probes),
+      .req_fire_i   (probe_req_fire),
+      .beat_fire_i  (probe_beat_fire),
+      .beat_exp_i   (rd_exp_i),
+      .req_start_o  (probe_start),
+      .req_last_o   (probe_req_last),
+      .beat_last_o  (probe_beat_last),
+      .exp_max_o    (exp_max)
+  );
+
+  // read requests
   logic [1:0] first_req_q;
   logic [3:0] frame_req_q;
   logic [WordsW-1:0] frame_word_q;
   logic [CreditW-1:0] credits_q;
   logic [1:0] frame_req_symbol;
   logic [WordsW-1:0] chunk_words;
-  logic req_fire;
 
   assign frame_req_symbol = 2'(frame_req_q >> AntBits);
   assign chunk_words = (symbol_words_i[frame_req_symbol] - frame_word_q > WordsW'(ChunkWords))
@@ -87,11 +118,7 @@ module ff_demod_read #(
       ReqProbe: begin
         rd_req_valid_o = !flush_i;
         rd_req_o.words = 8'd1;
-        if (probe_req_q == '0) begin
-          rd_req_o.start = {window_start_i[SampleIndexW-1:3], 3'b000};
-        end else begin
-          rd_req_o.start = {first_block + 24'(probe_req_q), 8'h00};
-        end
+        rd_req_o.start = probe_start;
       end
       ReqFirst: begin
         rd_req_valid_o = !flush_i;
@@ -113,7 +140,6 @@ module ff_demod_read #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_state_q  <= ReqIdle;
-      probe_req_q  <= '0;
       first_req_q  <= '0;
       frame_req_q  <= '0;
       frame_word_q <= '0;
@@ -121,15 +147,13 @@ module ff_demod_read #(
       req_state_q <= ReqIdle;
     end else if (clear_i) begin
       req_state_q  <= ReqProbe;
-      probe_req_q  <= '0;
       first_req_q  <= '0;
       frame_req_q  <= '0;
       frame_word_q <= '0;
     end else if (req_fire) begin
       case (req_state_q)
         ReqProbe: begin
-          probe_req_q <= probe_req_q + ProbeW'(1);
-          if (probe_req_q + ProbeW'(1) == num_probes) begin
+          if (probe_req_last) begin
             req_state_q <= ReqFirst;
           end
         end
@@ -171,12 +195,8 @@ module ff_demod_read #(
   end
 
   // returned beats
-  rx_state_e rx_state_q;
-  logic [ProbeW-1:0] probe_rx_q;
   logic [3:0] stream_q;
   logic [WordsW-1:0] word_rx_q;
-  ff_bexp_t exp_max_q;
-  logic beat_fire;
   logic [1:0] rx_symbol;
   logic rx_last_word;
   logic release_q;
@@ -188,27 +208,19 @@ module ff_demod_read #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_state_q <= RxProbe;
-      probe_rx_q <= '0;
       stream_q   <= '0;
       word_rx_q  <= '0;
-      exp_max_q  <= '0;
       release_q  <= 1'b0;
     end else begin
       release_q <= 1'b0;
       if (clear_i) begin
         rx_state_q <= RxProbe;
-        probe_rx_q <= '0;
         stream_q   <= '0;
         word_rx_q  <= '0;
-        exp_max_q  <= '0;
       end else if (beat_fire) begin
         case (rx_state_q)
           RxProbe: begin
-            probe_rx_q <= probe_rx_q + ProbeW'(1);
-            if (rd_exp_i > exp_max_q) begin
-              exp_max_q <= rd_exp_i;
-            end
-            if (probe_rx_q + ProbeW'(1) == num_probes) begin
+            if (probe_beat_last) begin
               rx_state_q <= RxFirst;
             end
           end
@@ -238,7 +250,7 @@ module ff_demod_read #(
   assign symbol_o     = rx_symbol;
   assign ant_o        = (rx_state_q == RxFrame && NumAnt > 1) ? stream_q[0] : 1'b0;
   assign word_o       = word_rx_q;
-  assign exp_max_o    = exp_max_q;
+  assign exp_max_o    = exp_max;
   assign release_o    = release_q;
 
   // assertions

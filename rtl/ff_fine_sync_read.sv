@@ -44,7 +44,6 @@ module ff_fine_sync_read #(
   localparam int unsigned PassWords = 34;
   localparam int unsigned CpLen = 18;
   localparam int unsigned SsbLen = 1096;
-  localparam int unsigned AlignW = RingSampleW + 16;
 
   typedef enum logic [2:0] {
     ReqIdle,
@@ -64,6 +63,38 @@ module ff_fine_sync_read #(
 
   req_state_e req_state_q;
   rx_state_e rx_state_q;
+  logic req_fire;
+  logic beat_fire;
+
+  // exponent probes
+  logic probe_req_fire;
+  logic probe_beat_fire;
+  ff_sidx_t probe_start;
+  logic probe_req_last;
+  logic probe_beat_last;
+  ff_bexp_t exp_max;
+
+  assign probe_req_fire  = req_fire && req_state_q == ReqProbe;
+  assign probe_beat_fire = beat_fire && rx_state_q == RxProbe;
+
+  ff_exponent_probe #(
+      .ProbeW(ProbeW)
+  ) u_probe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .flush_i      (flush_i),
+      .window_base_i(window_base_i),
+      .first_block_i(first_block_i),
+      .num_probes_i (num_probes_i),
+      .req_fire_i   (probe_req_fire),
+      .beat_fire_i  (probe_beat_fire),
+      .beat_exp_i   (rd_beat_i.exp[0]),
+      .req_start_o  (probe_start),
+      .req_last_o   (probe_req_last),
+      .beat_last_o  (probe_beat_last),
+      .exp_max_o    (exp_max)
+  );
 
   // CP read at the peak lag
   ff_sidx_t cp_origin;
@@ -75,9 +106,7 @@ module ff_fine_sync_read #(
   assign cp_words  = 8'((11'(cp_origin[2:0]) + 11'(SsbLen) + 11'd7) >> 3);
 
   // read requests
-  logic [ProbeW-1:0] probe_req_q;
   logic [PassW-1:0] pass_req_q;
-  logic req_fire;
 
   always_comb begin
     rd_req_o       = '0;
@@ -87,11 +116,7 @@ module ff_fine_sync_read #(
       ReqProbe: begin
         rd_req_valid_o = !flush_i;
         rd_req_o.words = 8'd1;
-        if (probe_req_q == '0) begin
-          rd_req_o.start = window_base_i;
-        end else begin
-          rd_req_o.start = {first_block_i + 24'(probe_req_q), 8'h00};
-        end
+        rd_req_o.start = probe_start;
       end
       ReqPass: begin
         rd_req_valid_o = !flush_i;
@@ -113,22 +138,17 @@ module ff_fine_sync_read #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_state_q <= ReqIdle;
-      probe_req_q <= '0;
       pass_req_q  <= '0;
     end else if (flush_i) begin
       req_state_q <= ReqIdle;
     end else if (clear_i) begin
       req_state_q <= ReqProbe;
-      probe_req_q <= '0;
       pass_req_q  <= '0;
     end else begin
       case (req_state_q)
         ReqProbe: begin
-          if (req_fire) begin
-            probe_req_q <= probe_req_q + ProbeW'(1);
-            if (probe_req_q + ProbeW'(1) == num_probes_i) begin
-              req_state_q <= ReqPass;
-            end
+          if (req_fire && probe_req_last) begin
+            req_state_q <= ReqPass;
           end
         end
         ReqPass: begin
@@ -156,11 +176,8 @@ module ff_fine_sync_read #(
   end
 
   // returned beats
-  logic [ProbeW-1:0] probe_rx_q;
   logic [PassW-1:0] pass_rx_q;
   logic [7:0] beat_rx_q;
-  ff_bexp_t exp_max_q;
-  logic beat_fire;
   logic beat_last_of_pass;
   logic beat_last_of_cp;
 
@@ -171,24 +188,16 @@ module ff_fine_sync_read #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_state_q <= RxProbe;
-      probe_rx_q <= '0;
       pass_rx_q  <= '0;
       beat_rx_q  <= '0;
-      exp_max_q  <= '0;
     end else if (clear_i) begin
       rx_state_q <= RxProbe;
-      probe_rx_q <= '0;
       pass_rx_q  <= '0;
       beat_rx_q  <= '0;
-      exp_max_q  <= '0;
     end else if (beat_fire) begin
       case (rx_state_q)
         RxProbe: begin
-          probe_rx_q <= probe_rx_q + ProbeW'(1);
-          if (rd_beat_i.exp[0] > exp_max_q) begin
-            exp_max_q <= rd_beat_i.exp[0];
-          end
-          if (probe_rx_q + ProbeW'(1) == num_probes_i) begin
+          if (probe_beat_last) begin
             rx_state_q <= RxPass;
           end
         end
@@ -214,16 +223,6 @@ module ff_fine_sync_read #(
   end
 
   // exponent alignment
-  function automatic logic signed [RingSampleW-1:0] align(logic signed [RingSampleW-1:0] value,
-                                                          logic [BlockExpW-1:0] shift);
-    logic signed [AlignW-1:0] wide;
-    wide = AlignW'(value);
-    if (shift != '0) begin
-      wide = wide + (AlignW'(1) << (shift - 1));
-    end
-    return RingSampleW'(wide >>> shift);
-  endfunction
-
   logic align_valid_q;
   ff_sidx_t align_index_q;
   logic align_cp_q;
@@ -232,7 +231,9 @@ module ff_fine_sync_read #(
   logic align_last_q;
   logic [WordW-1:0] align_word_q;
   logic signed [RelW-1:0] align_rel_q;
-  ff_iq10_t [NumAnt-1:0][Lanes-1:0] align_sample_q;
+  ff_iq10_t [NumAnt-1:0][Lanes-1:0] align_sample;
+  logic beat_data;
+  logic beat_after_probes;
   ff_sidx_t beat_index;
   logic beat_energy;
   logic beat_last;
@@ -266,24 +267,26 @@ module ff_fine_sync_read #(
     align_rel_q    <= beat_rel;
   end
 
-  for (genvar a = 0; a < NumAnt; a++) begin : g_align_ant
-    for (genvar i = 0; i < Lanes; i++) begin : g_align_lane
-      logic [BlockExpW-1:0] shift;
+  assign beat_data = beat_fire && (rx_state_q == RxPass || rx_state_q == RxCp);
+  assign beat_after_probes = beat_fire && rx_state_q != RxProbe;
 
-      assign shift = exp_max_q - rd_beat_i.exp[i];
-
-      always_ff @(posedge clk_i) begin
-        align_sample_q[a][i].re <= align(rd_beat_i.sample[a][i].re, shift);
-        align_sample_q[a][i].im <= align(rd_beat_i.sample[a][i].im, shift);
-      end
-    end
-  end
+  ff_exponent_align #(
+      .NumAnt(NumAnt)
+  ) u_align (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (beat_after_probes),
+      .exp_max_i(exp_max),
+      .exp_i    (rd_beat_i.exp),
+      .sample_i (rd_beat_i.sample[NumAnt-1:0]),
+      .sample_o (align_sample)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       align_valid_q <= 1'b0;
     end else begin
-      align_valid_q <= beat_fire && (rx_state_q == RxPass || rx_state_q == RxCp);
+      align_valid_q <= beat_data;
     end
   end
 
@@ -295,7 +298,7 @@ module ff_fine_sync_read #(
   assign last_o   = align_last_q;
   assign word_o   = align_word_q;
   assign rel_o    = align_rel_q;
-  assign sample_o = align_sample_q;
+  assign sample_o = align_sample;
 
   // assertions
 `ifndef __ICARUS__
@@ -310,12 +313,6 @@ module ff_fine_sync_read #(
   a_req_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_stalled |=> $stable(rd_req_o))
   else $error("ring request changed before it was taken");
-
-  a_exponent_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_fire && rx_state_q != RxProbe
-      |-> rd_beat_i.exp[0] <= exp_max_q && rd_beat_i.exp[Lanes-1] <= exp_max_q)
-  else $error("ring beat exponent above the window maximum");
 
   a_beat_ends_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -197,9 +197,9 @@ Structure
    * - Module
      - Contents
    * - ``ff_demod_read``
-     - exponent probes, first and frame read requests, the credits of the frame FIFO and the count of returned beats
+     - exponent probes (``ff_exponent_probe``), first and frame read requests, the credits of the frame FIFO and the count of returned beats
    * - ``ff_demod_align``
-     - exponent alignment, realignment to 32 beats from s_l, and the RSSI energy
+     - exponent alignment (``ff_exponent_align``), realignment to 32 beats from s_l, and the RSSI energy
    * - ``ff_fine_sync_rotator``
      - derotation by the CFO, the same module as in fine sync
    * - ``ff_demod_feed``

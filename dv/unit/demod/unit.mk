@@ -24,6 +24,8 @@ DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
   $(RTL_DIR)/ff_demod_metric.sv \
   $(RTL_DIR)/ff_demod_read.sv \
   $(RTL_DIR)/ff_demod_align.sv \
+  $(RTL_DIR)/ff_exponent_probe.sv \
+  $(RTL_DIR)/ff_exponent_align.sv \
   $(RTL_DIR)/ff_demod_feed.sv \
   $(RTL_DIR)/ff_demod.sv \
   $(RTL_DIR)/ff_rebuf.sv

@@ -11,6 +11,8 @@ FS_RTL := $(RTL_DIR)/ff_cordic_pkg.sv \
   $(RTL_DIR)/ff_ram_1r1w.sv \
   $(RTL_DIR)/ff_fine_sync_power.sv \
   $(RTL_DIR)/ff_fine_sync_divider.sv \
+  $(RTL_DIR)/ff_exponent_probe.sv \
+  $(RTL_DIR)/ff_exponent_align.sv \
   $(RTL_DIR)/ff_fine_sync_read.sv \
   $(RTL_DIR)/ff_fine_sync_freq.sv \
   $(RTL_DIR)/ff_fine_sync.sv
