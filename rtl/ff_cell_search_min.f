@@ -74,6 +74,7 @@ rtl/ff_fft_butterfly.sv
 rtl/ff_fft_commutator.sv
 rtl/ff_fft_in.sv
 rtl/ff_fft_out.sv
+rtl/ff_fft_reorder.sv
 rtl/ff_fft_stage.sv
 rtl/ff_fft_twiddle.sv
 rtl/ff_fifo.sv

@@ -27,8 +27,6 @@ module ff_fft_stage #(
   localparam int unsigned MidLaneBit = (Stage == 1) ? 2 : (Stage == 2) ? 0 : 1;
   localparam int unsigned FirstLaneBit = (Stage == 1) ? 0 : (Stage == 2) ? 1 : 2;
   localparam int unsigned SecondLaneBit = (Stage == 1) ? 2 : (Stage == 2) ? 0 : 1;
-  localparam int unsigned PreDelay = 1 << PreTimeBit;
-  localparam int unsigned MidDelay = 1 << MidTimeBit;
 
   logic first_valid;
   ff_fft_lanes_t first_data;
@@ -52,48 +50,24 @@ module ff_fft_stage #(
   logic tail_busy;
 
   // commutator ahead of the first rank
-  if (HasPre) begin : g_pre
-    logic [PreDelay-1:0] valid_line;
-    logic pre_clk;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_line <= '0;
-      end else if (move_i) begin
-        valid_line <= PreDelay'({valid_line, valid_i});
-      end
-    end
-
-    assign pre_busy = |valid_line;
-    assign pre_en = move_i && (valid_i || pre_busy);
-    assign first_valid = valid_line[PreDelay-1];
-
-    ff_clock_gate u_pre_gate (
-        .clk_i(clk_i),
-        .en_i(pre_en),
-        .test_mode_i(test_mode_i),
-        .clk_o(pre_clk)
-    );
-
-    ff_fft_commutator #(
-        .TimeBit(PreTimeBit),
-        .LaneBit(PreLaneBit)
-    ) u_pre (
-        .clk_i  (pre_clk),
-        .rst_ni (rst_ni),
-        .valid_i(valid_i),
-        .data_i (data_i),
-        .ctrl_i (ctrl_i),
-        .data_o (first_data),
-        .ctrl_o (first_ctrl)
-    );
-  end else begin : g_no_pre
-    assign pre_busy = 1'b0;
-    assign pre_en = 1'b0;
-    assign first_valid = valid_i;
-    assign first_data = data_i;
-    assign first_ctrl = ctrl_i;
-  end
+  ff_fft_reorder #(
+      .Bypass (!HasPre),
+      .TimeBit(PreTimeBit),
+      .LaneBit(PreLaneBit)
+  ) u_pre (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
+      .move_i     (move_i),
+      .valid_i    (valid_i),
+      .data_i     (data_i),
+      .ctrl_i     (ctrl_i),
+      .valid_o    (first_valid),
+      .data_o     (first_data),
+      .ctrl_o     (first_ctrl),
+      .busy_o     (pre_busy),
+      .en_o       (pre_en)
+  );
 
   // first rank, bf2i
   ff_fft_butterfly #(
@@ -120,48 +94,24 @@ module ff_fft_stage #(
   end
 
   // commutator between the ranks
-  if (HasMid) begin : g_mid
-    logic [MidDelay-1:0] valid_line;
-    logic mid_clk;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_line <= '0;
-      end else if (move_i) begin
-        valid_line <= MidDelay'({valid_line, first_valid_q});
-      end
-    end
-
-    assign mid_busy = |valid_line;
-    assign mid_en = move_i && (first_valid_q || mid_busy);
-    assign second_valid = valid_line[MidDelay-1];
-
-    ff_clock_gate u_mid_gate (
-        .clk_i(clk_i),
-        .en_i(mid_en),
-        .test_mode_i(test_mode_i),
-        .clk_o(mid_clk)
-    );
-
-    ff_fft_commutator #(
-        .TimeBit(MidTimeBit),
-        .LaneBit(MidLaneBit)
-    ) u_mid (
-        .clk_i  (mid_clk),
-        .rst_ni (rst_ni),
-        .valid_i(first_valid_q),
-        .data_i (first_out),
-        .ctrl_i (first_out_ctrl),
-        .data_o (second_data),
-        .ctrl_o (second_ctrl)
-    );
-  end else begin : g_no_mid
-    assign mid_busy = 1'b0;
-    assign mid_en = 1'b0;
-    assign second_valid = first_valid_q;
-    assign second_data = first_out;
-    assign second_ctrl = first_out_ctrl;
-  end
+  ff_fft_reorder #(
+      .Bypass (!HasMid),
+      .TimeBit(MidTimeBit),
+      .LaneBit(MidLaneBit)
+  ) u_mid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
+      .move_i     (move_i),
+      .valid_i    (first_valid_q),
+      .data_i     (first_out),
+      .ctrl_i     (first_out_ctrl),
+      .valid_o    (second_valid),
+      .data_o     (second_data),
+      .ctrl_o     (second_ctrl),
+      .busy_o     (mid_busy),
+      .en_o       (mid_en)
+  );
 
   // second rank, bf2ii with the -j rotation
   ff_fft_butterfly #(

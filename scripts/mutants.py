@@ -22,8 +22,8 @@ COLUMNS = ["id", "group", "kind", "file", "line", "operator", "test", "old", "ne
 GROUPS = [
     ("fifo-skid", "control", ["ff_fifo.sv", "ff_skid.sv"], 2, "test-common-fifo"),
     ("clock-gate", "control", ["ff_clock_gate.sv"], 2, "test-common-gate"),
-    ("fft-control", "control", ["ff_fft.sv", "ff_fft_in.sv", "ff_fft_out.sv", "ff_fft_stage.sv"],
-     2, "test-fft"),
+    ("fft-control", "control", ["ff_fft.sv", "ff_fft_in.sv", "ff_fft_out.sv", "ff_fft_stage.sv",
+                                "ff_fft_reorder.sv"], 2, "test-fft"),
     ("csr", "control", ["ff_csr.sv"], 1, "test-csr"),
     ("dma", "control", ["ff_dma.sv", "ff_dma_build.sv", "ff_dma_fetch.sv", "ff_dma_results.sv",
                         "ff_dma_soft.sv"], 1, "test-dma"),

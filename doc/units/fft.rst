@@ -276,7 +276,7 @@ Every register outside the valid bits and the control state runs on one of 14 cl
 Assertions
 ----------
 
-The RTL asserts that no butterfly or multiplier saturates on a valid beat, that the frame shift count is at most 9, that the left shift loses no bit and leaves the output exponent at or above 0, that beats arrive at every commutator and leave every stage as whole frames in order, that input valid and beat are held until accepted, that ``last`` is on beat 31 and the frame fields are constant, that a buffer slot is never written while full or read while written, that the queues neither overflow nor underflow, that ``out_valid_o`` is one-hot, that a stalled output holds its beat, that the output exponent does not saturate, and that an idle engine has no output valid. The properties are single expressions, so Icarus skips them and Verilator checks them.
+The RTL asserts that no butterfly or multiplier saturates on a valid beat, that the frame shift count is at most 9, that the left shift loses no bit and leaves the output exponent at or above 0, that beats arrive at every commutator and leave every stage as whole frames in order, that input valid and beat are held until accepted, that ``last`` is on beat 31 and the frame fields are constant, that a buffer slot is never written while full or read while written, that the queues neither overflow nor underflow, that ``out_valid_o`` is one-hot, that a stalled output holds its beat, that the output exponent does not saturate, and that an idle engine has no output valid. The properties are implications, which Verilator checks. Icarus checks no concurrent assertion and cannot parse an implication, so its builds leave them out (``__ICARUS__``).
 
 Verification
 ------------

@@ -14,6 +14,7 @@ DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
   $(RTL_DIR)/ff_fft_butterfly.sv \
   $(RTL_DIR)/ff_fft_commutator.sv \
   $(RTL_DIR)/ff_fft_twiddle.sv \
+  $(RTL_DIR)/ff_fft_reorder.sv \
   $(RTL_DIR)/ff_fft_stage.sv \
   $(RTL_DIR)/ff_fft_in.sv \
   $(RTL_DIR)/ff_fft_out.sv \

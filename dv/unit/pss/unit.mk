@@ -12,6 +12,7 @@ PSS_RTL := $(RTL_DIR)/ff_pss_pkg.sv \
   $(RTL_DIR)/ff_fft_butterfly.sv \
   $(RTL_DIR)/ff_fft_commutator.sv \
   $(RTL_DIR)/ff_fft_twiddle.sv \
+  $(RTL_DIR)/ff_fft_reorder.sv \
   $(RTL_DIR)/ff_fft_stage.sv \
   $(RTL_DIR)/ff_fft_in.sv \
   $(RTL_DIR)/ff_fft_out.sv \
