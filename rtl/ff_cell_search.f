@@ -99,6 +99,7 @@ rtl/ff_pss_result.sv
 rtl/ff_pss_search.sv
 rtl/ff_ram_1p.sv
 rtl/ff_ram_1r1w.sv
+rtl/ff_ram_readout.sv
 rtl/ff_rebuf.sv
 rtl/ff_reset_sync.sv
 rtl/ff_ring.sv

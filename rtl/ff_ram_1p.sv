@@ -53,11 +53,6 @@ module ff_ram_1p #(
     logic [      RowW-1:0]               row;
     logic [  PadWidth-1:0]               wdata_pad;
     logic [      Rows-1:0][PadWidth-1:0] row_rdata;
-    logic [  PadWidth-1:0]               rdata_pad;
-    logic                                read_q;
-    logic [      RowW-1:0]               read_row_q;
-    logic [     Width-1:0]               hold_q;
-    logic                                unused_pad;
 
     assign addr_wide  = WideAddrW'(addr_i);
     assign macro_addr = addr_wide[MacroAddrW-1:0];
@@ -144,26 +139,22 @@ module ff_ram_1p #(
       end
     end
 
-    // The wrapper has no reset port. read_q and read_row_q only steer read
-    // data, which is undefined until the first read loads them.
-    always_ff @(posedge clk_i) begin
-      read_q <= read;
-      if (read) begin
-        read_row_q <= row;
-      end
-    end
-
-    // macro output is not held, so keep a copy
-    always_ff @(posedge clk_i) begin
-      hold_q <= rdata_o;
-    end
-
-    assign rdata_pad  = row_rdata[read_row_q];
-    assign rdata_o    = read_q ? rdata_pad[Width-1:0] : hold_q;
-    assign unused_pad = ^rdata_pad;
+    // read data steering and hold
+    ff_ram_readout #(
+        .Width   (Width),
+        .Rows    (Rows),
+        .PadWidth(PadWidth)
+    ) u_readout (
+        .clk_i      (clk_i),
+        .read_i     (read),
+        .row_i      (row),
+        .row_rdata_i(row_rdata),
+        .rdata_o    (rdata_o)
+    );
   end
 
   // assertions
+  // the ring proof reads this module with read_slang, which takes no implication
   if (Depth < 2 ** AddrW) begin : g_addr_check
     a_addr_range :
     assert property (@(posedge clk_i) !req_i || addr_i < AddrW'(Depth))

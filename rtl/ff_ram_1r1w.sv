@@ -53,11 +53,6 @@ module ff_ram_1r1w #(
     logic [      RowW-1:0]               rrow;
     logic [  PadWidth-1:0]               wdata_pad;
     logic [      Rows-1:0][PadWidth-1:0] row_rdata;
-    logic [  PadWidth-1:0]               rdata_pad;
-    logic                                read_q;
-    logic [      RowW-1:0]               read_row_q;
-    logic [     Width-1:0]               hold_q;
-    logic                                unused_pad;
 
     assign waddr_wide  = WideAddrW'(waddr_i);
     assign raddr_wide  = WideAddrW'(raddr_i);
@@ -122,34 +117,31 @@ module ff_ram_1r1w #(
       end
     end
 
-    // The wrapper has no reset port. read_q and read_row_q only steer read
-    // data, which is undefined until the first read loads them.
-    always_ff @(posedge clk_i) begin
-      read_q <= re_i;
-      if (re_i) begin
-        read_row_q <= rrow;
-      end
-    end
-
-    // macro output is not held, so keep a copy
-    always_ff @(posedge clk_i) begin
-      hold_q <= rdata_o;
-    end
-
-    assign rdata_pad  = row_rdata[read_row_q];
-    assign rdata_o    = read_q ? rdata_pad[Width-1:0] : hold_q;
-    assign unused_pad = ^rdata_pad;
+    // read data steering and hold
+    ff_ram_readout #(
+        .Width   (Width),
+        .Rows    (Rows),
+        .PadWidth(PadWidth)
+    ) u_readout (
+        .clk_i      (clk_i),
+        .read_i     (re_i),
+        .row_i      (rrow),
+        .row_rdata_i(row_rdata),
+        .rdata_o    (rdata_o)
+    );
   end
 
   // assertions
+`ifndef __ICARUS__
   if (Depth < 2 ** AddrW) begin : g_addr_check
     a_waddr_range :
-    assert property (@(posedge clk_i) !we_i || waddr_i < AddrW'(Depth))
+    assert property (@(posedge clk_i) we_i |-> waddr_i < AddrW'(Depth))
     else $error("write address beyond depth");
 
     a_raddr_range :
-    assert property (@(posedge clk_i) !re_i || raddr_i < AddrW'(Depth))
+    assert property (@(posedge clk_i) re_i |-> raddr_i < AddrW'(Depth))
     else $error("read address beyond depth");
   end
+`endif
 
 endmodule

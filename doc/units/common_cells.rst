@@ -196,7 +196,7 @@ The candidates are the macros of the flow configuration (Physical design, Flow s
      - 8
      - flops, below the floor
 
-The macros do not keep their output after a cycle without a read, as the platform's own model shows. The macro implementation therefore remembers whether the previous cycle was a read and which row it addressed, and keeps a copy of ``rdata_o`` in a hold register that drives the output after every other cycle. These three registers have no reset because they only steer read data, which is undefined until the first read.
+The macros do not keep their output after a cycle without a read, as the platform's own model shows. The macro implementation therefore remembers whether the previous cycle was a read and which row it addressed, and keeps a copy of ``rdata_o`` in a hold register that drives the output after every other cycle. Both wrappers take these three registers and the row multiplexer from ``ff_ram_readout``. The registers have no reset because they only steer read data, which is undefined until the first read.
 
 Macro models
 ~~~~~~~~~~~~
@@ -301,7 +301,7 @@ Skid buffer
 Assertions
 ----------
 
-Each cell ends with concurrent assertions, written as one Boolean expression per property so that Yosys can read them too. Verilator checks them in every test. Icarus parses them and skips them (``-gsupported-assertions``).
+Each cell ends with concurrent assertions. ``ff_fifo``, ``ff_skid`` and ``ff_ram_1p`` write each property as one Boolean expression, because the formal proofs read them with Yosys. ``ff_ram_1r1w`` and ``ff_reset_sync`` write theirs as implications, which Icarus cannot parse, so its builds leave them out (``__ICARUS__``). Verilator checks every property in every test, and Icarus checks none (``-gsupported-assertions``).
 
 .. list-table::
    :header-rows: 1

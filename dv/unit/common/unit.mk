@@ -4,6 +4,7 @@ COMMON_MACROS := $(sort $(wildcard $(RTL_DIR)/macros/*.sv))
 COMMON_FAIL = { echo "FAIL $(1) (build)" >> $(RESULTS); exit 1; }
 
 COMMON_RAM_SRCS := $(PKG_SRCS) $(RTL_DIR)/ff_ram_pkg.sv $(RTL_DIR)/ff_ram_1p.sv $(RTL_DIR)/ff_ram_1r1w.sv \
+  $(RTL_DIR)/ff_ram_readout.sv \
   $(COMMON_MACROS) \
   $(COMMON_DIR)/tb_ram_1p_check.sv $(COMMON_DIR)/tb_ram_1r1w_check.sv $(COMMON_DIR)/tb_ram.sv
 COMMON_FIFO_SRCS := $(PKG_SRCS) $(RTL_DIR)/ff_fifo.sv $(RTL_DIR)/ff_skid.sv \

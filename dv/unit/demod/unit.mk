@@ -9,12 +9,13 @@ DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
   $(RTL_DIR)/ff_ram_pkg.sv \
   $(RTL_DIR)/ff_ram_1r1w.sv \
   $(RTL_DIR)/ff_ram_1p.sv \
+  $(RTL_DIR)/ff_ram_readout.sv \
   $(wildcard $(RTL_DIR)/macros/*.sv) \
   $(RTL_DIR)/ff_fifo.sv \
   $(RTL_DIR)/ff_fft_butterfly.sv \
   $(RTL_DIR)/ff_fft_commutator.sv \
-  $(RTL_DIR)/ff_fft_twiddle.sv \
   $(RTL_DIR)/ff_fft_reorder.sv \
+  $(RTL_DIR)/ff_fft_twiddle.sv \
   $(RTL_DIR)/ff_fft_stage.sv \
   $(RTL_DIR)/ff_fft_in.sv \
   $(RTL_DIR)/ff_fft_out.sv \
@@ -23,10 +24,10 @@ DM_RTL := $(RTL_DIR)/ff_fine_sync_tables_pkg.sv \
   $(RTL_DIR)/ff_fine_sync_divider.sv \
   $(RTL_DIR)/ff_demod_extract.sv \
   $(RTL_DIR)/ff_demod_metric.sv \
-  $(RTL_DIR)/ff_demod_read.sv \
-  $(RTL_DIR)/ff_demod_align.sv \
   $(RTL_DIR)/ff_exponent_probe.sv \
   $(RTL_DIR)/ff_exponent_align.sv \
+  $(RTL_DIR)/ff_demod_read.sv \
+  $(RTL_DIR)/ff_demod_align.sv \
   $(RTL_DIR)/ff_demod_feed.sv \
   $(RTL_DIR)/ff_demod.sv \
   $(RTL_DIR)/ff_rebuf.sv

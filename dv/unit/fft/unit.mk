@@ -2,13 +2,14 @@ FFT_BUILD := $(BUILD)/fft
 FFT_DIR := dv/unit/fft
 FFT_VECTORS := $(FFT_BUILD)/vectors
 FFT_COMMON_SRCS := $(RTL_DIR)/ff_clock_gate.sv $(RTL_DIR)/ff_ram_pkg.sv $(RTL_DIR)/ff_ram_1r1w.sv \
+  $(RTL_DIR)/ff_ram_readout.sv \
   $(sort $(wildcard $(RTL_DIR)/macros/*.sv))
 FFT_SRCS := $(RTL_DIR)/ff_fft_pkg.sv \
   $(RTL_DIR)/ff_fft_twiddle_pkg.sv \
   $(RTL_DIR)/ff_fft_butterfly.sv \
   $(RTL_DIR)/ff_fft_commutator.sv \
-  $(RTL_DIR)/ff_fft_twiddle.sv \
   $(RTL_DIR)/ff_fft_reorder.sv \
+  $(RTL_DIR)/ff_fft_twiddle.sv \
   $(RTL_DIR)/ff_fft_stage.sv \
   $(RTL_DIR)/ff_fft_in.sv \
   $(RTL_DIR)/ff_fft_out.sv \

@@ -7,12 +7,13 @@ PSS_RTL := $(RTL_DIR)/ff_pss_pkg.sv \
   $(RTL_DIR)/ff_clock_gate.sv \
   $(RTL_DIR)/ff_ram_pkg.sv \
   $(RTL_DIR)/ff_ram_1r1w.sv \
+  $(RTL_DIR)/ff_ram_readout.sv \
   $(wildcard $(RTL_DIR)/macros/*.sv) \
   $(RTL_DIR)/ff_fifo.sv \
   $(RTL_DIR)/ff_fft_butterfly.sv \
   $(RTL_DIR)/ff_fft_commutator.sv \
-  $(RTL_DIR)/ff_fft_twiddle.sv \
   $(RTL_DIR)/ff_fft_reorder.sv \
+  $(RTL_DIR)/ff_fft_twiddle.sv \
   $(RTL_DIR)/ff_fft_stage.sv \
   $(RTL_DIR)/ff_fft_in.sv \
   $(RTL_DIR)/ff_fft_out.sv \

@@ -3,6 +3,7 @@ RING_DIR := dv/unit/ring
 RING_RTL := $(RTL_DIR)/ff_fifo.sv \
   $(RTL_DIR)/ff_ram_pkg.sv \
   $(RTL_DIR)/ff_ram_1p.sv \
+  $(RTL_DIR)/ff_ram_readout.sv \
   $(sort $(wildcard $(RTL_DIR)/macros/*.sv)) \
   $(RTL_DIR)/ff_ring_pkg.sv \
   $(RTL_DIR)/ff_ring_windows.sv \
