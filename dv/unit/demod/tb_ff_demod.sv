@@ -192,10 +192,10 @@ module tb_ff_demod;
         errors = errors + 1;
         index  = 0;
       end
-      beat_exp[i] = sample_exp[index];
+      beat_exp[i] <= sample_exp[index];
       for (int a = 0; a < 2; a++) begin
-        beat_re[a][i] = sample_re[a][index];
-        beat_im[a][i] = sample_im[a][index];
+        beat_re[a][i] <= sample_re[a][index];
+        beat_im[a][i] <= sample_im[a][index];
       end
     end
   endtask
