@@ -49,8 +49,6 @@ module ff_demod_align #(
       .NumAnt(NumAnt)
   ) u_align (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (valid_i),
       .exp_max_i(exp_max_i),
       .exp_i    (exp_i),
       .sample_i (sample_i),
@@ -166,5 +164,13 @@ module ff_demod_align #(
   assign sample_o  = realign_sample_q;
   assign dropped_o = align_valid_q && align_frame_q && !realign_emit;
   assign rssi_o    = rssi_q;
+
+  // assertions
+`ifndef __ICARUS__
+  a_exponent_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> exp_i[0] <= exp_max_i && exp_i[Lanes-1] <= exp_max_i)
+  else $error("ring beat exponent above the window maximum");
+`endif
 
 endmodule

@@ -3,8 +3,6 @@ module ff_exponent_align #(
     localparam int unsigned Lanes  = ff_pkg::WordSamples
 ) (
     input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     valid_i,
     input  ff_pkg::ff_bexp_t                         exp_max_i,
     input  ff_pkg::ff_bexp_t [ Lanes-1:0]            exp_i,
     input  ff_pkg::ff_iq10_t [NumAnt-1:0][Lanes-1:0] sample_i,
@@ -42,13 +40,5 @@ module ff_exponent_align #(
   end
 
   assign sample_o = sample_q;
-
-  // assertions
-`ifndef __ICARUS__
-  a_exponent_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |-> exp_i[0] <= exp_max_i && exp_i[Lanes-1] <= exp_max_i)
-  else $error("ring beat exponent above the window maximum");
-`endif
 
 endmodule

@@ -232,8 +232,8 @@ module ff_fine_sync_read #(
   logic [WordW-1:0] align_word_q;
   logic signed [RelW-1:0] align_rel_q;
   ff_iq10_t [NumAnt-1:0][Lanes-1:0] align_sample;
+  ff_iq10_t [NumAnt-1:0][Lanes-1:0] beat_sample;
   logic beat_data;
-  logic beat_after_probes;
   ff_sidx_t beat_index;
   logic beat_energy;
   logic beat_last;
@@ -267,18 +267,20 @@ module ff_fine_sync_read #(
     align_rel_q    <= beat_rel;
   end
 
+  // Icarus maps a slice of the beat type wrongly, so the antennas are taken one by one.
+  for (genvar a = 0; a < NumAnt; a++) begin : g_beat_ant
+    assign beat_sample[a] = rd_beat_i.sample[a];
+  end
+
   assign beat_data = beat_fire && (rx_state_q == RxPass || rx_state_q == RxCp);
-  assign beat_after_probes = beat_fire && rx_state_q != RxProbe;
 
   ff_exponent_align #(
       .NumAnt(NumAnt)
   ) u_align (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (beat_after_probes),
       .exp_max_i(exp_max),
       .exp_i    (rd_beat_i.exp),
-      .sample_i (rd_beat_i.sample[NumAnt-1:0]),
+      .sample_i (beat_sample),
       .sample_o (align_sample)
   );
 
@@ -313,6 +315,12 @@ module ff_fine_sync_read #(
   a_req_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_stalled |=> $stable(rd_req_o))
   else $error("ring request changed before it was taken");
+
+  a_exponent_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_fire && rx_state_q != RxProbe
+      |-> rd_beat_i.exp[0] <= exp_max && rd_beat_i.exp[Lanes-1] <= exp_max)
+  else $error("ring beat exponent above the window maximum");
 
   a_beat_ends_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
