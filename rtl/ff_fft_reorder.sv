@@ -3,10 +3,13 @@ module ff_fft_reorder #(
     parameter int unsigned TimeBit = 0,
     parameter int unsigned LaneBit = 2
 ) (
+    // verilator lint_off UNUSEDSIGNAL
+    // a bypassed stage uses no clock, reset or enable
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      test_mode_i,
     input  logic                      move_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                      valid_i,
     input  ff_fft_pkg::ff_fft_lanes_t data_i,
     input  ff_fft_pkg::ff_fft_ctrl_t  ctrl_i,
