@@ -20,6 +20,7 @@ Checks outside CI
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 - The units are laid out one by one with the block's port constraints, whose minimum delays count from the ideal clock edge. After clock tree synthesis every input of a unit therefore needs hold buffers worth the unit's own insertion delay (151 ps at the slow corner in the stream interface, about 330 ps in the RE buffer and 380 ps in the capture ring), which the flow inserts by the thousand (402 in the stream interface of 844 cells, 5,791 in the RE buffer, 5,626 in the capture ring). The constraints would need the clock latency at the ports, for example through a virtual clock, which only the architecture owner can change.
 - ``make pnr`` has not run to the end. Only the stream interface has passed its layout (``make pnr-stream_in``). The RE buffer and the capture ring stopped when detailed placement could not place hold buffers behind a row of macros. With the wider legalization range both got through clock tree synthesis and global routing, but their detailed routing, the register file's routing and the layouts of the result DMA and the CORDIC had not finished.
+- Verilator 5.052 samples a net declared inside a generate loop too late when it forms the antecedent of ``|=>``, so the held-input checks of the FFT input buffer fired on correct handshakes while such a net carried their stall condition. A small testbench showed the same with two clients, and the same net declared at module scope was sampled correctly. The input buffer therefore forms its stall flags at module scope, and an assertion whose antecedent is a net of a generate block may still pass or fail wrongly elsewhere.
 
 Targets
 -------
