@@ -67,11 +67,14 @@ rtl/ff_dmrs_sequences.sv
 rtl/ff_dmrs_detect.sv
 rtl/ff_dmrs_drift.sv
 rtl/ff_dmrs_ctrl.sv
+rtl/ff_exponent_align.sv
+rtl/ff_exponent_probe.sv
 rtl/ff_fft.sv
 rtl/ff_fft_butterfly.sv
 rtl/ff_fft_commutator.sv
 rtl/ff_fft_in.sv
 rtl/ff_fft_out.sv
+rtl/ff_fft_reorder.sv
 rtl/ff_fft_stage.sv
 rtl/ff_fft_twiddle.sv
 rtl/ff_fifo.sv
@@ -97,6 +100,7 @@ rtl/ff_pss_result.sv
 rtl/ff_pss_search.sv
 rtl/ff_ram_1p.sv
 rtl/ff_ram_1r1w.sv
+rtl/ff_ram_readout.sv
 rtl/ff_rebuf.sv
 rtl/ff_reset_sync.sv
 rtl/ff_ring.sv
