@@ -178,6 +178,7 @@ module ff_seq #(
       .decide_o         (decide),
       .slots_idle_i     (job_slots_idle),
       .track_done_i     (sched_done),
+      .ingress_idle_i   (idle_i[GateIngress]),
       .units_idle_i     (&idle_i),
       .counts_i         (counts),
       .skipped_i        (skipped),
@@ -467,12 +468,19 @@ module ff_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !outcome_valid_o || search_job_q)
   else $error("candidate outcome outside a search job");
 
-  a_ingress_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ingress_run_o && $past(
-      ingress_run_o
-  )) || $stable(
-      job_o.nco_step
-  ))
-  else $error("raster point changed while the ingress runs");
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  logic ingress_busy;
+
+  assign ingress_busy = ingress_run_o || !idle_i[GateIngress];
+
+  // verilog_format: off
+  a_ingress_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ingress_busy |=> $stable(job_o.dec_stages) && $stable(job_o.nco_step) &&
+      $stable(job_o.exp_floor))
+  else $error("job parameters changed while the ingress ran or drained");
+  // verilog_format: on
+`endif
 
 endmodule

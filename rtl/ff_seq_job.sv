@@ -35,6 +35,7 @@ module ff_seq_job #(
     output logic                                               decide_o,
     input  logic                                               slots_idle_i,
     input  logic                                               track_done_i,
+    input  logic                                               ingress_idle_i,
     input  logic                                               units_idle_i,
     input  ff_seq_pkg::ff_seq_counts_t                         counts_i,
     input  ff_seq_pkg::ff_count_t                              skipped_i,
@@ -276,7 +277,9 @@ module ff_seq_job #(
   end
 
   // prefetch buffer
-  assign start = (state_q == JobIdle) && enable && prefetch_valid_q;
+  // A job starts only once the ingress is idle. Samples of the last run
+  // would otherwise reach the ring under the next job's D and NCO step.
+  assign start = (state_q == JobIdle) && enable && prefetch_valid_q && ingress_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

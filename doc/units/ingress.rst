@@ -280,7 +280,7 @@ Start and stop
 
 When ``run_i`` rises the first received beat is a start. The stages compute from their old contents until they have settled, and the state machine discards everything up to the first clean block boundary and the block after it. Nothing needs to be cleared.
 
-When ``run_i`` falls, later beats are ignored. The beats already in the FIFO are processed and every SSB-rate sample that they complete is presented, so the last presented sample is the last one whose newest input sample was received. The last block is normally presented only in part. ``idle_o`` rises when the FIFO and all stages are empty and ``run_i`` has been low for a cycle. The sequencer must keep the clock enabled until then. A new start always goes through the warm-up, even when its first beat continues the previous index.
+When ``run_i`` falls, later beats are ignored. The beats already in the FIFO are processed and every SSB-rate sample that they complete is presented, so the last presented sample is the last one whose newest input sample was received. The last block is normally presented only in part. ``idle_o`` rises when the FIFO and all stages are empty and ``run_i`` has been low for a cycle. The sequencer must keep the clock enabled until then, and it changes no field of ``job_i`` that the ingress reads (D, NCO_STEP and EXP_FLOOR) while ``run_i`` is high or ``idle_o`` is low, so every sample of a run is computed and filed with the run's own parameters. A new start always goes through the warm-up, even when its first beat continues the previous index.
 
 A dropped beat while running makes the following beat fresh. The chain keeps its timing because every stage selects samples by index, and the outputs whose span contains the dropped samples are presented with ``bad`` set, as is the first output after the gap. The capture ring marks their blocks bad.
 

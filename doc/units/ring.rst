@@ -147,7 +147,7 @@ The received index stands still while the ingress is stopped, but the timebase (
 - A sample presented in such a cycle restarts the ring.
 - If no sample was presented in the two cycles before, the ring expires. It empties the slot table, drops every open window with a ``win_drop_o`` pulse, takes the current timebase and D as T and D_T, and returns to its state after reset, so the next sample restarts it and no window is answered stale or completes until then. An open in the cycle of the expiry is judged as after it. ``write_index_o`` keeps its value until the next sample.
 
-The check runs in the cycles in which the ring's clock runs, and the first of them after a gated stretch sees the whole stop, because the timebase difference is not registered. A change of D counts as a long stop because an SSB-rate index of another decimation stands for another input sample. The bound of 2^30 input samples is 2^(30 − D) SSB-rate samples. A shorter stop keeps the ring's contents, and the compares below stay exact across it. A stop of a multiple of 2^32 SSB-rate samples is therefore never taken for a continuous stream, and a window opened during a long stop waits for the new samples. A window opened during the stop is itself dropped at the next expiry, 2^30 input samples later, if no sample has arrived by then. The ring measures the stop at its own input, which trails the input samples by the ingress latency of less than 2^12 input samples, so a test should keep its stops at least that far from the bound.
+The check runs in the cycles in which the ring's clock runs, and the first of them after a gated stretch sees the whole stop, because the timebase difference is not registered. A change of D counts as a long stop because an SSB-rate index of another decimation stands for another input sample. The sequencer starts a job only while the ingress is idle, so every sample arrives under the D it was produced with. The bound of 2^30 input samples is 2^(30 − D) SSB-rate samples. A shorter stop keeps the ring's contents, and the compares below stay exact across it. A stop of a multiple of 2^32 SSB-rate samples is therefore never taken for a continuous stream, and a window opened during a long stop waits for the new samples. A window opened during the stop is itself dropped at the next expiry, 2^30 input samples later, if no sample has arrived by then. The ring measures the stop at its own input, which trails the input samples by the ingress latency of less than 2^12 input samples, so a test should keep its stops at least that far from the bound.
 
 Index wrap
 ~~~~~~~~~~

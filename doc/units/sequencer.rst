@@ -197,7 +197,9 @@ Job ring
 
 The sequencer holds at most one active job and one prefetched descriptor, and has at most one descriptor read outstanding. It requests the entry at JOB_CI when no job is held and at JOB_CI + 1 (modulo JOB_SIZE) while a job is held, because JOB_CI keeps pointing at the held job until its completion is visible. A read is requested when ENABLE is set, the engine is not stopped, the prefetch buffer is empty, no read is outstanding and the ring holds more entries than the held job. The request index is registered with the request.
 
-A prefetched descriptor starts when no job is held and ENABLE is set. A job is held from its start until the cycle of ``job_ci_advance_o``, which follows ``cmpl_done_i`` by one cycle, so the next job becomes active three cycles after ``cmpl_done_i``.
+A prefetched descriptor starts when no job is held, ENABLE is set and the ingress reports idle (its bit of ``idle_i``). A job is held from its start until the cycle of ``job_ci_advance_o``, which follows ``cmpl_done_i`` by one cycle, so the next job becomes active three cycles after ``cmpl_done_i`` at the earliest.
+
+The wait for the ingress keeps D, NCO_STEP and EXP_FLOOR of ``job_o`` in place until the last sample of a run has reached the capture ring. A job that is aborted while a window captures, or whose last window is answered stale, decides its completion a few cycles after the ingress stops, and the completion write can return before the ingress pipeline has drained. Without the wait, the next job's parameters would reach the ingress, the ring and the measurement engine while the ingress still presents samples of the old job, and the ring would file them under the new decimation. Otherwise the ingress has been idle for thousands of cycles when a job decides, so the wait delays a start only after such an early decision. ``job_o`` changes only in a cycle after one in which the ingress was idle and not running, which an assertion checks.
 
 With ENABLE clear and no job held, a prefetched descriptor is discarded, and a descriptor that returns from an outstanding read is discarded too. A read that was outstanding at any time while ENABLE was clear and no job was held is discarded even if ENABLE is set again before it returns, because firmware may have written JOB_CI in between. With ENABLE clear and a job held, a returning descriptor is kept and then discarded when that job retires.
 
@@ -413,7 +415,7 @@ Each enable follows the rule of the microarchitecture specification. The sequenc
 Verification
 ------------
 
-``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress, the candidate units, the PSS search and the candidate manager, and a reference model of the tracking and search schedules written from this section. Each stand-in advances only in cycles in which its enable is high. As in the real units, the stand-in manager can report idle before its counts have settled, and the stand-in ring trails the timebase by a few samples and writes whole words of 8 samples only, so a stopped run leaves its last partial word unwritten. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, and that every valid or kill into a unit finds its enable high. In search jobs it also checks the start of every point on the START grid, the on and off times of every search interval, the NCO step and symbol phase of every point, one outcome per dispatch with its identity fields, the refusals and the duplicate rule against its own table of reported cells, and the manager's rules on start, clear, run and dispatch.
+``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress, the candidate units, the PSS search and the candidate manager, and a reference model of the tracking and search schedules written from this section. Each stand-in advances only in cycles in which its enable is high. As in the real units, the stand-in manager can report idle before its counts have settled, and the stand-in ring trails the timebase by a few samples and writes whole words of 8 samples only, so a stopped run leaves its last partial word unwritten. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, that every valid or kill into a unit finds its enable high, and that D, NCO_STEP and EXP_FLOOR of ``job_o`` change only after a cycle in which the stand-in ingress was idle and not running. The stand-in ingress takes 12 cycles to drain, and the stand-in ring completes no window after a change of D until samples of the new D arrive. In search jobs it also checks the start of every point on the START grid, the on and off times of every search interval, the NCO step and symbol phase of every point, one outcome per dispatch with its identity fields, the refusals and the duplicate rule against its own table of reported cells, and the manager's rules on start, clear, run and dispatch.
 
 .. list-table::
    :header-rows: 1
@@ -422,7 +424,7 @@ Verification
    * - Target
      - Content
    * - ``test-seq``
-     - Verilator: rejected descriptors through a ring of 4 entries (among them search descriptors with CELLS_WANTED 0 and 33), one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end in a job with CELLS_WANTED 255, abort with candidates in flight and at the completion decision, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, a completion write failure with STATUS, the kill mask and JOB_EMPTY checked for 1,500 cycles after it, and four search cases: an initial job of three raster points with every end, duplicates within a period, across periods and across points, and retries pending at each point end; an early end after two cells, whose interval and refusal checks stop with the record of the second; an abort with candidates in flight and a dispatch under evaluation; and a neighbour job with peaks inside and outside its window and dispatches after the ingress stopped
+     - Verilator: rejected descriptors through a ring of 4 entries (among them search descriptors with CELLS_WANTED 0 and 33), one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end in a job with CELLS_WANTED 255, abort with candidates in flight and at the completion decision, an abort while a window captures with a prefetched job of another D, NCO step and exponent floor behind it, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, a completion write failure with STATUS, the kill mask and JOB_EMPTY checked for 1,500 cycles after it, and four search cases: an initial job of three raster points with every end, duplicates within a period, across periods and across points, and retries pending at each point end; an early end after two cells, whose interval and refusal checks stop with the record of the second; an abort with candidates in flight and a dispatch under evaluation; and a neighbour job with peaks inside and outside its window and dispatches after the ingress stopped
    * - ``test-seq-power``
      - Verilator: one 20 ms period of one cell at 15 kHz with D = 0 at the real sample rate
    * - ``test-seq-icarus``

@@ -1266,6 +1266,10 @@ module tb_ff_seq;
       if (active && !active_q) begin
         starting = head_job();
         search_valid = 1'b0;
+        // the ring expires on a change of D and completes nothing before the new samples
+        if (int'(starting.dec) != cur_dec) begin
+          write_index = 0;
+        end
         if (expected_head == expected_tail) begin
           fail("job started without an expected job");
         end else if (starting.tracking) begin
@@ -1353,8 +1357,10 @@ module tb_ff_seq;
   end
 
   // gate and status checks
-  logic ingress_run_prev;
+  logic ingress_busy_prev;
+  logic [2:0] dec_prev;
   logic [31:0] nco_prev;
+  ff_bexp_t exp_floor_prev;
   int active_cycles;
   int total_cycles;
 
@@ -1378,11 +1384,15 @@ module tb_ff_seq;
         fail("candidate manager gated while it is given an input");
       end
       if (dispatch_valid && dispatch_ready && !gate_en[GateCand]) fail("dispatch taken while gated");
-      if (ingress_run && ingress_run_prev && (job.nco_step != nco_prev)) begin
-        fail("NCO step changed while the ingress runs");
+      // the samples of a run must reach the ring under the parameters they were taken with
+      if (ingress_busy_prev && ((job.dec_stages != dec_prev) || (job.nco_step != nco_prev) ||
+                                (job.exp_floor != exp_floor_prev))) begin
+        fail("job parameters changed while the ingress ran or drained");
       end
-      ingress_run_prev <= ingress_run;
+      ingress_busy_prev <= ingress_run || !unit_idle[GateIngress];
+      dec_prev <= job.dec_stages;
       nco_prev <= job.nco_step;
+      exp_floor_prev <= job.exp_floor;
       if ((kill != '0) && !(gate_en[GateFineSync] && gate_en[GateDemod] && gate_en[GateSss] &&
                             gate_en[GateDmrs])) begin
         fail("kill presented to a gated candidate unit");

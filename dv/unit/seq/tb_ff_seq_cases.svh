@@ -321,6 +321,43 @@ task automatic case_abort_flight();
   if (last_counts[4] < 3) fail("fewer than three candidates aborted");
 endtask
 
+// A job aborted while its window captures completes within a few cycles,
+// while the ingress still drains. The prefetched job behind it has another
+// D, NCO step and exponent floor, which must wait until the ingress is idle.
+task automatic case_abort_job_change();
+  job_t a;
+  job_t b;
+  int waited;
+  start_phase("abort before a job of another decimation", 32'h0d1f_0001);
+  cmpl_ready_pct = 100;
+  cmpl_latency = 0;
+  enable_block();
+  a = near_job(16'h700, 1, 1, 0);
+  post_job(a);
+  b = near_job(16'h701, 1, 1, 2);
+  stage_desc(b);
+  stage[2] = 32'h0400_0123;
+  stage[3][19:16] = 4'd3;
+  post(b, 1'b0, 1'b0);
+  waited = 0;
+  while (!(ingress_run && prefetched) && (waited < 20000)) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!ingress_run) fail("the first window never started the ingress");
+  wait_cycles(60);
+  if (!ingress_run || !slot_live[0]) fail("the first window is not capturing at the abort");
+  abort_status = JobAborted;
+  terminate_expected = 1'b1;
+  abort_at = rel_cycle + 2;
+  wait_completions(1, 2000);
+  terminate_expected = 1'b0;
+  if (last_counts[4] != 1) fail("the capturing candidate was not aborted");
+  wait_completions(2, 60000);
+  wait_idle(2000);
+  if (last_counts[1] != 1) fail("the job after the abort did not report its cell");
+endtask
+
 // abort around the completion decision of a one-period job
 task automatic case_abort_decision();
   job_t j;
@@ -865,6 +902,8 @@ initial begin
         case_track_eight();
         set_defaults();
         case_abort_flight();
+        set_defaults();
+        case_abort_job_change();
         set_defaults();
         case_record_error();
       end
