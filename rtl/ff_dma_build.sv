@@ -22,8 +22,6 @@ module ff_dma_build (
   import ff_pkg::*;
   import ff_dma_pkg::*;
 
-  localparam int unsigned HighW = TimebaseW - SampleIndexW;
-
   typedef enum logic [2:0] {
     StepIdle,
     StepCompare,
@@ -40,8 +38,8 @@ module ff_dma_build (
   logic [2:0] dec_q;
   logic [15:0] delay_q;
   logic borrow_q;
-  logic sign_q;
-  logic [HighW-1:0] high_q;
+  ff_index_side_t side_q;
+  ff_time_high_t high_q;
 
   ff_sync_res_t sync;
   ff_sss_res_t sss;
@@ -102,11 +100,9 @@ module ff_dma_build (
   // The fine timing is an SSB-rate index modulo 2^32. It is placed at the 48-bit index nearest
   // to the current one, then scaled to input samples and moved back by the ingress delay, one
   // add per step.
-  logic [SampleIndexW:0] compare;
   logic [SampleIndexW:0] low;
   ff_time_t scaled;
 
-  assign compare = {1'b0, fine_q} - {1'b0, reference_q[SampleIndexW-1:0]};
   assign scaled = cell_q.timing << dec_q;
   assign low = {1'b0, scaled[SampleIndexW-1:0]} - (SampleIndexW + 1)'(delay_q);
 
@@ -147,13 +143,10 @@ module ff_dma_build (
         end
       end
       StepCompare: begin
-        borrow_q <= compare[SampleIndexW];
-        sign_q   <= compare[SampleIndexW-1];
+        side_q <= index_side(fine_q, reference_q[SampleIndexW-1:0]);
       end
       StepExtend: begin
-        cell_q.timing <= {
-          reference_q[TimebaseW-1:SampleIndexW] + HighW'(borrow_q) - HighW'(sign_q), fine_q
-        };
+        cell_q.timing <= {index_high(reference_q[TimebaseW-1:SampleIndexW], side_q), fine_q};
       end
       StepLow: begin
         cell_q.timing[SampleIndexW-1:0] <= low[SampleIndexW-1:0];
@@ -161,7 +154,7 @@ module ff_dma_build (
         borrow_q <= low[SampleIndexW];
       end
       StepHigh: begin
-        cell_q.timing[TimebaseW-1:SampleIndexW] <= high_q - HighW'(borrow_q);
+        cell_q.timing[TimebaseW-1:SampleIndexW] <= high_q - ff_time_high_t'(borrow_q);
       end
       default: ;
     endcase

@@ -30,7 +30,6 @@ module ff_meas #(
   localparam int unsigned BarrettMult = 28633116;
   localparam int unsigned BarrettShift = 31;
   localparam int unsigned TimingW = ff_pkg::SampleIndexW;
-  localparam int unsigned HighW = ff_pkg::TimebaseW - TimingW;
   localparam int unsigned EpochShift = 28;
   localparam int unsigned EpochW = ff_pkg::TimebaseW - EpochShift;
   localparam int unsigned QuadrantW = 2;
@@ -245,15 +244,12 @@ module ff_meas #(
 
   // timing extended by the timebase at acceptance, as the record's TIMING is
   ff_pkg::ff_time_t reference_q;
-  logic [TimingW:0] timing_compare;
-  logic wrap_borrow_q;
-  logic wrap_sign_q;
+  ff_pkg::ff_index_side_t timing_side_q;
   epoch_t epoch_q;
   epoch_t epoch_before_q;
   epoch_t epoch_after_q;
   numerology_t numerology;
 
-  assign timing_compare = {1'b0, timing} - {1'b0, reference_q[TimingW-1:0]};
   assign numerology.scs = job_i.scs;
   assign numerology.dec_stages = job_i.dec_stages;
 
@@ -261,10 +257,9 @@ module ff_meas #(
     if (accept) begin
       reference_q <= timebase_i >> job_i.dec_stages;
     end
-    wrap_borrow_q <= timing_compare[TimingW];
-    wrap_sign_q <= timing_compare[TimingW-1];
+    timing_side_q <= ff_pkg::index_side(timing, reference_q[TimingW-1:0]);
     epoch_q <= {
-      reference_q[ff_pkg::TimebaseW-1:TimingW] + HighW'(wrap_borrow_q) - HighW'(wrap_sign_q),
+      ff_pkg::index_high(reference_q[ff_pkg::TimebaseW-1:TimingW], timing_side_q),
       timing[TimingW-1:EpochShift]
     };
     epoch_before_q <= epoch_q - epoch_t'(1);

@@ -92,6 +92,31 @@ package ff_pkg;
   typedef logic [NumSlots-1:0] ff_slot_mask_t;
   typedef logic [ReBufW-1:0] ff_rebuf_t;
 
+  // An SSB-rate index is placed at the 48-bit index nearest to a reference (timebase >> D) in two
+  // steps, each with one carry chain: the side of the reference's low word it lies on, then the
+  // reference's high word moved by one where the index wrapped.
+  localparam int unsigned TimeHighW = TimebaseW - SampleIndexW;
+
+  typedef logic [TimeHighW-1:0] ff_time_high_t;
+
+  typedef struct packed {
+    logic below;
+    logic behind;
+  } ff_index_side_t;
+
+  function automatic ff_index_side_t index_side(ff_sidx_t index, ff_sidx_t reference_low);
+    // verilator lint_off UNUSEDSIGNAL
+    // only the borrow and the sign of the difference matter
+    logic [SampleIndexW:0] difference;
+    // verilator lint_on UNUSEDSIGNAL
+    difference = {1'b0, index} - {1'b0, reference_low};
+    return ff_index_side_t'(difference[SampleIndexW-:2]);
+  endfunction
+
+  function automatic ff_time_high_t index_high(ff_time_high_t reference_high, ff_index_side_t side);
+    return reference_high + ff_time_high_t'(side.below) - ff_time_high_t'(side.behind);
+  endfunction
+
   typedef struct packed {
     logic signed [InSampleW-1:0] im;
     logic signed [InSampleW-1:0] re;

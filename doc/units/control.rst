@@ -108,7 +108,7 @@ Descriptor fetch
 Cell records
 ------------
 
-``ff_dma_build`` takes one measurement result at a time and holds its record fields. It forms TIMING in four registered steps, one add each. The fine timing n is an SSB-rate index modulo 2^32. With t = timebase >> D taken when the result is accepted, the extended index is N = t + d, where d is n − t modulo 2^32 read as a signed number, and TIMING = ((N << D) − G(D)) modulo 2^48, with G(D) from ``ff_ingress_pkg::group_delay``. CFO is the fine-sync CFO plus the DMRS residual CFO, sign-extended to 32 bits. The other fields are copied, with the index fields as follows.
+``ff_dma_build`` takes one measurement result at a time and holds its record fields. It forms TIMING in four registered steps, one add each. The fine timing n is an SSB-rate index modulo 2^32. With t = timebase >> D taken when the result is accepted, the extended index is N = t + d, where d is n − t modulo 2^32 read as a signed number, and TIMING = ((N << D) − G(D)) modulo 2^48, with G(D) from ``ff_ingress_pkg::group_delay``. N is formed by the functions ``index_side`` (the borrow and the sign of n minus the low word of t, registered) and ``index_high`` (the high word of t moved by the two) of ``ff_pkg``, which the measurement engine uses for its epochs. CFO is the fine-sync CFO plus the DMRS residual CFO, sign-extended to 32 bits. The other fields are copied, with the index fields as follows.
 
 .. list-table::
    :header-rows: 1

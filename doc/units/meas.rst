@@ -95,7 +95,7 @@ With c the count of the matched entry, each average A of RSRP, RSSI and SINR bec
 
 The table is written in the cycle in which the output is taken, so an SSB killed before that leaves the table unchanged. The table is kept across jobs and cleared only by reset.
 
-The comparison with an entry's phase is an interval test. The moved phase for each of the three cases and the bounds 64 below and above it modulo P are formed in the key steps, so that the 64 entries need only a choice of bounds by their MSBs and two 24-bit compares each. The extended timing is formed in the same steps, and each entry compares its epoch for equality with the SSB's epoch and its two neighbours.
+The comparison with an entry's phase is an interval test. The moved phase for each of the three cases and the bounds 64 below and above it modulo P are formed in the key steps, so that the 64 entries need only a choice of bounds by their MSBs and two 24-bit compares each. The extended timing is formed in the same steps, with the functions ``index_side`` and ``index_high`` of ``ff_pkg`` that the result DMA uses for TIMING, and each entry compares its epoch for equality with the SSB's epoch and its two neighbours.
 
 Kill
 ~~~~
