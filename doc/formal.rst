@@ -172,7 +172,7 @@ Capture ring
 
 The ring is proved with a package derived from ``ff_pkg`` at build time: 16-sample blocks, 4 blocks, 2 windows and a 10-bit sample index. The derivation fails when a replaced line is not found. ``ff_ring_read`` is read from a copy in which ``$stable(x)`` is written ``x == $past(x)``. The testbench uses the same derived package. One window slot and one ring word address are chosen freely. The harness reads the window state and the word writes inside the ring, and records the absolute word last written at that address. The proof is unbounded, by k-induction of depth 3 with the invariants of the second table, so it holds in every state reachable from reset under the assumptions below, across any number of gaps, restarts and wraps of the 10-bit index.
 
-Samples arrive at most every second cycle, and indices only go forward, by less than 200 at a time, so a jump can pass the ring length of 64 samples and restart the ring. The timebase is a free input, so the ring may expire in any cycle without a sample in its input stages, and any sample may restart it, which covers every timing of a long stop. ``dec_stages_i`` is tied to 0, because a change of it acts through the same expiry. Windows span less than the ring and open within 128 samples of the stream, ahead of it or behind it, from the first cycle after reset. Nothing else restricts where a window opens, so the proof includes windows that start behind the first sample after reset and windows opened after a gap over samples that the gap skipped, including those between the write index and the received index. The stream runs at most 256 samples past the last sample of an open window. This stands in for the 2^31 samples within which the 32-bit index compares keep their meaning, because a window held while gaps skip its blocks would otherwise see the 10-bit compares turn around.
+Samples arrive at most every second cycle, and indices only go forward, by less than 200 at a time, so a jump can pass the ring length of 64 samples and restart the ring. The timebase is a free input, except that a window opens within 256 samples (a quarter of the 10-bit index range) of its low bits, as the ring asserts. The ring may therefore expire in any cycle without a sample in its input stages, and any sample may restart it, which covers every timing of a long stop. ``dec_stages_i`` is tied to 0, because a change of it acts through the same expiry. Windows span less than the ring and open within 128 samples of the stream, ahead of it or behind it, from the first cycle after reset. Nothing else restricts where a window opens, so the proof includes windows that start behind the first sample after reset and windows opened after a gap over samples that the gap skipped, including those between the write index and the received index. The stream runs at most 256 samples past the last sample of an open window. This stands in for the 2^31 samples within which the 32-bit index compares keep their meaning, because a window held while gaps skip its blocks would otherwise see the 10-bit compares turn around.
 
 Reads go to held windows and stay inside them, with the length of a request counted without wrapping the index. A request that waits for the read engine is presented unchanged until it is taken, and its slot is not opened again meanwhile, because a slot is opened again only after its candidate has ended, when no unit requests reads for it. A harness that compared the end of a request in the wrapped index let a request of 128 beats or more pass the write index, which ``a_read_behind_write_index`` reports. The bounded proof of depth 14 never reached a held window, and an abc pdr run found the case at step 21.
 
@@ -226,7 +226,7 @@ The invariants are immediate assertions in the harness and are proved with the p
 
 The module's own assertions are part of the proof, among them that no read is issued beyond the write index or for a window that is not open, and that every valid slot holds one of the 4 blocks up to the last received one (``a_slot_recent``), which keeps a stored block number from being taken for a later block of the same number. A completed window is marked bad by a later bad sample anywhere in a block it covers. This has no effect, because a completed window is not evaluated again, so the intact check applies to completed windows whether marked or not.
 
-Each proved statement is also a concurrent assertion of the testbench, invariants included. The testbench releases a window before the stream would run more than 256 samples past it, holds back opens on the slot of a waiting request, and fails when no window is opened after a gap between the write index and the received index or the ring never expires. Its timebase runs one input sample per cycle and jumps by 2^30 about once in 1,000 cycles. In the last run it completed 101 windows, dropped 276, read 423 beats, opened 2 windows in that place and saw 5 expiries.
+Each proved statement is also a concurrent assertion of the testbench, invariants included. The testbench releases a window before the stream would run more than 256 samples past it, holds back opens on the slot of a waiting request, and fails when no window is opened after a gap between the write index and the received index or the ring never expires. Its timebase moves on with the stream index, by the index step of each sample, so that its low bits equal the harness's next index, and it jumps by 2^30 about once in 1,000 cycles. In the last run it completed 102 windows, dropped 282, read 350 beats, opened 2 windows in that place and saw 6 expiries.
 
 A copy of the ring that does not empty the slots of skipped blocks failed the induction at ``a_slot_recent``, and a bounded run of depth 14 found the assertion failing at step 9, so the case is reachable. The proof was also run against two copies of the ring, each with one fault that lets a window over skipped samples complete: one without the marking of open windows that a gap meets, and one without the marking of a block whose last samples a gap skips. Both failed the induction. A bounded run of depth 12 without the invariants found ``window_intact`` failing at step 6 on each, so both faults are reachable. These runs are not part of the target.
 
@@ -267,7 +267,7 @@ Every proof and testbench passed in the last run of ``make -j2 formal``, the job
      - PASS
      -
 
-The ring's expiry, its decimation input and the emptying of skipped slots came after that run. ``make formal-ring`` then passed on its own in 174 s, and ``make formal-sim-ring`` passed. The other proofs and testbenches were not run again.
+The ring's expiry, its decimation input, the emptying of skipped slots and the rule that a window opens near the timebase came after that run. With all of them ``make formal-ring`` passed on its own in 154 s, and ``make formal-sim-ring`` passed. The other proofs and testbenches were not run again.
 
 What is not covered
 -------------------

@@ -38,7 +38,6 @@ Design weaknesses
 - After an exclusion retry the record of the weaker of two same-N_ID2 cells carries the stronger cell's timing (20 samples off in the model case of ``test-model-search``). Both cells send the same PSS, the retry keeps the coarse timing of the shared peak, and the weaker PSS, 20 samples later, lies outside the half range of 16, so fine sync cannot find it. A timing for the identified cell would have to come from its SSS, after the SSS detector.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
 - Only the last 32 reported cells of a job are kept for the duplicate check.
-- The capture ring keeps its 32-bit compares exact only for windows opened within 2^30 SSB-rate samples of the current index (timebase >> D). It has no SSB-rate view of the timebase and does not check that rule, which the sequencer's windows keep by a wide margin.
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.
 - The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).

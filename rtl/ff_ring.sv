@@ -436,4 +436,22 @@ module ff_ring #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (held_mask & ~open_mask) == '0)
   else $error("held window that is not open");
 
+  // The sequencer opens every window within a quarter of the index range of timebase >> D, so
+  // the received index stays less than half the range from it across a wrap and a long stop.
+  localparam ff_pkg::ff_sidx_t TimeReach = ff_pkg::ff_sidx_t'(1) << (ff_pkg::SampleIndexW - 2);
+
+  ff_pkg::ff_sidx_t now_index;
+  ff_pkg::ff_sidx_t first_reach;
+  ff_pkg::ff_sidx_t last_reach;
+
+  assign now_index   = ff_pkg::ff_sidx_t'(timebase_i >> dec_stages_i);
+  assign first_reach = win_open_i.first - now_index + TimeReach;
+  assign last_reach  = win_open_i.last - now_index + TimeReach;
+
+  a_open_near_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !win_open_valid_i || !(first_reach[ff_pkg::SampleIndexW-1] ||
+                             last_reach[ff_pkg::SampleIndexW-1]))
+  else $error("window opened a quarter of the index range or more from timebase >> D");
+
 endmodule

@@ -154,6 +154,8 @@ Index wrap
 
 The 32-bit SSB-rate index wraps after about 70 seconds at 240 kHz and 19 minutes at 15 kHz, and the 24-bit block number wraps with it. Every order of two indices is taken from the sign of their 32-bit difference, every order of two block numbers from the sign of their 24-bit difference, and every test of whether a window covers a block from the block's offset to the window's first block modulo 2^24. Stored block numbers are compared only for equality. The ring therefore behaves the same across a wrap, provided that every window is opened within 2^30 SSB-rate samples of the current SSB-rate index (timebase >> D). Because a long stop expires the ring, the received index then lies less than 2^31 samples from every window it is compared with.
 
+The sequencer keeps that rule, and the ring asserts it at every open. A tracking window opens at most 32 input samples after its open time, which lies a warm-up and less than one block ahead of the window's first sample. A search window lies within about three burst periods of the timebase, at most 3 × 19,200 × 2^9 SSB-rate samples, because a dispatch whose offset to the period grid lies outside −P_s to 2 × P_s − 1 is refused and the grid stays within one period of the timebase.
+
 Reads
 -----
 
@@ -164,7 +166,7 @@ The read engine serves one request at a time. It accepts a request only when it 
 Assertions
 ----------
 
-The ring checks that a valid slot holds one of the 16 blocks up to the last received one, that a window is opened only on a free slot and spans less than 16 blocks, that no window completes and is dropped in the same cycle, that a release names an open window, that the exponent does not change within a block, that no sample index steps back by less than a ring length, that no read is issued in a write cycle or reaches past the write index, and that a stalled read beat is held.
+The ring checks that a valid slot holds one of the 16 blocks up to the last received one, that a window is opened only on a free slot, spans less than 16 blocks and lies within 2^30 SSB-rate samples of timebase >> D, that no window completes and is dropped in the same cycle, that a release names an open window, that the exponent does not change within a block, that no sample index steps back by less than a ring length, that no read is issued in a write cycle or reaches past the write index, and that a stalled read beat is held.
 
 Verification
 ------------

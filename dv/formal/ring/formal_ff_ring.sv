@@ -40,6 +40,9 @@ module formal_ff_ring (
   // stands in for the 2^31 samples of the 32-bit index
   localparam ff_pkg::ff_sidx_t HoldReach = 256;
 
+  // opens lie within a quarter of the index range of the timebase, which the ring asserts
+  localparam ff_pkg::ff_sidx_t TimeReach = ff_pkg::ff_sidx_t'(1) << (SampleIndexW - 2);
+
   // an open window's last sample lies from HoldReach behind the write index to
   // LastSpread - HoldReach ahead of it
   localparam ff_pkg::ff_sidx_t LastSpread = 704;
@@ -183,6 +186,10 @@ module formal_ff_ring (
       if (win_open_valid_i) begin
         assume (!open[win_open_i.slot]);
         assume (ff_sidx_t'(win_open_i.first - next_index_q + OpenReach) < ff_sidx_t'(2 * OpenReach));
+        assume (ff_sidx_t'(win_open_i.first - ff_sidx_t'(timebase_i) + TimeReach) <
+                ff_sidx_t'(2 * TimeReach));
+        assume (ff_sidx_t'(win_open_i.last - ff_sidx_t'(timebase_i) + TimeReach) <
+                ff_sidx_t'(2 * TimeReach));
         assume (!index_before(win_open_i.last, win_open_i.first));
         assume (block_of(win_open_i.last) - block_of(win_open_i.first) <
                 ff_block_t'(RingBlocks));

@@ -158,9 +158,20 @@ module tb_formal_ff_ring;
   logic [7:0] words_pick = '0;
   ff_sidx_t offset_pick = '0;
 
-  // the timebase runs on and now and then jumps by a long stop
+  // The timebase follows the stream index, as timebase >> D follows the SSB-rate index in the
+  // block, so that opens near the stream are near the timebase. Now and then it jumps by a long
+  // stop, which leaves its low bits unchanged.
+  ff_sidx_t stream_next;
+
+  assign stream_next = u_formal.have_prev_q ? u_formal.next_index_q : '0;
+
   always_ff @(posedge clk) begin
-    timebase <= timebase + (($urandom_range(0, 999) == 0) ? ff_time_t'(1) << 30 : ff_time_t'(1));
+    if (!rst_n) begin
+      timebase <= '0;
+    end else begin
+      timebase <= timebase + (($urandom_range(0, 999) == 0) ? ff_time_t'(1) << 30 : '0) +
+          (sample_valid ? ff_time_t'(ff_sidx_t'(sample_index - stream_next)) + 1'b1 : '0);
+    end
     expiries <= expiries + int'(rst_n && u_formal.dut.expire);
   end
 
@@ -192,7 +203,7 @@ module tb_formal_ff_ring;
     ff_slot_t slot;
     logic far_valid;
     ff_slot_t far_slot;
-    next = u_formal.have_prev_q ? u_formal.next_index_q : '0;
+    next = stream_next;
     sample_valid = rst_n && !u_formal.sample_q && pick[1:0] != '0;
     sample_index = next + (sample_gap ? step : '0);
 

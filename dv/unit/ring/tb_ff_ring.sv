@@ -552,13 +552,15 @@ module tb_ff_ring;
     close_window(4, 1'b1);
 
     // samples of another decimation count other input samples, so a change expires the ring
+    // D = 1 keeps timebase >> D near the sample index, which the two stops of 2^32 samples have
+    // moved by 2^31 for D = 2
     start_phase("decimation change", WatchdogCycles);
     write_until((next_sample / BlockLen + 1) * BlockLen + 40);
     held_first = next_sample - BlockLen;
     open_window(5, held_first, held_first + 100, 1'b1);
     wait_complete(5);
     @(negedge clk);
-    dec_stages = 3'd2;
+    dec_stages = 3'd1;
     expect_events(5, 1, 1);
     write_samples(1);
     open_window(5, held_first, held_first + 100, 1'b0);
