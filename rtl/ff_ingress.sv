@@ -32,6 +32,7 @@ module ff_ingress #(
 
   localparam int unsigned NumAnt = ff_pkg::cfg_num_ant(Cfg);
   localparam int unsigned FifoDepth = 8;
+  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned SinceW = 4;
   localparam int unsigned AntBits = 64;
   localparam int unsigned SampleBits = 32;
@@ -111,7 +112,7 @@ module ff_ingress #(
   logic fifo_out_valid;
   logic pop;
   beat_t head;
-  logic [$clog2(FifoDepth+1)-1:0] fifo_count;
+  logic [FifoCountW-1:0] fifo_count;
 
   ff_fifo #(
       .T    (beat_t),
@@ -457,47 +458,50 @@ module ff_ingress #(
   assign idle_o = idle_q;
 
   // assertions
-  a_drop_only_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(accept && !fifo_in_ready) || fifo_count == ($clog2(
-      FifoDepth + 1
-  ))'(FifoDepth))
-  else $error("beat dropped while the FIFO had room");
-
-  a_no_beat_lost :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !accept || push || !fifo_in_ready)
-  else $error("accepted beat neither written nor dropped");
-
-  a_job_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(run_i && $past(
-      run_i
-  )) || ($stable(
-      job_i.dec_stages
-  ) && $stable(
-      job_i.nco_step
-  )))
-  else $error("job parameters changed while running");
-
   a_dec_stages_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !run_i || dec_stages <= 3'(MaxDecStages))
   else $error("decimation beyond six stages");
 
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  logic busy;
+
+  assign busy = run_i || !idle_o;
+
+  a_drop_only_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && !fifo_in_ready |-> fifo_count == FifoCountW'(FifoDepth))
+  else $error("beat dropped while the FIFO had room");
+
+  a_no_beat_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !push |=> drop_q)
+  else $error("accepted beat neither written nor dropped");
+
+  // a run's samples must leave with the parameters they entered with
+  // verilog_format: off
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      busy |=> $stable(job_i.dec_stages) && $stable(job_i.nco_step) && $stable(job_i.exp_floor))
+  else $error("job parameters changed while the ingress ran or drained");
+  // verilog_format: on
+
   a_serializer_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pop || !second_pending_q || second_due)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> !second_pending_q || second_due)
   else $error("beat read before the previous second sample left");
 
   a_search_flags_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !search_hb_valid || (!search_hb_flags.fresh && !search_hb_flags.start))
+      search_hb_valid |-> !search_hb_flags.fresh && !search_hb_flags.start)
   else $error("search stage flagged a gap it was never given");
 
   a_ssb_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !sample_valid_o || !$past(sample_valid_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sample_valid_o |=> !sample_valid_o)
   else $error("SSB-rate samples in consecutive cycles");
 
   a_idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !idle_o || (!sample_valid_o && !search_valid_o))
+      idle_o |-> !sample_valid_o && !search_valid_o)
   else $error("output while idle");
+`endif
 
 endmodule

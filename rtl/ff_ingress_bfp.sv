@@ -231,17 +231,20 @@ module ff_ingress_bfp #(
   assign busy_o  = mag_valid_q || peak_valid_q || out_valid_q;
 
   // assertions
-  a_exp_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(peak_valid_q && sample_block != block_q) || since_q >= 2'd1)
-  else $error("new block before the exponent of the last one settled");
-
   a_mode_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mode_q != 2'd3)
   else $error("illegal block floating point mode");
 
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  a_exp_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      peak_valid_q && sample_block != block_q |-> since_q >= 2'd1)
+  else $error("new block before the exponent of the last one settled");
+
   a_emit_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o || !$isunknown(meta_o.emit))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(meta_o.emit))
   else $error("emit flag unknown");
+`endif
 
 endmodule

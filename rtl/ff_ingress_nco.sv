@@ -168,18 +168,25 @@ module ff_ingress_nco #(
   assign busy_o  = |valid_q;
 
   // assertions
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
   a_flags_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o || !$isunknown(flags_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(flags_o))
   else $error("nco output flags unknown");
 
   for (genvar a = 0; a < NumAnt; a++) begin : g_range_check
+    sum_t re_rounded;
+    sum_t im_rounded;
+
+    assign re_rounded = re_sum_q[a] >>> RoundShift;
+    assign im_rounded = im_sum_q[a] >>> RoundShift;
+
     a_sum_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !valid_q[Stages-2] || ((re_sum_q[a] >>> RoundShift) <= MaxMagnitude &&
-        (re_sum_q[a] >>> RoundShift) >= -MaxMagnitude &&
-        (im_sum_q[a] >>> RoundShift) <= MaxMagnitude &&
-        (im_sum_q[a] >>> RoundShift) >= -MaxMagnitude))
+        valid_q[Stages-2] |-> re_rounded <= MaxMagnitude && re_rounded >= -MaxMagnitude &&
+        im_rounded <= MaxMagnitude && im_rounded >= -MaxMagnitude)
     else $error("nco output beyond 2^16");
   end
+`endif
 
 endmodule

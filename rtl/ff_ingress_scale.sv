@@ -141,12 +141,15 @@ module ff_ingress_scale #(
   assign busy_o      = shift_valid_q || out_valid_q;
 
   // assertions
-  a_saturated_with_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o || saturated_o == '0)
-  else $error("saturation counted without an output");
-
   a_saturated_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) saturated_o <= 2'(NumAnt))
   else $error("more saturated samples than antennas");
+
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  a_saturated_with_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) saturated_o != '0 |-> valid_o)
+  else $error("saturation counted without an output");
+`endif
 
 endmodule

@@ -67,9 +67,12 @@ module ff_stream_in #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !timebase_q[0])
   else $error("timebase must count whole beats");
 
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
   a_index_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !beat_valid_q || (timebase_q == beat_index_q + SamplesPerBeat))
+      beat_valid_q |-> timebase_q == beat_index_q + SamplesPerBeat)
   else $error("beat index and timebase disagree");
+`endif
 
 endmodule
