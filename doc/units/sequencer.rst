@@ -199,7 +199,7 @@ The sequencer holds at most one active job and one prefetched descriptor, and ha
 
 A prefetched descriptor starts when no job is held, ENABLE is set and the ingress reports idle (its bit of ``idle_i``). A job is held from its start until the cycle of ``job_ci_advance_o``, which follows ``cmpl_done_i`` by one cycle, so the next job becomes active three cycles after ``cmpl_done_i`` at the earliest.
 
-The wait for the ingress keeps D, NCO_STEP and EXP_FLOOR of ``job_o`` in place until the last sample of a run has reached the capture ring. A job that is aborted while a window captures, or whose last window is answered stale, decides its completion a few cycles after the ingress stops, and the completion write can return before the ingress pipeline has drained. Without the wait, the next job's parameters would reach the ingress, the ring and the measurement engine while the ingress still presents samples of the old job, and the ring would file them under the new decimation. Otherwise the ingress has been idle for thousands of cycles when a job decides, so the wait delays a start only after such an early decision. ``job_o`` changes only in a cycle after one in which the ingress was idle and not running, which an assertion checks.
+The wait for the ingress keeps D, NCO_STEP and EXP_FLOOR of ``job_o`` in place until the last sample of a run has reached the capture ring. A job that is aborted while a window captures, or whose last window is answered stale, decides its completion a few cycles after the ingress stops, and the completion write can return before the ingress pipeline has drained. Without the wait, the next job's parameters would reach the ingress, the ring and the measurement engine while the ingress still presents samples of the old job, and the ring would file them under the new decimation. A tracking job that ends normally decides only after its last candidate has left the detectors, and a search job waits for the ingress in its drain, so the wait delays a start only after such an early decision. ``job_o`` changes only in a cycle after one in which the ingress was idle and not running, which an assertion checks.
 
 With ENABLE clear and no job held, a prefetched descriptor is discarded, and a descriptor that returns from an outstanding read is discarded too. A read that was outstanding at any time while ENABLE was clear and no job was held is discarded even if ENABLE is set again before it returns, because firmware may have written JOB_CI in between. With ENABLE clear and a job held, a returning descriptor is kept and then discarded when that job retires.
 
