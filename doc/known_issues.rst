@@ -45,8 +45,6 @@ Design weaknesses
 - In probes of ``top_search_two_cells`` run outside the make targets, the weaker cell was not reported, by the model and the RTL alike, with a three-path channel in place of the single path (one seed, 6 and 20 samples apart) and with the single path 40 samples apart. With three paths it was the second N_ID1 of the first candidate, 9.2 dB below the first, outside the SEARCH_DOMINANCE of 8 dB, so no retry was made. At 40 samples it was not the second N_ID1.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
 - The model checks a search candidate for duplicates against the 32 cells its job reported last, while the block holds every cell the job reports, up to CELLS_WANTED + 7. A model run of a job that reports more than 32 cells can therefore expect a record that the block ends as a duplicate. No case reports that many.
-- The capture ring keeps its 32-bit compares exact only for windows opened within 2^30 SSB-rate samples of the current index (timebase >> D). It has no SSB-rate view of the timebase and does not check that rule, which the sequencer's windows keep by a wide margin.
-- The capture ring files a sample under the DEC_STAGES of the job in force when the sample arrives. Samples that the ingress still delivered after the next job's parameters were loaded would be taken for samples of the new decimation. The sequencer specification does not say that a job starts only after the ingress is idle, and this was not checked.
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500. Its timing stage takes up to 1,145 cycles for the retry with an excluded N_ID1 in ``test-sss``, inside its own budget of 1,500, and delays that retry's record, and records queued behind it, by up to that much.
 - The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
