@@ -637,6 +637,18 @@ The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the run
    * - ``top_search_same_nid2_near``
      - failed (known issue)
      - 3 candidates, 1 reported and 2 failed, as the model says; N_ID 42 not reported
+   * - ``top_regs_min``, ``top_unsupported_min``, ``top_reset_min``, ``top_regs_iverilog`` and ``top_search_iverilog``
+     - passed
+     -
+   * - ``top_search_min_30k``
+     - passed
+     - 102 candidates, 2 reported and 100 failed, as the model says
+   * - ``top_search_queue_15k`` to ``top_search_queue_240k``
+     - passed
+     - 48, 36, 34 and 15 candidates created, 3, 2, 2 and 4 reported together, worst latencies 8,850, 5,242, 5,508 and 12,206 cycles
+   * - ``top_search_noise``
+     - passed
+     - completion with no candidate
    * - ``top_search_hold``, ``top_search_hold_restart``
      - passed
      - as in the runs above: 16 of 17 cells reported, 12 after period 0, 29 candidates and 13 dropped; 22 of 25 cells, 18 after period 0, 44 candidates, 20 dropped and 2 retired
