@@ -222,7 +222,7 @@ Detection accuracy and residual CFO
      - 0.640% (1,631 reports)
      - 2.21%
 
-These figures are from the last run of ``make perf-detect``, after fine sync moved its CP term to the peak lag. With one antenna, 6 reports carry a wrong N_ID (trials 202, 1173, 1539, 1631, 1926 and 1949 at −3 dB). Each of them has its fine timing within one sample of the first path and its fine-sync CFO within 0.08 subcarrier, so these are errors of the SSS detector.
+These figures are from the last run of ``make perf-detect``, after fine sync moved its CP term to the peak lag. A later run with the reset SEARCH_DOMINANCE of 8 dB, which was 10 dB before, gave the same figures in every row, and its calibration the same thresholds. It took 82 minutes for the calibration and 32 minutes for the measurement on one worker of a shared machine. With one antenna, 6 reports carry a wrong N_ID (trials 202, 1173, 1539, 1631, 1926 and 1949 at −3 dB). Each of them has its fine timing within one sample of the first path and its fine-sync CFO within 0.08 subcarrier, so these are errors of the SSS detector.
 
 With the CP term at the earliest-path lag, the run before gave 885 of 893 (99.10%) with one antenna, and at 0 dB an RMS of 1.329% with a largest error of 46.96%. The report with that error (trial 1553) had its fine timing 11 samples ahead of the first path, where a span of noise reached the threshold, so the CP windows held mostly noise. Its fine-sync CFO was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped to −0.14 and left it 0.47 off. Two of the wrong N_ID of that run (trials 1213 and 1548) had their fine timing 15 and 9 samples early and a fine-sync CFO 0.26 and 0.19 subcarrier off. With the CP term at the peak lag all three reports are within 0.05 subcarrier and carry the right N_ID, and the two-antenna figures are unchanged but for the RMS, 0.469% before.
 
