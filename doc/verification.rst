@@ -570,6 +570,12 @@ The wall time of a test includes the waveform generator and the model. For the l
    * - ``top_search_noise``
      - passed
      - completion with no candidate
+   * - ``top_search_15k`` to ``top_search_240k``
+     - passed
+     - both cells of each, worst latencies 6,832, 5,596, 4,896 and 5,130 cycles
+   * - ``top_drift_240k``, ``top_power``, ``top_power_240k``
+     - passed
+     - 8 records against the model; enables active in 2.21% and 0.17%
      - 48 s
    * - ``top_search_hold``
      - passed
@@ -649,6 +655,12 @@ The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the run
    * - ``top_search_noise``
      - passed
      - completion with no candidate
+   * - ``top_search_15k`` to ``top_search_240k``
+     - passed
+     - both cells of each, worst latencies 6,832, 5,596, 4,896 and 5,130 cycles
+   * - ``top_drift_240k``, ``top_power``, ``top_power_240k``
+     - passed
+     - 8 records against the model; enables active in 2.21% and 0.17%
    * - ``top_search_hold``, ``top_search_hold_restart``
      - passed
      - as in the runs above: 16 of 17 cells reported, 12 after period 0, 29 candidates and 13 dropped; 22 of 25 cells, 18 after period 0, 44 candidates, 20 dropped and 2 retired
