@@ -598,14 +598,6 @@ The tests of the stopped engine, CELLS_WANTED, the lone resets, the ring stop an
    * - ``top_search_noise``
      - passed
      - completion with no candidate
-   * - ``top_search_15k`` to ``top_search_240k``
-     - passed
-     - both cells of each, worst latencies 6,832, 5,596, 4,896 and 5,130 cycles
-   * - ``top_drift_240k``, ``top_power``, ``top_power_240k``
-     - passed
-     - 8 records against the model; enables active in 2.21% and 0.17%
-
-After the changes of the sequencer, register file, DMA, capture ring and measurement engine that ``top_search_min_30k`` meets, a part of these tests was run again on the merged RTL: ``top_regs``, the twelve search tests of ``make test`` but ``top_search_err_completion``, ``top_track_15k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_two_cells``, ``top_search_hold``, ``top_search_queue_15k``, ``test-sss``, ``test-csr`` and ``test-model-search`` passed with the same counts, and with worst latencies of 10,141 cycles in ``top_latency_30k`` and 8,849 in ``top_search_queue_15k``, a few cycles from the runs in the table. ``top_search_same_nid2_near`` failed as before, and ``top_search_same_nid2_far`` stopped on ``a_no_open_on_waiting_read`` (see Known issues).
      - 48 s
    * - ``top_search_hold``
      - passed
@@ -691,11 +683,11 @@ The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the run
    * - ``top_drift_240k``, ``top_power``, ``top_power_240k``
      - passed
      - 8 records against the model; enables active in 2.21% and 0.17%
-
-After the changes of the sequencer, register file, DMA, capture ring and measurement engine that ``top_search_min_30k`` meets, a part of these tests was run again on the merged RTL: ``top_regs``, the twelve search tests of ``make test`` but ``top_search_err_completion``, ``top_track_15k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_two_cells``, ``top_search_hold``, ``top_search_queue_15k``, ``test-sss``, ``test-csr`` and ``test-model-search`` passed with the same counts, and with worst latencies of 10,141 cycles in ``top_latency_30k`` and 8,849 in ``top_search_queue_15k``, a few cycles from the runs in the table. ``top_search_same_nid2_near`` failed as before, and ``top_search_same_nid2_far`` stopped on ``a_no_open_on_waiting_read`` (see Known issues).
    * - ``top_search_hold``, ``top_search_hold_restart``
      - passed
      - as in the runs above: 16 of 17 cells reported, 12 after period 0, 29 candidates and 13 dropped; 22 of 25 cells, 18 after period 0, 44 candidates, 20 dropped and 2 retired
+
+After the changes of the sequencer, register file, DMA, capture ring and measurement engine that ``top_search_min_30k`` meets, a part of these tests was run again on the merged RTL: ``top_regs``, the twelve search tests of ``make test`` but ``top_search_err_completion``, ``top_track_15k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_two_cells``, ``top_search_hold``, ``top_search_queue_15k``, ``test-sss``, ``test-csr`` and ``test-model-search`` passed with the same counts, and with worst latencies of 10,141 cycles in ``top_latency_30k`` and 8,849 in ``top_search_queue_15k``, a few cycles from the runs in the table. ``top_search_same_nid2_near`` failed as before, and ``top_search_same_nid2_far`` stopped on ``a_no_open_on_waiting_read`` (see Known issues).
 
 Open failures
 ~~~~~~~~~~~~~
