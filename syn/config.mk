@@ -29,6 +29,11 @@ export SYNTH_ARGS = -noabc
 export SYNTH_CANONICALIZE_TCL = $(FF_ROOT)/syn/canonicalize.tcl
 export VERILOG_DEFINES = -D FF_ASAP7 $(FF_FLIST_DEFINES)
 
+# Parameter overrides of the top, as name and value pairs (Cfg 3). Only the
+# layout entries of the large units set them.
+FF_PARAMS ?=
+export VERILOG_TOP_PARAMS = $(FF_PARAMS)
+
 # every macro the RAM wrappers can pick
 FF_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 \
   fakeram7_256x34 fakeram_256x128 fakeram_256x64 \

@@ -8,14 +8,21 @@ create_clock -name clk_i -period $clk_period $clk_port
 # A port of a unit meets a register of a neighbouring unit, whose clock arrives
 # after that unit's own insertion delay. The ports are timed against a virtual
 # clock of the same period whose source latency stands for that delay. The
-# 330 ps are the slow-corner insertion delay of the RE buffer's tree, the middle
-# one of the three unit trees built so far (151 ps in the stream interface,
-# 330 ps in the RE buffer, 380 ps in the capture ring). The latency is given as
-# source latency because a virtual clock loses its network latency once the
-# clocks are propagated. Before clock tree synthesis clk_i carries the same
-# figure as ideal network latency, so that synthesis sees the port budgets
-# below unchanged.
-set neighbour_latency 330.0
+# latency is given as source latency because a virtual clock loses its network
+# latency once the clocks are propagated. Before clock tree synthesis clk_i
+# carries the same figure as ideal network latency, so that synthesis sees the
+# port budgets below unchanged.
+#
+# The one figure serves both corners, while a unit's own tree is much shorter
+# at the fast corner. Output hold is decided at the fast corner, where a figure
+# above the unit's tree must be made up with hold buffers at their fastest,
+# and input hold at the slow corner, where a figure below the unit's tree is
+# made up with buffers at their slowest. The trees built so far are 152/78 ps
+# (slow/fast) in the stream interface, 235/154 ps in the result DMA and
+# 352/247 ps in the RE buffer. At 330 ps the stream interface's outputs needed
+# more hold buffers than the unit has cells, so the figure is set to 150 ps,
+# the fast-corner delay of the middle tree.
+set neighbour_latency 150.0
 create_clock -name clk_neighbour -period $clk_period
 set_clock_latency -source $neighbour_latency [get_clocks clk_neighbour]
 set_clock_latency $neighbour_latency [get_clocks clk_i]

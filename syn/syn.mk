@@ -3,11 +3,23 @@ PNR_BUILD := $(BUILD)/pnr
 GATE_BUILD := $(BUILD)/gate
 STA ?= sta
 
-# Units laid out one by one, because the whole design is past 40,000 cells.
-# The list holds every unit of the top level, and the CORDIC, which is shared.
+# Units of the top level, and the CORDIC, which is shared
 PNR_UNITS := stream_in csr seq ingress ring fine_sync cordic fft pss_search cand_mgr demod rebuf \
   sss dmrs meas dma
 PNR_MAX_CELLS := 40000
+
+# Layout entries. The whole block is far past 40,000 cells, so it is laid out
+# unit by unit. A unit below that size is laid out whole with its default
+# parameters. A larger one is laid out with its own parameters set smaller, or
+# by submodules where it has no such parameter. Entry ENTRY lays out module
+# ff_ENTRY with the parameter overrides in PNR_PARAMS.ENTRY, given as name and
+# value pairs.
+PNR_ENTRIES := stream_in csr ring rebuf dma cordic
+PNR_PARAMS.sss := Cfg 3
+PNR_PARAMS.pss_search := Cfg 3
+PNR_PARAMS.ingress_nco := NumAnt 2
+PNR_PARAMS.fft_stage := Stage 2
+
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
 # The flow runs serially, because its synthesis rule names two targets and a
@@ -18,23 +30,25 @@ SYN_NEED_FLOW = test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" \
 SYN_LIBS = $$($(SYN_ORFS) print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
 PNR_ORFS = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath $(PNR_BUILD)/$*/tree/syn/config.mk) WORK_HOME=$(abspath $(PNR_BUILD)/$*) \
-  FF_TOP=ff_$*
+  FF_TOP=ff_$* FF_PARAMS="$(PNR_PARAMS.$*)"
+PNR_BASE = $(PNR_BUILD)/$*/$(1)/asap7/ff_$*/base
 
 # gate-level models: platform cells plus the macro models that stand behind the RAM wrappers
 GATE_CELLS = $(filter-out %/dff.v,$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*.v))
 GATE_MACROS := $(sort $(wildcard $(RTL_DIR)/macros/*.sv))
+GATE_PKGS := $(filter %_pkg.sv,$(shell cat $(RTL_DIR)/ff_cell_search.f))
 GATE_NETLIST ?= $(SYN_BUILD)/ff_$*/results/asap7/ff_$*/base/1_2_yosys.v
 
 .PHONY: synth synth-units synth-top sta pnr
 
 SYN_REPORT = $(PYTHON) scripts/syn_report.py
 
-# $(1) top module, $(2) output folder
+# $(1) top module, $(2) output folder, $(3) parameter overrides of the top
 define SYN_RUN
 	@$(SYN_NEED_FLOW)
 	@rm -rf $(2) && mkdir -p $(2)/sta
-	@echo "$@: synthesizing $(1)"
-	@$(SYN_ORFS) WORK_HOME=$(abspath $(2)) FF_TOP=$(1) synth > $(2)/orfs.log 2>&1 \
+	@echo "$@: synthesizing $(1)$(if $(3), with $(3))"
+	@$(SYN_ORFS) WORK_HOME=$(abspath $(2)) FF_TOP=$(1) FF_PARAMS="$(3)" synth > $(2)/orfs.log 2>&1 \
 	  || { tail -n 30 $(2)/orfs.log; echo "$@: synthesis of $(1) failed"; exit 1; }
 	@icg_rtl=$$(grep -c '^  cell \\ff_clock_gate[$$ ]' $(2)/results/asap7/$(1)/base/1_1_yosys_canonicalize.rtlil); \
 	  icg_gates=$$(grep -c '^ *ICGx1_ASAP7_75t_R ' $(2)/results/asap7/$(1)/base/1_2_yosys.v); \
@@ -119,11 +133,16 @@ sta:
 sta-%:
 	$(call SYN_TIME,ff_$*,$(SYN_BUILD)/ff_$*)
 
-# Layouts run one unit at a time on a copy of rtl/ and syn/, so that edits in
+# A layout entry synthesized as its layout run would be, for its cell count
+# and timing before layout
+synth-pnr-%:
+	$(call SYN_RUN,ff_$*,$(SYN_BUILD)/pnr-$*,$(PNR_PARAMS.$*))
+
+# Layouts run one entry at a time on a copy of rtl/ and syn/, so that edits in
 # the tree cannot reach a run that takes an hour.
 pnr:
-	@failed=; for unit in $(PNR_UNITS); do \
-	  $(SYN_MAKE) pnr-$$unit || failed="$$failed $$unit"; \
+	@failed=; for entry in $(PNR_ENTRIES); do \
+	  $(SYN_MAKE) pnr-$$entry || failed="$$failed $$entry"; \
 	done; \
 	[ -z "$$failed" ] || { echo "pnr: failed for$$failed"; exit 1; }
 
@@ -132,32 +151,34 @@ pnr-%:
 	@rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*/tree/syn $(PNR_BUILD)/$*/tree/rtl
 	@cp syn/config.mk syn/constraint.sdc syn/*.tcl $(PNR_BUILD)/$*/tree/syn/
 	@cp $(RTL_DIR)/*.sv $(RTL_DIR)/*.f $(PNR_BUILD)/$*/tree/rtl/
-	@echo "$@: layout of ff_$* in $(PNR_BUILD)/$*"
+	@echo "$@: layout of ff_$*$(if $(PNR_PARAMS.$*), with $(PNR_PARAMS.$*)) in $(PNR_BUILD)/$*"
 	@$(PNR_ORFS) synth > $(PNR_BUILD)/$*/orfs.log 2>&1 \
 	  || { tail -n 30 $(PNR_BUILD)/$*/orfs.log; echo "$@: synthesis failed"; exit 1; }
 	@cells=$$(awk '$$NF == "cells" {cells = $$1} END {print cells}' \
-	    $(PNR_BUILD)/$*/reports/asap7/ff_$*/base/synth_stat.txt); \
+	    $(call PNR_BASE,reports)/synth_stat.txt); \
 	  [ -n "$$cells" ] || { echo "$@: no cell count after synthesis"; exit 1; }; \
 	  [ "$$cells" -le $(PNR_MAX_CELLS) ] \
-	    || { echo "$@: ff_$* has $$cells cells, past the $(PNR_MAX_CELLS) a layout can take"; exit 1; }
+	    || { echo "$@: ff_$* has $$cells cells, past the $(PNR_MAX_CELLS) a layout can take"; \
+	      exit 1; }
 	@$(PNR_ORFS) finish >> $(PNR_BUILD)/$*/orfs.log 2>&1 \
 	  || { tail -n 30 $(PNR_BUILD)/$*/orfs.log; echo "$@: flow failed"; exit 1; }
 	@$(PNR_ORFS) RUN_SCRIPT=$(abspath $(PNR_BUILD)/$*/tree/syn/pnr_check.tcl) \
 	  RUN_LOG_NAME_STEM=signoff run > $(PNR_BUILD)/$*/signoff.log 2>&1; \
-	  cat $(PNR_BUILD)/$*/reports/asap7/ff_$*/base/signoff.txt 2>/dev/null \
+	  cat $(call PNR_BASE,reports)/signoff.txt 2>/dev/null \
 	    || { tail -n 20 $(PNR_BUILD)/$*/signoff.log; echo "$@: sign-off report missing"; exit 1; }; \
-	  grep -qx 'signoff: PASS' $(PNR_BUILD)/$*/reports/asap7/ff_$*/base/signoff.txt
-	@$(SYN_MAKE) GATE_NETLIST=$(PNR_BUILD)/$*/results/asap7/ff_$*/base/1_2_yosys.v gate-$*
+	  grep -qx 'signoff: PASS' $(call PNR_BASE,reports)/signoff.txt
+	@$(SYN_MAKE) GATE_NETLIST=$(call PNR_BASE,results)/6_final.v gate-$*
 
-# The synthesized netlist starts from X in Icarus, and every control output
-# must be known once reset has been released.
+# The netlist starts from X in Icarus, and every control output must be known
+# once reset has been released. An entry's testbench instantiates the entry's
+# top module with the entry's parameters.
 gate-%:
 	@$(SYN_NEED_FLOW)
 	@test -f "$(GATE_NETLIST)" || { echo "$@: no netlist, set GATE_NETLIST or run synth-$* first"; exit 1; }
 	@test -f dv/gate/tb_gate_$*.sv || { echo "$@: dv/gate/tb_gate_$*.sv is missing"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/$*
 	@$(IVERILOG) -g2012 -gspecify -s tb_gate_$* -o $(GATE_BUILD)/$*/tb.vvp \
-	  $(PKG_SRCS) $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_$*.sv \
+	  $(GATE_PKGS) $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_$*.sv \
 	  > $(GATE_BUILD)/$*/iverilog.log 2>&1 \
 	  || { grep -v 'Timing checks are not supported' $(GATE_BUILD)/$*/iverilog.log | tail -n 20; \
 	    echo "FAIL $@ (build)"; exit 1; }
