@@ -64,10 +64,17 @@ module tb_gate_fft_stage;
 
     for (cycle = 0; cycle < RunCycles; cycle++) begin
       @(negedge clk);
-      if ($isunknown(control) || (valid_out === 1'b1 && $isunknown({ctrl_out.beat, ctrl_out.inverse}))) begin
+      if ($isunknown(
+              control
+          ) || (valid_out === 1'b1 && ($isunknown(
+              ctrl_out.beat
+          ) || $isunknown(
+              ctrl_out.inverse
+          )))) begin
         if (errors < 10) begin
-          $display("control output unknown %0d cycles after reset: valid %b busy %b active %b beat %h",
-                   cycle, valid_out, busy, active, ctrl_out.beat);
+          $display(
+              "control output unknown %0d cycles after reset: valid %b busy %b active %b beat %h",
+              cycle, valid_out, busy, active, ctrl_out.beat);
         end
         errors++;
       end

@@ -82,13 +82,13 @@ module tb_gate_seq_track;
   // window answers: created a few cycles after the request, the candidate ended later
   always @(negedge clk) begin
     created = '0;
-    ended = '0;
+    ended   = '0;
     if (rst_n) begin
       // the table index follows the cells' own indices, which a job start loads
       if ($isunknown(control) || (started && $isunknown(ssb_index))) begin
         if (errors < 10) begin
-          $display("control output unknown in cycle %0d: index %h valid %b done %b skipped %h", cycle,
-                   ssb_index, create_valid, done, skipped);
+          $display("control output unknown in cycle %0d: index %h valid %b done %b skipped %h",
+                   cycle, ssb_index, create_valid, done, skipped);
         end
         errors++;
       end
@@ -143,12 +143,15 @@ module tb_gate_seq_track;
     desc.cells = cells;
     @(negedge clk);
     start = 1'b0;
-    desc = 'x;
+    desc  = 'x;
     repeat (2) @(negedge clk);
     started = 1'b1;
 
-    for (int unsigned wait_cycles = 0; wait_cycles < RunCycles && !(ends > 0 && done === 1'b1);
-         wait_cycles++) begin
+    for (
+        int unsigned wait_cycles = 0;
+        wait_cycles < RunCycles && !(ends > 0 && done === 1'b1);
+        wait_cycles++
+    ) begin
       @(negedge clk);
     end
     repeat (4) @(negedge clk);
