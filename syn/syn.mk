@@ -19,6 +19,8 @@ PNR_PARAMS.sss := Cfg 3
 PNR_PARAMS.pss_search := Cfg 3
 PNR_PARAMS.ingress_nco := NumAnt 2
 PNR_PARAMS.fft_stage := Stage 2
+PNR_PARAMS.fine_sync_corr := NumAnt 2
+PNR_PARAMS.demod_extract := NumAnt 2
 
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
