@@ -169,11 +169,13 @@ pnr-%:
 	  cat $(call PNR_BASE,reports)/signoff.txt 2>/dev/null \
 	    || { tail -n 20 $(PNR_BUILD)/$*/signoff.log; echo "$@: sign-off report missing"; exit 1; }; \
 	  grep -qx 'signoff: PASS' $(call PNR_BASE,reports)/signoff.txt
-	@$(SYN_MAKE) GATE_NETLIST=$(call PNR_BASE,results)/6_final.v gate-$*
+	@$(SYN_MAKE) GATE_NETLIST=$(call PNR_BASE,results)/1_2_yosys.v gate-$*
 
 # The netlist starts from X in Icarus, and every control output must be known
 # once reset has been released. An entry's testbench instantiates the entry's
-# top module with the entry's parameters.
+# top module with the entry's parameters. A layout is tested on the netlist it
+# synthesized, because the cell models have no delays, and the clock tree of
+# the final netlist would let flops at different tree depths race.
 gate-%:
 	@$(SYN_NEED_FLOW)
 	@test -f "$(GATE_NETLIST)" || { echo "$@: no netlist, set GATE_NETLIST or run synth-$* first"; exit 1; }
