@@ -19,9 +19,10 @@ create_clock -name clk_i -period $clk_period $clk_port
 # and input hold at the slow corner, where a figure below the unit's tree is
 # made up with buffers at their slowest. The trees built so far are 152/78 ps
 # (slow/fast) in the stream interface, 235/154 ps in the result DMA and
-# 352/247 ps in the RE buffer. At 330 ps the stream interface's outputs needed
-# more hold buffers than the unit has cells, so the figure is set to 150 ps,
-# the fast-corner delay of the middle tree.
+# 352/247 ps in the RE buffer. At 330 ps the outputs of the stream interface
+# needed more hold buffers than the unit has cells, and those of the result DMA
+# 16,319 on a unit of 16,335 cells, so the figure is set to 150 ps, the
+# fast-corner delay of the middle tree.
 set neighbour_latency 150.0
 create_clock -name clk_neighbour -period $clk_period
 set_clock_latency -source $neighbour_latency [get_clocks clk_neighbour]
