@@ -48,6 +48,12 @@ Constraints
    * - clock ``clk_i``
      - 2,712.674 ps (368.64 MHz)
      - the clock port
+   * - virtual clock ``clk_neighbour``
+     - same period, 150 ps source latency
+     - the clock of every input and output delay below
+   * - ideal latency of ``clk_i``
+     - 150 ps
+     - synthesis and placement, before the clock is propagated
    * - maximum input delay
      - 542.5 ps (20 %)
      - every other input, including ``rst_ni`` and ``test_mode_i``
@@ -70,7 +76,7 @@ Constraints
      - 2 fF
      - every output
 
-A unit port meets a register of a neighbouring unit, so a fifth of the period is left outside the unit on either side, and a feed-through from an input to an output has the remaining three fifths. The minimum delays stand for the fast-corner clock-to-output of the driving register and the hold time of the receiving one. The reset reaches thousands of flops and gets its buffer tree only in layout. Driven by one ``BUFx2`` it would show a slew of tens of nanoseconds after synthesis (a candidate manager path from ``rst_ni`` had −21 ns of slack that way), so it is given the slew of a buffered net instead. The constraints contain no false path, multicycle path or case analysis.
+A unit port meets a register of a neighbouring unit, so a fifth of the period is left outside the unit on either side, and a feed-through from an input to an output has the remaining three fifths. The minimum delays stand for the fast-corner clock-to-output of the driving register and the hold time of the receiving one. The port delays count from the clock of that neighbouring register, which arrives after the insertion delay of its own unit's tree. That delay is given as the source latency of the virtual clock ``clk_neighbour``, one figure for every unit and both corners. Before clock tree synthesis ``clk_i`` carries the same figure as ideal latency, so synthesis sees the same budgets as without it. The figure and its reason are given with the layout (Port timing in layout). The reset reaches thousands of flops and gets its buffer tree only in layout. Driven by one ``BUFx2`` it would show a slew of tens of nanoseconds after synthesis (a candidate manager path from ``rst_ni`` had −21 ns of slack that way), so it is given the slew of a buffered net instead. The constraints contain no false path, multicycle path or case analysis.
 
 Timing after synthesis
 ~~~~~~~~~~~~~~~~~~~~~~

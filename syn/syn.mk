@@ -10,17 +10,13 @@ PNR_MAX_CELLS := 40000
 
 # Layout entries. The whole block is far past 40,000 cells, so it is laid out
 # unit by unit. A unit below that size is laid out whole with its default
-# parameters. A larger one is laid out with its own parameters set smaller, or
-# by submodules where it has no such parameter. Entry ENTRY lays out module
-# ff_ENTRY with the parameter overrides in PNR_PARAMS.ENTRY, given as name and
-# value pairs.
-PNR_ENTRIES := stream_in csr ring rebuf dma cordic
-PNR_PARAMS.sss := Cfg 3
-PNR_PARAMS.pss_search := Cfg 3
-PNR_PARAMS.ingress_nco := NumAnt 2
+# parameters. No larger unit comes below it through its own parameters, so
+# each is laid out by the submodule that holds its worst path after synthesis.
+# Entry ENTRY lays out module ff_ENTRY with the parameter overrides in
+# PNR_PARAMS.ENTRY, given as name and value pairs.
+PNR_ENTRIES := stream_in dma csr cordic rebuf ring seq_track ingress_nco fft_stage pss_lag cand_lag \
+  fine_sync_corr demod_extract sss_prod dmrs_chan
 PNR_PARAMS.fft_stage := Stage 2
-PNR_PARAMS.fine_sync_corr := NumAnt 2
-PNR_PARAMS.demod_extract := NumAnt 2
 
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
