@@ -14,8 +14,8 @@ PNR_MAX_CELLS := 40000
 # each is laid out by the submodule that holds its worst path after synthesis.
 # Entry ENTRY lays out module ff_ENTRY with the parameter overrides in
 # PNR_PARAMS.ENTRY, given as name and value pairs.
-PNR_ENTRIES := stream_in dma csr cordic rebuf ring seq_track ingress_nco fft_twiddle pss_lag cand_lag \
-  fine_sync_corr demod_extract sss_prod dmrs_chan
+PNR_ENTRIES := stream_in dma csr cordic rebuf ring seq_track ingress_nco fft_twiddle pss_lag \
+  cand_lag sss_prod dmrs_chan
 PNR_PARAMS.fft_twiddle := Stage 2
 
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
