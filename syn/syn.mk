@@ -15,7 +15,7 @@ PNR_MAX_CELLS := 40000
 # Entry ENTRY lays out module ff_ENTRY with the parameter overrides in
 # PNR_PARAMS.ENTRY, given as name and value pairs.
 PNR_ENTRIES := stream_in dma csr cordic rebuf ring seq_track ingress_nco fft_twiddle pss_lag \
-  cand_lag sss_prod dmrs_chan
+  cand_lag sss_prod
 PNR_PARAMS.fft_twiddle := Stage 2
 
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
