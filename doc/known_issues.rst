@@ -18,8 +18,10 @@ Checks outside CI
 - ``make synth`` has run from start to end only on the sources before the last changes of the sequencer, fine sync, the PSS search and the FFT engine. The whole-block figures (``make sta``, +293.4 ps) link the netlists of those four units from single ``make synth-UNIT`` runs on the current sources with the other netlists of that run. The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
 - The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
-- The units are laid out one by one with the block's port constraints, whose minimum delays count from the ideal clock edge. After clock tree synthesis every input of a unit therefore needs hold buffers worth the unit's own insertion delay (151 ps at the slow corner in the stream interface, about 330 ps in the RE buffer and 380 ps in the capture ring), which the flow inserts by the thousand (402 in the stream interface of 844 cells, 5,791 in the RE buffer, 5,626 in the capture ring). The constraints would need the clock latency at the ports, for example through a virtual clock, which only the architecture owner can change.
-- ``make pnr`` has not run to the end. Only the stream interface has passed its layout (``make pnr-stream_in``). The RE buffer and the capture ring stopped when detailed placement could not place hold buffers behind a row of macros. With the wider legalization range both got through clock tree synthesis and global routing, but their detailed routing, the register file's routing and the layouts of the result DMA and the CORDIC had not finished.
+- The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
+- ``make pnr`` has not run to the end, and no entry has passed its layout with the current constraints at the time of writing. Each entry was started as the machine allowed, at most two layouts at a time while the whole-block synthesis ran.
+- Four large units have no layout, because the part that holds the unit's worst path is past 40,000 cells and has no parameter that brings it below: fine sync's correlator (``ff_fine_sync_corr``, 108,412 cells), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 61,149 of its 62,460 cells (``make synth-pnr-ENTRY``). Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
+- The sequencer, the ingress, the FFT engine, the PSS search, the candidate manager and the SSS detector are laid out only by the submodule that holds their worst path (``seq_track``, ``ingress_nco``, ``fft_twiddle``, ``pss_lag``, ``cand_lag``, ``sss_prod``). Their other submodules and their own top levels have no layout.
 
 Targets
 -------
@@ -41,6 +43,7 @@ Design weaknesses
 - The capture ring keeps its 32-bit compares exact only for windows opened within 2^30 SSB-rate samples of the current index (timebase >> D). It has no SSB-rate view of the timebase and does not check that rule, which the sequencer's windows keep by a wide margin.
 - The capture ring files a sample under the DEC_STAGES of the job in force when the sample arrives. Samples that the ingress still delivered after the next job's parameters were loaded would be taken for samples of the new decimation. The sequencer specification does not say that a job starts only after the ingress is idle, and this was not checked.
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500.
+- The sequencer's tracking engine drives the SSB table index (``ssb_index_o``) from the cell indices, which are not reset and are loaded only by a tracking job, so the index is unknown in simulation from reset until the first tracking job. The register file returns the table entry of that index, which the engine reads only after a job start, so no decision depends on it (``make gate-seq_track`` checks the index only after the start).
 - The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
 - The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.

@@ -119,12 +119,14 @@ Targets
      - runs ``synth-UNIT`` for every unit of the top level. The runs are independent, so ``make -j2 -k synth-units`` runs two at a time and finishes the others when one fails.
    * - ``make sta``, ``make sta-UNIT``
      - times netlists already synthesized and writes the report again, for example after a change of the constraints. ``make sta`` links the netlists of the top-level run and of every unit as ``make synth`` does.
+   * - ``make synth-pnr-ENTRY``
+     - synthesizes the layout entry ``ENTRY`` (module ``ff_ENTRY`` with the overrides of ``PNR_PARAMS.ENTRY``) as its layout run does, into ``build/syn/pnr-ENTRY``
    * - ``make pnr``
-     - runs ``pnr-UNIT`` for every unit in ``PNR_UNITS`` (``syn/syn.mk``), one after another
-   * - ``make pnr-UNIT``
-     - copies ``rtl/`` and ``syn/``, runs the whole flow on ``ff_UNIT`` and then the sign-off check, which fails on an unrouted net, a router DRC violation, or negative setup or hold slack at either corner with extracted parasitics. It refuses a unit above 40,000 cells after synthesis and ends with ``gate-UNIT`` on the synthesized netlist.
-   * - ``make gate-UNIT``
-     - simulates the synthesized netlist of ``ff_UNIT`` in Icarus with the platform cell models and the macro models. Every register starts unknown and data inputs stay unknown, and the test fails if a control output is unknown in any cycle after reset or if no transfer completes. The testbench is ``dv/gate/tb_gate_UNIT.sv``.
+     - runs ``pnr-ENTRY`` for every entry in ``PNR_ENTRIES`` (``syn/syn.mk``), one after another
+   * - ``make pnr-ENTRY``
+     - copies ``rtl/`` and ``syn/``, runs the whole flow on the entry and then the sign-off check, which fails on an unrouted net, a router DRC violation, or negative setup or hold slack at either corner with extracted parasitics. It refuses an entry above 40,000 cells after synthesis and ends with ``gate-ENTRY`` on the netlist the run synthesized.
+   * - ``make gate-ENTRY``
+     - simulates the netlist of ``ff_ENTRY`` in Icarus with the platform cell models and the macro models (the synthesized netlist of ``synth-ENTRY``, or the one named by ``GATE_NETLIST``). Every register starts unknown and data inputs stay unknown, and the test fails if a control output is unknown in any cycle after reset or if no transfer completes. The testbench is ``dv/gate/tb_gate_ENTRY.sv``.
 
 Each synthesis run writes its work folder to ``build/syn/ff_UNIT`` and its report to ``report.txt`` in that folder. The top-level run and the report of the whole block are in ``build/syn/ff_cell_search``. ``scripts/syn_report.py`` writes the report from the flow's cell statistics, the Yosys logs and the timing records of ``syn/sta.tcl``. The full path reports are ``sta/setup.rpt`` and ``sta/hold.rpt``.
 
@@ -467,65 +469,166 @@ The candidate list (``ff_cand_list``, 75,171 cells) holds its sorted entries as 
 Layout
 ------
 
-The whole block is far past 40,000 cells, the size to which a layout run is held here, so ``make pnr`` lays it out unit by unit from the same configuration and constraints. ``pnr-UNIT`` refuses a unit above 40,000 cells after synthesis. Of the units measured, the stream interface, the register file, the capture ring, the RE buffer and the result DMA are below that size. The sequencer, the ingress, the FFT engine, the PSS search, the candidate manager, the demodulator, the SSS detector, the DMRS detector and the measurement unit are above it, so they must be split further (each of their kept submodules can be the top of a layout run) or shrink first. The reduced build (define ``FF_BUILD_MIN``), which drops the second antenna, FR2 and tracking, runs through the same configuration with ``FF_FLIST=rtl/ff_cell_search_min.f`` on the make command line, and its units have not been measured yet.
+The whole block is far past 40,000 cells, the size to which a layout run is held here, so ``make pnr`` lays it out entry by entry from the same configuration and constraints. An entry is either a unit below that size, laid out whole with its default parameters, or the submodule of a larger unit that holds the unit's worst setup path after synthesis. Entry ``ENTRY`` lays out the module ``ff_ENTRY`` (``make pnr-ENTRY``). ``PNR_PARAMS.ENTRY`` in ``syn/syn.mk`` gives the overrides of that module's parameters as name and value pairs, which the flow hands to slang as ``-G`` options (``VERILOG_TOP_PARAMS``). ``pnr-ENTRY`` refuses an entry above 40,000 cells after synthesis.
 
-A layout run takes the stock flow from floorplan to the final database with ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60`` and the macro halo above. The only addition is ``syn/pnr_repair.tcl``, which the flow sources before clock tree synthesis and before global routing (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``). It raises the resizer's limit on inserted buffers from 20 % to 100 % of the instance count, because hold repair at the unit ports needs more buffers than a small unit has cells (see the hold problem below). Synthesis does not read it, so ``synth-UNIT`` gives the same netlist.
+A layout run takes the stock flow from floorplan to the final database with ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60`` and the macro halo above. The only addition is ``syn/pnr_repair.tcl`` (see Port timing in layout). The sign-off check (``syn/pnr_check.tcl``) loads the final database, reads the extracted parasitics and sets the clock propagated. It writes ``signoff.txt`` in the entry's report folder, and fails on a signal net without wires, a router DRC violation, or negative setup or hold slack at either corner. The slack includes the recovery and removal checks of the asynchronous resets. Cells and cell area leave out fillers, tap cells and decaps.
 
-The sign-off check (``syn/pnr_check.tcl``) loads the final database, reads the extracted parasitics and sets the clock propagated. It writes ``signoff.txt`` in the unit's report folder with the figures below, and fails on a signal net without wires, a router DRC violation, or negative setup or hold slack at either corner. The slack includes the recovery and removal checks of the asynchronous resets. Cells and cell area leave out fillers, tap cells and decaps.
+Layout entries
+~~~~~~~~~~~~~~
 
-Hold at the unit ports
-~~~~~~~~~~~~~~~~~~~~~~
+A submodule laid out alone keeps the parameters its unit passes it, which are its defaults except for the stage of the FFT engine's twiddle multipliers. A path that reaches the submodule from elsewhere in its unit starts at a port of the submodule in its layout and gets the port budget of the constraints.
 
-The minimum port delays of the constraints (20 ps on inputs, −10 ps on outputs) count from the ideal clock edge. After clock tree synthesis every flop and macro of a unit sees the insertion delay of the unit's own tree, so a short path from an input port must be delayed by about that much. In the stream interface the tree has 151 ps of insertion delay at the slow corner and 78 ps at the fast corner, and before repair the worst hold slack was −105.2 ps (``rst_ni`` into a removal check) and −78.6 ps on the data inputs. The flow's repair inserted 402 hold buffers into a unit of 844 cells. In the RE buffer the tree is about 330 ps deep, and 5,791 hold buffers were inserted on 786 endpoints, most of them the write data pins of the macros.
+.. list-table:: Layout entries (``PNR_ENTRIES``)
+   :header-rows: 1
+   :widths: 15 17 30 38
 
-On the chip the register that drives a unit input sits on the same clock tree, so most of this repair is for a skew that does not exist. The constraints would have to carry the clock latency at the ports (for example through a virtual clock with the expected insertion delay) to avoid it, which is a change of the constraints and not of the layout settings.
+   * - Entry
+     - Unit
+     - Module and parameters
+     - Worst setup path of the unit held by the entry
+   * - ``stream_in``
+     - stream interface
+     - ``ff_stream_in``
+     - whole unit
+   * - ``dma``
+     - result DMA
+     - ``ff_dma``
+     - whole unit
+   * - ``csr``
+     - register file
+     - ``ff_csr``
+     - whole unit
+   * - ``cordic``
+     - CORDIC
+     - ``ff_cordic``
+     - whole unit
+   * - ``rebuf``
+     - RE buffer
+     - ``ff_rebuf``
+     - whole unit
+   * - ``ring``
+     - capture ring
+     - ``ff_ring``
+     - whole unit
+   * - ``seq_track``
+     - sequencer
+     - ``ff_seq_track`` (``g_track.u_track``)
+     - ``timebase_i`` to ``time_low_q`` of the tracking engine
+   * - ``ingress_nco``
+     - ingress
+     - ``ff_ingress_nco`` (``u_nco``), ``NumAnt`` 2
+     - NCO step of the job to ``phase_low_q``
+   * - ``fft_twiddle``
+     - FFT engine
+     - ``ff_fft_twiddle`` (``g_stage[2].u_stage.g_twiddle.u_twiddle``), ``Stage`` 2
+     - the twiddle multipliers of the third stage
+   * - ``pss_lag``
+     - PSS search
+     - ``ff_pss_lag`` (``u_result.u_lag``), both antennas
+     - FFT output beat to ``square_re_q``
+   * - ``cand_lag``
+     - candidate manager
+     - ``ff_cand_lag`` (``u_lag``)
+     - ``period_i`` to ``block_phase_o``
+   * - ``sss_prod``
+     - SSS detector
+     - ``ff_sss_prod`` (``u_prod``), ``TagW`` 1
+     - ``cur_pair_q`` to ``prod_q``
+
+No large unit comes below 40,000 cells through its own parameters. Four were synthesized with the options that keep every kind of path and remove the most, with ``make synth-pnr-UNIT`` and ``PNR_PARAMS.UNIT`` given on the command line:
+
+.. list-table:: Large units with their own parameters set smaller (``make synth-pnr-UNIT``)
+   :header-rows: 1
+   :widths: 22 38 20 20
+
+   * - Unit
+     - ``Cfg``
+     - Cells
+     - Cells at full size
+   * - ``ff_seq``
+     - 5 (RX2 and TRACK)
+     - 61,056
+     - 62,259
+   * - ``ff_meas``
+     - 3 (FR2 and TRACK)
+     - 62,460
+     - 61,710
+   * - ``ff_sss``
+     - 3
+     - 98,922
+     - 99,172
+   * - ``ff_pss_search``
+     - 3
+     - 107,258
+     - 115,146
+
+The ingress, fine sync, the demodulator and the DMRS detector were not synthesized with one antenna, since each is more than twice the limit at full size and one antenna at most halves a datapath. The FFT engine's ``NumClients`` sets only its input and output multiplexers, and the candidate manager has no value parameter. The sequencer's tracking engine sits in a generate block of its top level, and the FFT engine's twiddle multipliers in one of its stage (55,077 cells with ``Stage`` 2), so each is laid out as the module it instantiates. With one antenna the PSS search's result stage still has 56,292 cells, so its lag power stage is laid out with both antennas instead.
+
+Four large units cannot be laid out under these rules, because the part that holds the worst path is past 40,000 cells and has no parameter that brings it below:
+
+.. list-table:: Large units without a layout entry
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Unit
+     - Part holding the worst path
+     - Cells (``make synth-pnr-ENTRY``)
+   * - fine sync
+     - ``ff_fine_sync_corr`` (``u_corr``)
+     - 108,412 with ``NumAnt`` 2
+   * - demodulator
+     - ``ff_demod_extract`` (``u_extract``)
+     - 90,716 with ``NumAnt`` 2, whose antenna count sets only the PSS sums
+   * - DMRS detector
+     - ``ff_dmrs_chan`` (``u_chan``), no parameter
+     - 62,234
+   * - measurement unit
+     - the top level of ``ff_meas``, whose only submodule ``ff_meas_log`` has 1,311 cells
+     - 62,460 with ``Cfg`` 3
+
+Port timing in layout
+~~~~~~~~~~~~~~~~~~~~~
+
+After clock tree synthesis every flop and macro of an entry sees the insertion delay of its own tree, while the port delays count from the clock of the virtual neighbour, which arrives 150 ps after the edge at both corners. An input path therefore has a hold margin of about 150 ps plus its own delay less the entry's insertion delay, and an output path one of the entry's insertion delay plus its own delay less 150 ps. Input hold is tightest at the slow corner, where the trees are deepest, and output hold at the fast corner, where they are shortest. The flow makes up a shortfall with hold buffers, which are fastest at the fast corner, so a shortfall at the outputs takes the most buffers.
+
+The trees below were built by clock tree synthesis on the placements of the first layout runs and timed with placement parasitics, in an OpenROAD session that no make target runs.
+
+.. list-table:: Clock insertion delay of the first trees
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Entry
+     - Slow corner (ps)
+     - Fast corner (ps)
+   * - ``stream_in``
+     - 139 to 152
+     - 71 to 78
+   * - ``dma``
+     - 199 to 235
+     - 127 to 154
+   * - ``rebuf``
+     - 255 (macros) to 352
+     - 149 (macros) to 247
+
+No single figure fits every tree at both corners. The stream interface needs no hold buffer at its ports for a figure between about 100 and 120 ps, the result DMA for one between about 180 and 185 ps, and the RE buffer has no such range (its inputs need 295 ps and its outputs allow 250 ps). With the first figure of 330 ps, the stream interface stopped in clock tree synthesis when the repair reached its limit of one buffer per instance (1,431 hold buffers, −156 ps left on ``timebase_o``), the result DMA took 16,319 hold buffers on its outputs (one per cell of the unit), and the RE buffer 2,061 in clock tree synthesis and 2,172 more after global routing. The figure is therefore 150 ps, the fast-corner delay of the result DMA's tree. At that figure the stream interface's outputs are short by up to 27 ps at the fast corner, the result DMA's inputs by up to 30 ps at the slow corner, and the inputs of a larger entry by its slow-corner depth less about 170 ps.
+
+``syn/pnr_repair.tcl`` raises the resizer's limit on inserted buffers from 20 % to 100 % of the instance count in the two repairs after clock tree synthesis, and widens the legalization range of detailed placement to 2,000 µm across and 400 µm up and down. Hold buffers on an input are placed at its pin on the die edge, and where macros line that edge the nearest free row lies a whole macro height away (42 µm for a ``fakeram7_256x32``), past the default search of 100 rows. Synthesis does not read the file, so ``synth-UNIT`` gives the same netlist.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below was measured by ``make pnr-UNIT`` with extracted parasitics and a propagated clock. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros.
-
-.. list-table:: Layout of the stream interface (``make pnr-stream_in``)
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Value
-   * - cells after synthesis
-     - 844
-   * - cells after layout
-     - 1,714 (402 of them hold buffers)
-   * - cell area
-     - 201.1 µm²
-   * - die, core area
-     - 22.5 × 22.5 µm, 333.1 µm²
-   * - utilization
-     - 60.4 %
-   * - worst setup and hold slack, slow corner (``WC``)
-     - 1,468.6 ps, 6.8 ps
-   * - worst setup and hold slack, fast corner (``BC``)
-     - 1,551.2 ps, 10.3 ps
-   * - router DRC violations
-     - 0
-   * - routed signal nets
-     - 1,792 of 1,792
-   * - sign-off
-     - pass
-
-The RE buffer (``make pnr-rebuf``, 4,567 cells after synthesis, 22,828.8 µm² of core) failed in the flow. After the hold repair of clock tree synthesis inserted 5,791 buffers, detailed placement could not place 25 of them, and the run stopped there. No setup violation was found at that point. The capture ring (``make pnr-ring``, 32,979 cells after synthesis) failed at the same step with 5,626 hold buffers, 3 of them left unplaced. Those three sat on input ports at the top edge of the die, behind a row of ``fakeram7_256x32`` macros whose height is beyond the default legalization range, which is why ``syn/pnr_repair.tcl`` widens that range. The capture ring's flow was resumed from its placement with the widened range, and clock tree synthesis then completed with every hold buffer placed and a worst hold slack of +2 ps before routing. After global routing the flow's repair left no hold violation and +0.9 ps of setup slack on its estimated wires. Detailed routing had not finished when these results were written. The RE buffer was run again from the start with the widened range, and every hold buffer was then placed. Clock tree synthesis (5,791 hold buffers) and global routing completed, and detailed routing still had 2,018 violations at 40% of its first iteration when the results were written, so that run has no sign-off either.
-
-The register file (``make pnr-csr``, 12,951 cells after synthesis) passed clock tree synthesis with 854 hold buffers and global routing. Its detailed routing had 3,815 violations after the first of the router's iterations and had not finished when these results were written. It was started before the legalization range was widened. The result DMA and the CORDIC have not been laid out.
+Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. No entry has finished its layout with the current constraints at the time of writing. The runs are listed under Not run.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-UNIT`` compiles the synthesized netlist with the platform's standard-cell models and the macro models in Icarus. Every flop starts unknown and data inputs stay unknown. The testbenches of the stream interface, the RE buffer, the register file and the result DMA also pass against the RTL in Icarus.
+``make gate-ENTRY`` compiles a synthesized netlist with the platform's standard-cell models and the macro models in Icarus. Every flop starts unknown and data inputs stay unknown, and a layout run tests the netlist it synthesized. The final netlist is not simulated, because the cell models have no delays and flops at different depths of its clock tree would race. Every testbench below except that of the FFT engine belongs to an entry. The testbenches of the stream interface, the RE buffer, the register file, the result DMA and the six submodule entries also pass against the RTL in Icarus (for the twiddle multipliers, with ``Stage`` set to 2 in a copy of the source).
 
-.. list-table:: Gate-level tests (``make gate-UNIT``)
+.. list-table:: Gate-level tests (``make gate-ENTRY``)
    :header-rows: 1
    :widths: 16 44 40
 
-   * - Unit
+   * - Module
      - Test
      - Netlist and result
    * - ``ff_stream_in``
@@ -549,10 +652,29 @@ Gate-level simulation
    * - ``ff_cordic``
      - rotations and vectoring with unknown data, every control output known
      - netlist of ``make synth-cordic`` (17,929 cells, +1,463.2 ps), passed with ``GATE_NETLIST``, pass
+   * - ``ff_seq_track``
+     - a tracking job of one cell and one period, the window request, its answer and the candidate end, every control output known and the SSB table index known from the job start
+     - netlist of ``make synth-pnr-seq_track`` (18,808 cells), passed with ``GATE_NETLIST``, pass
+   * - ``ff_ingress_nco``
+     - 134 samples with a gap every third cycle, every control output known, every sample out in order
+     - netlist of ``make synth-pnr-ingress_nco`` (20,271 cells), passed with ``GATE_NETLIST``, pass
+   * - ``ff_cand_lag``
+     - six blocks of 48 beats with unknown powers and hypotheses, every control output known, block writes and events out
+     - netlist of ``make synth-pnr-cand_lag`` (15,610 cells), passed with ``GATE_NETLIST``, pass
+   * - ``ff_fft_twiddle``
+     - three frames of unknown samples, the beat fields of every beat out after the multiplier's latency
+     - RTL only
+   * - ``ff_pss_lag``
+     - five hypotheses of both antennas over the three N_ID2, every control output known, every best-buffer write out
+     - RTL only
+   * - ``ff_sss_prod``
+     - 16 groups of four words, every control output known, four pairs per group in order with their tags
+     - RTL only
 
 Not run
 -------
 
 - ``make synth`` from start to end on the current sources. It ran on the sources before the last changes of four units, whose netlists were made again one by one (see Whole block).
 - Synthesis of the reduced build.
-- ``make pnr`` from start to end. Of its units, only ``pnr-stream_in`` has passed. ``pnr-rebuf`` and ``pnr-ring`` stopped in clock tree synthesis before the legalization range was widened. Since then ``pnr-ring`` was resumed from its placement and ``pnr-rebuf`` run again from the start, and both were still in detailed routing at the time of writing. ``pnr-csr`` was still routing, and ``pnr-dma`` and ``pnr-cordic`` have not finished.
+- ``make pnr`` from start to end. No entry has passed its layout with the current constraints at the time of writing. The entries were run one by one as the machine allowed, and those not yet finished are listed in Known issues.
+- The gate-level tests of the stream interface, the RE buffer, the register file and the capture ring on netlists of the current sources. Their results above are from earlier layout runs.
