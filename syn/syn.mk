@@ -14,9 +14,8 @@ PNR_MAX_CELLS := 40000
 # each is laid out by the submodule that holds its worst path after synthesis.
 # Entry ENTRY lays out module ff_ENTRY with the parameter overrides in
 # PNR_PARAMS.ENTRY, given as name and value pairs.
-PNR_ENTRIES := stream_in dma csr cordic rebuf ring seq_track ingress_nco fft_twiddle pss_lag \
-  cand_lag sss_prod
-PNR_PARAMS.fft_twiddle := Stage 2
+PNR_ENTRIES := stream_in dma csr cordic rebuf ring seq_track ingress_nco pss_lag cand_lag sss_prod
+PNR_PARAMS.pss_lag := Cfg 3
 
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 

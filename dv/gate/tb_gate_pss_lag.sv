@@ -3,6 +3,7 @@ module tb_gate_pss_lag;
   import ff_pkg::*;
   import ff_pss_pkg::*;
 
+  localparam int unsigned NumAnt = 1;
   localparam int unsigned Lanes = LagsPerBeat;
   localparam int unsigned EntryW = PowerW + HypW;
   localparam int unsigned BestAddrW = Nid2W + GroupW;
@@ -10,7 +11,7 @@ module tb_gate_pss_lag;
   localparam int unsigned Hypotheses = 5;
   localparam int unsigned DrainCycles = 20;
 
-  // one pass per hypothesis, antenna 0 stored and antenna 1 combined with it
+  // one pass per hypothesis and N_ID2, the last antenna combined with those stored before it
   localparam int unsigned Writes = Hypotheses * NumNid2 * LagGroups;
 
   logic clk;
@@ -101,15 +102,15 @@ module tb_gate_pss_lag;
 
     for (int unsigned hypothesis = 0; hypothesis < Hypotheses; hypothesis++) begin
       for (int unsigned nid2_index = 0; nid2_index < NumNid2; nid2_index++) begin
-        for (int unsigned antenna = 0; antenna < 2; antenna++) begin
+        for (int unsigned antenna = 0; antenna < NumAnt; antenna++) begin
           for (int unsigned lag_group = 0; lag_group < LagGroups; lag_group++) begin
             @(negedge clk);
             valid = 1'b1;
             group = GroupW'(lag_group);
             nid2 = ff_pss_nid2_t'(nid2_index);
             hyp = ff_pss_hyp_t'(hypothesis);
-            store = antenna == 0;
-            combine = antenna == 1;
+            store = antenna < NumAnt - 1;
+            combine = antenna == NumAnt - 1;
             align = ff_pss_exp_t'(antenna);
           end
         end
