@@ -476,7 +476,7 @@ A layout run takes the stock flow from floorplan to the final database with ``CO
 Layout entries
 ~~~~~~~~~~~~~~
 
-A submodule laid out alone keeps the parameters its unit passes it, which are its defaults except for the stage of the FFT engine's twiddle multipliers. A path that reaches the submodule from elsewhere in its unit starts at a port of the submodule in its layout and gets the port budget of the constraints.
+A submodule laid out alone keeps the parameters its unit passes it, which are its defaults. A path that reaches the submodule from elsewhere in its unit starts at a port of the submodule in its layout and gets the port budget of the constraints.
 
 .. list-table:: Layout entries (``PNR_ENTRIES``)
    :header-rows: 1
@@ -518,14 +518,6 @@ A submodule laid out alone keeps the parameters its unit passes it, which are it
      - ingress
      - ``ff_ingress_nco`` (``u_nco``), ``NumAnt`` 2
      - NCO step of the job to ``phase_low_q``
-   * - ``fft_twiddle``
-     - FFT engine
-     - ``ff_fft_twiddle`` (``g_stage[2].u_stage.g_twiddle.u_twiddle``), ``Stage`` 2
-     - the twiddle multipliers of the third stage
-   * - ``pss_lag``
-     - PSS search
-     - ``ff_pss_lag`` (``u_result.u_lag``), both antennas
-     - FFT output beat to ``square_re_q``
    * - ``cand_lag``
      - candidate manager
      - ``ff_cand_lag`` (``u_lag``)
@@ -562,9 +554,9 @@ No large unit comes below 40,000 cells through its own parameters. Four were syn
      - 107,258
      - 115,146
 
-The ingress, fine sync, the demodulator and the DMRS detector were not synthesized with one antenna, since each is more than twice the limit at full size and one antenna at most halves a datapath. The FFT engine's ``NumClients`` sets only its input and output multiplexers, and the candidate manager has no value parameter. The sequencer's tracking engine sits in a generate block of its top level, and the FFT engine's twiddle multipliers in one of its stage (55,077 cells with ``Stage`` 2), so each is laid out as the module it instantiates. With one antenna the PSS search's result stage still has 56,292 cells, so its lag power stage is laid out with both antennas instead.
+The ingress, fine sync, the demodulator and the DMRS detector were not synthesized whole with one antenna, since each is more than twice the limit at full size and one antenna at most halves a datapath. The FFT engine's ``NumClients`` sets only its input and output multiplexers, and the candidate manager has no value parameter. The sequencer's tracking engine sits in a generate block of its top level, so it is laid out as the module it instantiates.
 
-Four large units cannot be laid out under these rules, because the part that holds the worst path is past 40,000 cells and has no parameter that brings it below:
+Six large units cannot be laid out under these rules, because the part that holds the worst path is past 40,000 cells with the smallest parameters it takes:
 
 .. list-table:: Large units without a layout entry
    :header-rows: 1
@@ -573,9 +565,15 @@ Four large units cannot be laid out under these rules, because the part that hol
    * - Unit
      - Part holding the worst path
      - Cells (``make synth-pnr-ENTRY``)
+   * - FFT engine
+     - ``ff_fft_twiddle`` (``g_stage[2].u_stage.g_twiddle.u_twiddle``), ``Stage`` 2, no other parameter
+     - 43,813, and 55,077 for its stage (``ff_fft_stage``)
+   * - PSS search
+     - ``ff_pss_lag`` (``u_result.u_lag``)
+     - 51,729 with ``Cfg`` 7, 45,346 with ``Cfg`` 3, and 56,292 for the result stage with ``Cfg`` 3
    * - fine sync
      - ``ff_fine_sync_corr`` (``u_corr``)
-     - 108,412 with ``NumAnt`` 2
+     - 108,412 with ``NumAnt`` 2, 57,566 with ``NumAnt`` 1
    * - demodulator
      - ``ff_demod_extract`` (``u_extract``)
      - 90,716 with ``NumAnt`` 2, whose antenna count sets only the PSS sums
@@ -622,7 +620,7 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-ENTRY`` compiles a synthesized netlist with the platform's standard-cell models and the macro models in Icarus. Every flop starts unknown and data inputs stay unknown, and a layout run tests the netlist it synthesized. The final netlist is not simulated, because the cell models have no delays and flops at different depths of its clock tree would race. Every testbench below except that of the FFT engine belongs to an entry. The testbenches of the stream interface, the RE buffer, the register file, the result DMA and the six submodule entries also pass against the RTL in Icarus (for the twiddle multipliers, with ``Stage`` set to 2 in a copy of the source).
+``make gate-ENTRY`` compiles a synthesized netlist with the platform's standard-cell models and the macro models in Icarus. Every flop starts unknown and data inputs stay unknown, and a layout run tests the netlist it synthesized. The final netlist is not simulated, because the cell models have no delays and flops at different depths of its clock tree would race. Every testbench below except that of the FFT engine belongs to an entry. The testbenches of the stream interface, the RE buffer, the register file, the result DMA and the four submodule entries also pass against the RTL in Icarus.
 
 .. list-table:: Gate-level tests (``make gate-ENTRY``)
    :header-rows: 1
@@ -661,12 +659,6 @@ Gate-level simulation
    * - ``ff_cand_lag``
      - six blocks of 48 beats with unknown powers and hypotheses, every control output known, block writes and events out
      - netlist of ``make synth-pnr-cand_lag`` (15,610 cells), passed with ``GATE_NETLIST``, pass
-   * - ``ff_fft_twiddle``
-     - three frames of unknown samples, the beat fields of every beat out after the multiplier's latency
-     - RTL only
-   * - ``ff_pss_lag``
-     - five hypotheses of both antennas over the three N_ID2, every control output known, every best-buffer write out
-     - RTL only
    * - ``ff_sss_prod``
      - 16 groups of four words, every control output known, four pairs per group in order with their tags
      - RTL only

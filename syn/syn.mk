@@ -10,12 +10,12 @@ PNR_MAX_CELLS := 40000
 
 # Layout entries. The whole block is far past 40,000 cells, so it is laid out
 # unit by unit. A unit below that size is laid out whole with its default
-# parameters. No larger unit comes below it through its own parameters, so
-# each is laid out by the submodule that holds its worst path after synthesis.
-# Entry ENTRY lays out module ff_ENTRY with the parameter overrides in
-# PNR_PARAMS.ENTRY, given as name and value pairs.
-PNR_ENTRIES := stream_in dma csr cordic rebuf ring seq_track ingress_nco pss_lag cand_lag sss_prod
-PNR_PARAMS.pss_lag := Cfg 3
+# parameters. No larger unit comes below it through its own parameters, so a
+# larger unit is laid out by the submodule that holds its worst path after
+# synthesis, where that submodule is below the limit. Entry ENTRY lays out
+# module ff_ENTRY with the parameter overrides in PNR_PARAMS.ENTRY, given as
+# name and value pairs.
+PNR_ENTRIES := stream_in dma csr cordic rebuf ring seq_track ingress_nco cand_lag sss_prod
 
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
