@@ -37,6 +37,11 @@ module ff_tb_top;
   tb_axi_rsp_t axi_rsp;
   logic irq;
 
+  // The synthesized netlist takes no parameters. It was built with the
+  // defaults, which are the values passed here.
+`ifdef FF_TB_NETLIST
+  ff_cell_search u_dut (
+`else
   ff_cell_search #(
       .Cfg(Cfg),
       .axis_req_t(tb_axis_req_t),
@@ -46,6 +51,7 @@ module ff_tb_top;
       .axi_req_t(tb_axi_req_t),
       .axi_rsp_t(tb_axi_rsp_t)
   ) u_dut (
+`endif
       .clk_i(clk),
       .rst_ni(rst_n),
       .test_mode_i(test_mode),
