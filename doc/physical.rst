@@ -119,6 +119,12 @@ Targets
      - copies ``rtl/`` and ``syn/``, runs the whole flow on ``ff_UNIT`` and then the sign-off check, which fails on an unrouted net, a router DRC violation, or negative setup or hold slack at either corner with extracted parasitics. It refuses a unit above 40,000 cells after synthesis and ends with ``gate-UNIT`` on the synthesized netlist.
    * - ``make gate-UNIT``
      - simulates the synthesized netlist of ``ff_UNIT`` in Icarus with the platform cell models and the macro models. Every register starts unknown and data inputs stay unknown, and the test fails if a control output is unknown in any cycle after reset or if no transfer completes. The testbench is ``dv/gate/tb_gate_UNIT.sv``.
+   * - ``make gate-top``
+     - simulates the linked netlists of ``make synth`` in Icarus from unknown state (see Whole block at gate level). The test fails if a control output of the block is unknown in any cycle after reset, if the ID register does not read back known, or if no input beat is taken. The testbench is ``dv/gate/tb_gate_top.sv``.
+   * - ``make top_track_240k_gate``
+     - runs the top-level test ``top_track_240k`` on the linked netlists in Verilator, with the records checked against the reference model as in the RTL test
+   * - ``make power``
+     - simulates the power scenarios on the RTL with SAIF tracing, carries the activity over to the linked netlists of ``make synth`` and reports internal, switching and leakage power per unit with OpenSTA (see Power). It fails when a simulation reports an error or no window, when OpenSTA finds fewer pins than the mapping wrote, or on a record the report script cannot parse.
 
 Each synthesis run writes its work folder to ``build/syn/ff_UNIT`` and its report to ``report.txt`` in that folder. The top-level run and the report of the whole block are in ``build/syn/ff_cell_search``. ``scripts/syn_report.py`` writes the report from the flow's cell statistics, the Yosys logs and the timing records of ``syn/sta.tcl``. The full path reports are ``sta/setup.rpt`` and ``sta/hold.rpt``.
 
@@ -543,6 +549,58 @@ Gate-level simulation
    * - ``ff_cordic``
      - rotations and vectoring with unknown data, every control output known
      - netlist of ``make synth-cordic`` (17,929 cells, +1,463.2 ps), passed with ``GATE_NETLIST``, pass
+
+Whole block at gate level
+-------------------------
+
+``make gate-top`` and ``make top_track_240k_gate`` simulate the netlist of the top-level run linked with the netlists of every unit run, the design that ``make sta`` times. Neither simulator can take the platform models as 1.8 million module instances. Compiling the result DMA (16,335 cells) took Icarus about 23 kB per cell instance with the timing checks of the models (``-gspecify``), over 40 GB for the whole block, and Verilator about 18 kB per instance even with one-line models of the cells. ``scripts/inline_cells.py`` therefore writes a copy of each netlist in which every standard-cell instance is replaced by the body of its model, with the cell's local nets renamed per instance and its pins replaced by the nets they connect to. Macro instances and the unit modules are left as they are.
+
+For ``make gate-top`` the bodies are those of the platform models, primitives and table primitives unchanged, without the timing part of each model (``// Timing`` to ``endmodule``). The timing checks of the flops drive the delayed copies of data and clock (``delayed_D``, ``delayed_CLK``), which stand for the pins themselves in the inlined copy. The platform files are still read for their table primitives. Inlined, the result DMA compiles in 5 kB per cell and runs in 1.5 kB per cell, and its gate-level test passes as it does on the original netlist.
+
+``make top_track_240k_gate`` runs the top-level testbench with the define ``FF_TB_NETLIST``, under which ``ff_tb_top`` instantiates ``ff_cell_search`` without parameters, because a netlist has none. The bind files are left out, since they reach into RTL internals. Verilator has two states, so this test does not repeat the check from unknown state. ``scripts/gen_cell_models.py`` models every cell from its Liberty file, a combinational output from its ``function``, a flop or latch from its ``ff`` or ``latch`` group and a clock gate as a latch open while the clock is low. These models are inlined in the same way, which brings Verilator to about 8 kB per cell on the result DMA, and each unit is verilated on its own (``--hierarchical``), so that the peak memory is that of the largest unit.
+
+Power
+-----
+
+``make power`` estimates the power of the whole block with OpenSTA ``report_power`` on the linked netlists of ``make synth``. The switching activity of every register, clock gate output, macro read port and input port comes from an RTL simulation, and OpenSTA propagates it through the combinational cells.
+
+Scenarios
+~~~~~~~~~
+
+.. list-table:: Power scenarios
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Scenario
+     - Case and test
+     - Window
+   * - search
+     - ``search_30k``, ``top_latency``
+     - from the first datapath enable after reset to the end of the test, which passes after both cells are reported and the job completes
+   * - tracking period
+     - ``power_15k``, ``top_power``
+     - the first period that the test measures, from its write to ACTIVE_CYCLES, 7,372,800 cycles (20 ms at 368.64 MHz)
+   * - tracking burst
+     - ``power_15k``, ``top_power``
+     - the same period from its first to its last cycle with a datapath enable
+
+Activity
+~~~~~~~~
+
+The RTL testbench is built with SAIF tracing (Verilator ``--trace-saif --trace-underscore``). The module ``dv/power/ff_tb_power_window.sv``, bound into ``ff_tb_top`` for this build only, starts the dump at the first clock edge of the window and ends the simulation at its last, because Verilator writes a SAIF file only when the simulation ends and does not stop a SAIF dump on ``$dumpoff``. The burst window is found in the period run and simulated again on its own. The clock of the testbench (2,713 ps) differs from the constraint by 0.01 %.
+
+``scripts/power_saif.py`` carries the RTL activity over to pins of the netlist:
+
+- A register cell is named after its register by Yosys (``u_corr/part1_re_q[2][31]$_DFF_P_``), and its output pin takes the toggle count and high time of that RTL bit. A ``QN`` output takes the inverted high time. Two naming rules differ between the tools. Verilator numbers the bits of every vector from zero, where the netlist keeps the declared low bit (``addr_q[39:7]``), which the script reads from the elaborated design of each synthesis run (``1_1_yosys_canonicalize.rtlil``). An unpacked array reaches the netlist either word by word through the memory mapping of ``syn/canonicalize.tcl`` (``name[word][bit]``) or as one vector with the first element in the high bits (``name[bit]``).
+- The output of each clock gate takes the activity of the gated clock of the RTL wrapper (``clk_o`` of ``ff_clock_gate``), so a unit whose gate is closed has neither clock nor data activity, and its power is its leakage.
+- The read data pins of each macro take the activity of the ports of its simulation model.
+- The input ports of the block take the activity of the ports of ``u_dut``.
+
+OpenSTA cannot read a SAIF name that holds ``/``, so the script writes one ``INSTANCE`` per leaf cell. The names of the flattened units hold no ``/``. The count of pins that ``read_saif`` reports must equal the count written, or the report fails. Every other net gets its activity from OpenSTA's propagation through the cell functions, which treats the inputs of a cell as independent and does not model glitches.
+
+The typical Liberty files are read (``TC_NLDM_LIB_FILES`` of the platform, RVT standard cells at TT, 0.7 V, 25 °C) with the Liberty files of the macros, which have one corner only. The netlist is that of synthesis: it has no wires and no clock tree, so switching power covers pin capacitance only, and clock power is the internal power of the clock pins of flops, clock gates and macros on an ideal clock. The requirements set no power budget beyond the 3 % of cycles with a datapath enable in tracking, so none is checked.
+
+The report is written to ``build/power/report.txt``. Per scenario it gives the window, the cycles with a datapath enable, the registers matched by name, the share of nets with simulated activity, the activity of every clock gate output, and internal, switching and leakage power per unit, per cell group and in total.
 
 Not run
 -------

@@ -179,7 +179,10 @@ def scenario_section(name, title, summary, records, log):
                  f"the other {nets - summary['annotated']} propagated by OpenSTA")
     lines.append(f"pins annotated by read_saif: {records['saif_pins']}, pins left to propagation "
                  f"{records['annotation']['unannotated']}")
-    lines.append(f"register cells without an RTL name: {summary['unnamed']} with unusable names")
+    unnamed = sum(missed[0] for missed in summary["missed"].values())
+    unfound = sum(missed[1] for missed in summary["missed"].values())
+    lines.append(f"register cells without a register name: {unnamed}, with a name not in the RTL trace: {unfound}, "
+                 f"with a name the SAIF reader cannot take: {summary['unnamed']}")
     lines.append("")
     lines.append(f"{'unit':<16}{'registers':>10}{'matched':>10}{'internal mW':>12}{'switch mW':>11}{'leak mW':>11}"
                  f"{'total mW':>11}")
@@ -209,7 +212,7 @@ def scenario_section(name, title, summary, records, log):
         for kind_name, unit, example in examples:
             lines.append(f"  {kind_name} {unit} {example}")
     lines.append("")
-    return lines, total["total"]
+    return lines, total
 
 
 def main():
@@ -221,16 +224,24 @@ def main():
     args = parser.parse_args()
 
     lines = [f"Liberty: {args.corner}", ""]
+    totals = []
     try:
         for name, title, summary_path, records_path, log_path in args.scenario:
             summary = parse_summary(summary_path)
             records = parse_records(records_path)
             log = parse_log(log_path)
-            section, _ = scenario_section(name, title, summary, records, log)
+            section, total = scenario_section(name, title, summary, records, log)
             lines += section
+            totals.append((name, total))
     except ReportError as err:
         print(f"power_report: {err}", file=sys.stderr)
         return 1
+    lines.append("== totals")
+    lines.append("")
+    lines.append(f"{'scenario':<16}{'internal mW':>12}{'switch mW':>11}{'leak mW':>11}{'total mW':>11}")
+    for name, total in totals:
+        lines.append(f"{name:<16}{milliwatts(total['internal']):>12}{milliwatts(total['switching']):>11}"
+                     f"{milliwatts(total['leakage']):>11}{milliwatts(total['total']):>11}")
     Path(args.out).write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 0

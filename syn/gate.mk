@@ -1,32 +1,43 @@
 GATE_TOP_NETLISTS = $(SYN_TOP_NETLIST) $(SYN_UNIT_NETLISTS)
 GATE_NEED_NETLISTS = for netlist in $(GATE_TOP_NETLISTS); do \
   test -f $$netlist || { echo "$@: no netlist $$netlist, run make synth first"; exit 1; }; done
+GATE_STD_LIBS = $$($(SYN_ORFS) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: //p')
 
 .PHONY: gate-top top_track_240k_gate
 
-# The whole block from X in Icarus, with the platform cell models. An explicit
-# rule, so that gate-UNIT does not take it for a unit named top.
-gate-top:
+# The whole block from X in Icarus. Elaborated as 1.8 million module
+# instances with their timing checks, the platform models take about 23 kB of
+# compiler memory per cell, so each instance is replaced by the function part
+# of its model, primitives and tables unchanged, and the timing part is left
+# out. The platform files are still read for their table primitives.
+GATE_TOP := $(GATE_BUILD)/top
+
+$(GATE_TOP)/inline.stamp: scripts/inline_cells.py $(wildcard $(GATE_TOP_NETLISTS))
 	@$(SYN_NEED_FLOW)
 	@$(GATE_NEED_NETLISTS)
-	@mkdir -p $(GATE_BUILD)/top
-	@$(IVERILOG) -g2012 -gspecify -s tb_gate_top -o $(GATE_BUILD)/top/tb.vvp \
-	  $(PKG_SRCS) $(GATE_CELLS) $(GATE_MACROS) $(GATE_TOP_NETLISTS) dv/gate/tb_gate_top.sv \
-	  > $(GATE_BUILD)/top/iverilog.log 2>&1 \
-	  || { grep -v 'Timing checks are not supported' $(GATE_BUILD)/top/iverilog.log | tail -n 20; \
-	    echo "FAIL $@ (build)"; exit 1; }
-	@RESULTS=$(abspath $(GATE_BUILD))/results.txt $(RUN_TEST) $@ $(GATE_BUILD)/top/$@.log \
-	  vvp -n $(GATE_BUILD)/top/tb.vvp
+	@rm -rf $(GATE_TOP)/netlist && mkdir -p $(GATE_TOP)
+	@$(PYTHON) scripts/inline_cells.py --cut '// Timing' $(addprefix --model ,$(GATE_CELLS)) \
+	  --out-dir $(GATE_TOP)/netlist $(GATE_TOP_NETLISTS) > $(GATE_TOP)/inline.log 2>&1 \
+	  || { tail -n 20 $(GATE_TOP)/inline.log; exit 1; }
+	@touch $@
 
-# The top-level testbench on the whole-block netlist in Verilator. Verilator
-# cannot hold 1.8 million instances of the platform models, whose primitives
-# and timing checks it expands per instance, so each cell is modelled from the
-# functions of its Liberty file. The bind files reach into RTL internals and
+# an explicit rule, so that gate-UNIT does not take it for a unit named top
+gate-top: $(GATE_TOP)/inline.stamp
+	@$(IVERILOG) -g2012 -s tb_gate_top -o $(GATE_TOP)/tb.vvp \
+	  $(PKG_SRCS) $(GATE_CELLS) $(GATE_MACROS) $(sort $(wildcard $(GATE_TOP)/netlist/*.v)) dv/gate/tb_gate_top.sv \
+	  > $(GATE_TOP)/iverilog.log 2>&1 \
+	  || { grep -v 'Timing checks are not supported' $(GATE_TOP)/iverilog.log | tail -n 20; \
+	    echo "FAIL $@ (build)"; exit 1; }
+	@RESULTS=$(abspath $(GATE_BUILD))/results.txt $(RUN_TEST) $@ $(GATE_TOP)/$@.log vvp -n $(GATE_TOP)/tb.vvp
+
+# The top-level testbench on the whole-block netlist in Verilator, which is two
+# state. Each cell is modelled from the functions of its Liberty file and
+# inlined, and each unit is verilated on its own, which keeps the peak memory
+# to that of the largest unit. The bind files reach into RTL internals and
 # stay out of this build.
 GATE_TB := $(TB_OUT)/gate
-GATE_STD_LIBS = $$($(SYN_ORFS) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: //p')
 GATE_TB_FLAGS := --timescale 1ps/1ps -Wno-lint -Wno-style -I$(TB_DIR) +define+FF_TB_NETLIST \
-  -MAKEFLAGS OPT_FAST=-O0
+  --hierarchical -MAKEFLAGS OPT_FAST=-O0
 
 $(GATE_TB)/cells.v: scripts/gen_cell_models.py
 	@$(SYN_NEED_FLOW)
@@ -35,14 +46,20 @@ $(GATE_TB)/cells.v: scripts/gen_cell_models.py
 	  $(PYTHON) scripts/gen_cell_models.py --out $@.tmp $$libs
 	@mv $@.tmp $@
 
-$(GATE_TB)/build.stamp: $(GATE_TB)/cells.v $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(PKG_SRCS) $(GATE_MACROS) \
-  $(wildcard $(GATE_TOP_NETLISTS))
-	@$(SYN_NEED_FLOW)
+$(GATE_TB)/inline.stamp: $(GATE_TB)/cells.v scripts/inline_cells.py $(wildcard $(GATE_TOP_NETLISTS))
 	@$(GATE_NEED_NETLISTS)
+	@rm -rf $(GATE_TB)/netlist
+	@$(PYTHON) scripts/inline_cells.py --model $(GATE_TB)/cells.v --out-dir $(GATE_TB)/netlist \
+	  $(GATE_TOP_NETLISTS) > $(GATE_TB)/inline.log 2>&1 || { tail -n 20 $(GATE_TB)/inline.log; exit 1; }
+	@printf '`verilator_config\n' > $(GATE_TB)/hier.vlt
+	@for unit in $(SYN_UNITS); do echo "hier_block -module \"ff_$$unit\"" >> $(GATE_TB)/hier.vlt; done
+	@touch $@
+
+$(GATE_TB)/build.stamp: $(GATE_TB)/inline.stamp $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(PKG_SRCS) $(GATE_MACROS)
 	@rm -f $(@D)/Vff_tb_top
 	@echo "$@: building the testbench on the whole-block netlist"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(GATE_TB_FLAGS) \
-	  $(PKG_SRCS) $(GATE_TB)/cells.v $(GATE_MACROS) $(GATE_TOP_NETLISTS) $(TB_SRCS) \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(GATE_TB_FLAGS) $(GATE_TB)/hier.vlt \
+	  $(PKG_SRCS) $(GATE_MACROS) $(sort $(wildcard $(GATE_TB)/netlist/*.v)) $(TB_SRCS) \
 	  --top-module ff_tb_top -Mdir $(@D)/obj -o ../Vff_tb_top >$(@D)/build.log 2>&1 \
 	  || echo "top-level testbench (netlist) did not build, see $(@D)/build.log"
 	@touch $@
