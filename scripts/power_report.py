@@ -23,7 +23,7 @@ SIM_ACTIVE = re.compile(r"^SAIF datapath active (\d+) cycles, first (\d+) last (
 TOP_LINE = re.compile(r"^top (\S+)$")
 SAIF_LINE = re.compile(r"^saif Annotated (\d+) pin activities\.$")
 ANNOTATION_LINE = re.compile(r"^annotation (saif|vcd|input|unannotated)\s+(\d+)$")
-GATE_LINE = re.compile(rf"^gate (\S+) ({NUMBER}) ({NUMBER}) (\w+)$")
+GATE_LINE = re.compile(rf"^gate (\S+) ({NUMBER}) ({NUMBER}) (\w+) ({NUMBER}) ({NUMBER}) (\w+)$")
 
 
 class ReportError(Exception):
@@ -97,7 +97,8 @@ def parse_records(path):
         elif match := ANNOTATION_LINE.match(line):
             records["annotation"][match.group(1)] = int(match.group(2))
         elif match := GATE_LINE.match(line):
-            records["gates"].append((match.group(1), float(match.group(2)), float(match.group(3)), match.group(4)))
+            records["gates"].append((match.group(1), float(match.group(2)), float(match.group(3)), match.group(4),
+                                     float(match.group(5)), match.group(7)))
         else:
             raise ReportError(f"{path}: unparsed line: {line}")
         index += 1
@@ -109,8 +110,9 @@ def parse_records(path):
     if end != len(lines) - 1:
         raise ReportError(f"{path}: lines after the end line")
     try:
+        # OpenSTA escapes the brackets of names, which JSON does not allow
         records["design"] = json.loads("\n".join(lines[index + 1:design_end]))
-        records["instances"] = json.loads("\n".join(lines[design_end + 1:end]))
+        records["instances"] = json.loads("\n".join(lines[design_end + 1:end]).replace("\\[", "[").replace("\\]", "]"))
     except json.JSONDecodeError as err:
         raise ReportError(f"{path}: power section is not JSON: {err}") from err
     for key in ("top", "saif_pins"):
@@ -202,9 +204,11 @@ def scenario_section(name, title, summary, records, log):
         lines.append(f"{group.lower():<16}{milliwatts(row['internal']):>12}{milliwatts(row['switching']):>11}"
                      f"{milliwatts(row['leakage']):>11}{milliwatts(row['total']):>11}")
     lines.append("")
-    lines.append("clock gate outputs (transitions per clock cycle, duty, origin):")
-    for pin, density, duty, origin in sorted(records["gates"]):
-        lines.append(f"  {pin:<40}{density * CLOCK_PERIOD_PS * 1e-12:>10.5f}{duty:>9.4f}  {origin}")
+    lines.append("clock gate outputs: transitions per clock cycle, duty and origin, then the same for one clock pin "
+                 "they drive")
+    for pin, density, duty, origin, load_density, load_origin in sorted(records["gates"]):
+        lines.append(f"  {pin:<48}{density * CLOCK_PERIOD_PS * 1e-12:>9.5f}{duty:>8.4f}  {origin:<11}"
+                     f"{load_density * CLOCK_PERIOD_PS * 1e-12:>9.5f}  {load_origin}")
     examples = [example for example in summary["examples"]]
     if examples:
         lines.append("")

@@ -47,10 +47,17 @@ foreach saif $::env(FF_SAIF) records $::env(FF_POWER_RECORDS) {
     lappend lines "annotation $line"
   }
 
-  # activity of every clock gate output
+  # Activity of every clock gate output, and of one clock pin it drives, to
+  # show that the gated clock reaches the flops.
   foreach pin [get_pins -quiet -hierarchical */GCLK] {
     set activity [get_property $pin activity]
-    lappend lines "gate [get_full_name $pin] [lindex $activity 0] [lindex $activity 1] [lindex $activity 2]"
+    set loads [sta::net_load_pins [get_nets -of_objects $pin]]
+    if {[llength $loads] == 0} {
+      set load_activity {0 0 none}
+    } else {
+      set load_activity [get_property [lindex $loads 0] activity]
+    }
+    lappend lines "gate [get_full_name $pin] [lrange $activity 0 2] [lrange $load_activity 0 2]"
   }
 
   sta::redirect_string_begin
