@@ -182,11 +182,10 @@ def register_source(name, reset_pin, set_pin):
 
 
 def read_rtlil(paths):
-    """Offset and direction of every wire of the elaborated design, per run top and path below it."""
-    runs = {}
+    """Offset and direction of every wire of the elaborated designs, per run top and path below it."""
+    wires = defaultdict(dict)
     for path in paths:
-        wires = {}
-        tops = set()
+        run_top = None
         module_path = None
         with open_text(path) as handle:
             for line in handle:
@@ -194,29 +193,23 @@ def read_rtlil(paths):
                     name = plain(line.split()[1])
                     dollar = name.find("$")
                     if dollar < 0:
-                        module_path = []
-                        tops.add(name)
+                        run_top, module_path = name, []
+                        wires.setdefault(run_top, {})
                         continue
-                    run_path = name[dollar + 1:]
-                    dot = run_path.find(".")
-                    module_path = None if dot < 0 else run_path[dot + 1:].split(".")
+                    run_top, _, below = name[dollar + 1:].partition(".")
+                    module_path = below.split(".") if below else None
                     continue
                 if module_path is None or not line.startswith("  wire "):
                     continue
                 words = line.split()
                 offset = int(words[words.index("offset") + 1]) if "offset" in words else 0
                 if offset or "upto" in words:
-                    wires["/".join(module_path + [plain(words[-1])])] = (offset, "upto" in words)
-        runs[path] = (tops, wires)
-    return runs
+                    wires[run_top]["/".join(module_path + [plain(words[-1])])] = (offset, "upto" in words)
+    return wires
 
 
-def walk(modules, top, rtlil_runs):
+def walk(modules, top, run_wires):
     """Every leaf the mapping annotates, with the RTL name it takes its activity from."""
-    run_wires = {}
-    for tops, wires in rtlil_runs.values():
-        for name in tops:
-            run_wires.setdefault(name, {}).update(wires)
     targets = []
     counts = defaultdict(lambda: defaultdict(int))
     unmatched = defaultdict(list)

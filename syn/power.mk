@@ -81,13 +81,14 @@ power-sims: $(POWER_BUILD)/search/sim.log $(POWER_BUILD)/period/sim.log $(POWER_
 $(POWER_BUILD)/%/netlist.saif: $(POWER_BUILD)/%/sim.log
 	@$(SYN_NEED_FLOW)
 	@for netlist in $(POWER_NETLISTS); do \
-	  test -f $$netlist || { echo "$@: no netlist $$netlist, run make synth first"; exit 1; }; \
+	  test -f $$netlist -a -f $$(dirname $$netlist)/1_1_yosys_canonicalize.rtlil \
+	    || { echo "$@: no netlist $$netlist or no elaborated design beside it, run make synth first"; exit 1; }; \
 	done
 	@echo "power: mapping the activity of $*"
 	@cells="$(POWER_CELL_LIBS)"; macros="$(POWER_MACRO_LIBS)"; \
 	  [ -n "$$cells" ] && [ -n "$$macros" ] || { echo "$@: no Liberty files from the flow"; exit 1; }; \
 	  $(PYTHON) scripts/power_saif.py --top ff_cell_search --rtl-scope $(POWER_SCOPE) \
-	    $(foreach netlist,$(POWER_NETLISTS),--netlist $(netlist)) \
+	    $(foreach netlist,$(POWER_NETLISTS),--netlist $(netlist) --rtlil $(dir $(netlist))1_1_yosys_canonicalize.rtlil) \
 	    $$(for lib in $$cells; do echo --liberty $$lib; done) \
 	    $$(for lib in $$macros; do echo --macro-liberty $$lib; done) \
 	    --rtl-saif $(POWER_BUILD)/$*/rtl.saif --log $< --out $@.tmp --summary $(POWER_BUILD)/$*/summary.txt
