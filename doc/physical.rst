@@ -607,4 +607,5 @@ Not run
 
 - ``make synth`` from start to end on the current sources. It ran on the sources before the last changes of four units, whose netlists were made again one by one (see Whole block).
 - Synthesis of the reduced build.
+- ``make power``, ``make gate-top`` and ``make top_track_240k_gate`` on the netlists of a whole ``make synth``. Their scripts were tried on the netlists of the result DMA, the RE buffer, the stream interface and the FFT engine while the synthesis of the current sources was running.
 - ``make pnr`` from start to end. Of its units, only ``pnr-stream_in`` has passed. ``pnr-rebuf`` and ``pnr-ring`` stopped in clock tree synthesis before the legalization range was widened. Since then ``pnr-ring`` was resumed from its placement and ``pnr-rebuf`` run again from the start, and both were still in detailed routing at the time of writing. ``pnr-csr`` was still routing, and ``pnr-dma`` and ``pnr-cordic`` have not finished.
