@@ -55,6 +55,9 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make synth` | synthesis of the whole block with the OpenROAD flow on ASAP7, built from one run per unit, a run of the top with its units as black boxes and one timing run of the linked netlists at the slow corner (`make -j2 synth`) |
 | `make sta` | the timing run of the linked netlists alone |
 | `make synth-units` | the same for every unit of the top level, each in its own run (`make -j2 -k synth-units`) |
+| `make power` | power per unit with OpenSTA on the netlists of `make synth`, with register activity from RTL simulation of an initial search and of a tracking period (`make -j2 power`) |
+| `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
+| `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
 On two cores of a shared machine, `.ci/run` took 45 minutes and `make test` 21 minutes (see Known issues).
 
