@@ -55,13 +55,23 @@ $(GATE_TB)/inline.stamp: $(GATE_TB)/cells.v scripts/inline_cells.py $(wildcard $
 	@for unit in $(SYN_UNITS); do echo "hier_block -module \"ff_$$unit\"" >> $(GATE_TB)/hier.vlt; done
 	@touch $@
 
+# Built in parallel, the top can link while the library of a unit is still
+# being archived. Then the libraries are archived again from their objects and
+# the top is linked once more.
 $(GATE_TB)/build.stamp: $(GATE_TB)/inline.stamp $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(PKG_SRCS) $(GATE_MACROS)
 	@rm -f $(@D)/Vff_tb_top
 	@echo "$@: building the testbench on the whole-block netlist"
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(GATE_TB_FLAGS) $(GATE_TB)/hier.vlt \
 	  $(PKG_SRCS) $(GATE_MACROS) $(sort $(wildcard $(GATE_TB)/netlist/*.v)) $(TB_SRCS) \
-	  --top-module ff_tb_top -Mdir $(@D)/obj -o ../Vff_tb_top >$(@D)/build.log 2>&1 \
-	  || echo "top-level testbench (netlist) did not build, see $(@D)/build.log"
+	  --top-module ff_tb_top -Mdir $(@D)/obj -o ../Vff_tb_top >$(@D)/build.log 2>&1 || true
+	@if [ ! -x $(@D)/Vff_tb_top ]; then \
+	  for dir in $(@D)/obj/Vff_*/; do \
+	    prefix=$$(basename $$dir); [ -f $$dir/$$prefix.mk ] || continue; rm -f $$dir/lib*.a; \
+	    $(MAKE) -C $$dir -f $$prefix.mk VM_PREFIX=$$prefix OPT_FAST=-O0 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1; \
+	  done; \
+	  $(MAKE) -C $(@D)/obj -f Vff_tb_top.mk OPT_FAST=-O0 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1; \
+	fi
+	@test -x $(@D)/Vff_tb_top || echo "top-level testbench (netlist) did not build, see $(@D)/build.log"
 	@touch $@
 
 $(eval $(call TB_RULE,top_track_240k_gate,gate,track_240k,top_program,model))
