@@ -133,7 +133,6 @@ Targets
      - runs the top-level test ``top_track_240k`` on the linked netlists in Verilator, with the records checked against the reference model as in the RTL test
    * - ``make power``
      - simulates the power scenarios on the RTL with SAIF tracing, carries the activity over to the linked netlists of ``make synth`` and reports internal, switching and leakage power per unit with OpenSTA (see Power). It fails when a simulation reports an error or no window, when OpenSTA finds fewer pins than the mapping wrote, or on a record the report script cannot parse.
-     - simulates the power scenarios on the RTL with SAIF tracing, carries the activity over to the linked netlists of ``make synth`` and reports internal, switching and leakage power per unit with OpenSTA (see Power). It fails when a simulation reports an error or no window, when OpenSTA finds fewer pins than the mapping wrote, or on a record the report script cannot parse.
 
 Each synthesis run writes its work folder to ``build/syn/ff_UNIT`` and its report to ``report.txt`` in that folder. The top-level run and the report of the whole block are in ``build/syn/ff_cell_search``. ``scripts/syn_report.py`` writes the report from the flow's cell statistics, the Yosys logs and the timing records of ``syn/sta.tcl``. The full path reports are ``sta/setup.rpt`` and ``sta/hold.rpt``.
 
