@@ -757,7 +757,8 @@ module ff_cell_search #(
 `ifndef __ICARUS__
   // A read request held at the ring still reads its window, so the sequencer
   // must not open a new window on that slot. The ring's proof assumes this.
-  // The request is held while it waits, so its slot is read in the next cycle.
+  // A kill withdraws a waiting request, after which its slot may be opened
+  // again at once, so the rule holds while the request is still presented.
   for (genvar port = 0; port < 2; port++) begin : g_read_wait
     logic waiting;
 
@@ -765,7 +766,8 @@ module ff_cell_search #(
 
     a_no_open_on_waiting_read :
     assert property (@(posedge clk_i) disable iff (!rst_n)
-        waiting |=> !(win_open_valid && (win_open.slot == ring_req[port].slot)))
+        waiting |=> !(win_open_valid && ring_req_valid[port] &&
+            (win_open.slot == ring_req[port].slot)))
     else $error("window opened on the slot of a waiting ring read");
 
     // The same rule for every request, which every window open puts to the test

@@ -436,7 +436,8 @@ module ff_seq_job #(
   assign decide_o = decide;
   assign job_ci_advance_o = state_q == JobRetire;
   assign active_o = job_held;
-  assign prefetched_o = prefetch_valid_q;
+  // the buffer is emptied in the cycle after the stop, which STATUS must not show
+  assign prefetched_o = prefetch_valid_q && !fatal;
   assign fatal_o = fatal;
   assign idle_o = ((state_q == JobIdle) || (fatal && units_idle_i)) && !prefetch_valid_q &&
       !fetch_valid_q && !fetch_busy_q;
