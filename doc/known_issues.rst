@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each line names a missing feature, a failing test, a missed or unmeasured target or a weakness, with its reason. A test listed in ``dv/known_failures.txt`` runs in every ``make test`` or ``make top-long`` and is reported as a known failure without failing the run.
+Each line names a failing test, a missed or unmeasured target, a missing check or a weakness, with its reason. The lines are sorted by kind: a case that can give wrong data or a hang, a missing check, or a weakness of a figure. A test listed in ``dv/known_failures.txt`` runs in every ``make test`` or ``make top-long`` and is reported as a known failure without failing the run.
 
 Failing tests
 -------------
@@ -10,48 +10,48 @@ Failing tests
 - ``top_search_same_nid2_far`` (review case 3, first paths 20 samples apart, at the reset values). The retry with N_ID1 77 excluded finds N_ID 42 with an SSS metric of 2,264 and the model gives it a timing one sample ahead of its first path. The DMRS detector of that retry still works on the FFT windows and the PSS channel estimate of the shared peak, which the stronger cell dominates, so the weaker cell's DMRS metric is 1,362 against THR_DMRS 0x0700 (1,792) and its candidate ends as a DMRS failure. Candidates that the search cases create on a strong cell's own SSS and PBCH symbols reach DMRS metrics of up to 1,777, and up to 1,195 among those that pass THR_SSS, so a threshold low enough for the weaker cell would leave them a margin of about 0.5 dB. The reset THR_DMRS is kept at 0x0700 for that reason. On the RTL that asserts that no window opens on the slot of a waiting ring read, the test stops earlier, about 406,400 cycles in, on ``a_no_open_on_waiting_read`` of ``ff_cell_search`` (slot 1), as ``top_search_min_30k`` does.
 - ``top_search_same_nid2_near`` (review case 3, first paths 6 samples apart, at the reset values). On the shared PSS channel estimate the weaker cell's SSS metric is 1,764 in the first candidate, 9.6 dB below the stronger cell's and below THR_SSS (2,048), so SECOND_VALID is clear and no retry is taken. With THR_SSS at 0x0600 and a ratio of 10 dB the retry is taken, but an unrelated N_ID1 (metric 1,562) then beats the weaker cell's (1,435).
 
-Checks outside CI
------------------
+Cases that can give wrong data or a hang
+----------------------------------------
 
-- CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores. On two cores of a shared machine ``.ci/run`` took 45.3 minutes, against the half hour aimed at, before the ten abort and bus-error tests of the top level were added. Its 84 minutes of CPU time keep it above 42 minutes on two cores, and most of that time goes to test runs, proofs and elaboration.
+- Only the retry takes the cell timing. When the weaker cell's SSS beats the stronger one's in the first candidate of a shared entry, that candidate reports the weaker cell at the fine timing of the stronger PSS, and the retry reports the stronger cell.
+
+Missing checks
+--------------
+
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
-- ``make test`` took 20.7 minutes with two jobs on two cores of a shared machine, whose load was 15 to 22 on its eight cores, before the same ten tests were added. That is above the ten minutes aimed at. It used 33.3 minutes of CPU time, 13.5 of them in builds and 18.9 in test runs (8.3 in Icarus), so on two cores it cannot end below about 17 minutes. Before the unit testbenches were built as one C++ file and slow model code at -O0, a run on the same cores at a load of 10 to 13 took 24.5 minutes and 37.3 minutes of CPU time, 18.3 of them in builds.
 - The initial-search tests at every numerology, review cases 3, 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - ``make synth`` has run from start to end only on the sources before the last changes of the sequencer, fine sync, the PSS search and the FFT engine. The whole-block figures (``make sta``, +293.4 ps) link the netlists of those four units from single ``make synth-UNIT`` runs on the current sources with the other netlists of that run. The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
-- The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.
-- The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
-- The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
 - ``make pnr`` has not run to the end, and no entry has passed its layout with the current constraints at the time of writing. Each entry was started as the machine allowed, at most two layouts at a time while the whole-block synthesis ran.
 - Six large units have no layout, because the part that holds the unit's worst path is past 40,000 cells with the smallest parameters it takes (``make synth-pnr-ENTRY``): the FFT engine's twiddle multipliers of the third stage (``ff_fft_twiddle``, 43,813 cells), the PSS search's lag power stage (``ff_pss_lag``, 45,346 cells with one antenna), fine sync's correlator (``ff_fine_sync_corr``, 57,566 cells with one antenna), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 61,149 of its 62,460 cells. Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
 - The sequencer, the ingress, the candidate manager and the SSS detector are laid out only by the submodule that holds their worst path (``seq_track``, ``ingress_nco``, ``cand_lag``, ``sss_prod``). Their other submodules and their own top levels have no layout.
 - Verilator 5.052 samples a net declared inside a generate loop too late when it forms the antecedent of ``|=>``, so the held-input checks of the FFT input buffer fired on correct handshakes while such a net carried their stall condition. A small testbench showed the same with two clients, and the same net declared at module scope was sampled correctly. The input buffer therefore forms its stall flags at module scope, and an assertion whose antecedent is a net of a generate block may still pass or fail wrongly elsewhere.
 - ``make power`` takes its activity from RTL simulation, carried over to the netlist by register name, and OpenSTA propagates it through the combinational cells as if their inputs were independent, without glitches. The netlist is that of synthesis, with no wires and no clock tree, so switching power counts pin capacitance only and there is no clock tree power. The mapping takes a register cell to hold the inverse of its register only when the reset of a register reset to one reaches the ``RESETN`` pin of the cell, or that of a register reset to zero reaches ``SETN``, as read from the pin names. The high time of any other cell that holds the inverse would be taken the wrong way round, which moves the propagated activity and the state-dependent leakage but not the toggle count of the register.
 - ``make gate-top`` and ``make top_track_240k_gate`` do not simulate the platform cell models as module instances, because neither simulator has the memory for 1.8 million of them. ``make gate-top`` inlines the function part of each platform model and leaves out its timing checks, and ``make top_track_240k_gate`` runs two-state models written from the Liberty functions.
-
-Targets
--------
-
-- Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
+- The model checks a search candidate for duplicates against the 32 cells its job reported last, while the block holds every cell the job reports, up to CELLS_WANTED + 7. A model run of a job that reports more than 32 cells can therefore expect a record that the block ends as a duplicate. No case reports that many.
+- The sequencer's tracking engine drives the SSB table index (``ssb_index_o``) from the cell indices, which are not reset and are loaded only by a tracking job, so the index is unknown in simulation from reset until the first tracking job. The register file returns the table entry of that index, which the engine reads only after a job start, so no decision depends on it (``make gate-seq_track`` checks the index only after the start).
+- The AXI4 manager needs the memory system to be reset with the block, or the block to be reset only while STATUS.IDLE reads 1 (interface specification, Abort, enable and reset). The block does not check that rule. A hard reset of the block alone while responses are in flight leaves stray responses, which only the manager's assertions flag, in simulation.
+- The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
+- The model times the candidates of an aborted tracking job with the bounds it uses for search candidates (Reference model, Block model), which are its own estimates and not figures of the specification.
+- Where a killed candidate may have updated the measurement table before the kill, the model masks RSRP, RSSI, SINR and MEAS_COUNT of later records that the update would change, so those fields go unchecked there.
+
+Weaknesses of figure
+--------------------
+
+- CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores. On two cores of a shared machine ``.ci/run`` took 45.3 minutes, against the half hour aimed at, before the ten abort and bus-error tests of the top level were added. Its 84 minutes of CPU time keep it above 42 minutes on two cores, and most of that time goes to test runs, proofs and elaboration.
+- ``make test`` took 20.7 minutes with two jobs on two cores of a shared machine, whose load was 15 to 22 on its eight cores, before the same ten tests were added. That is above the ten minutes aimed at. It used 33.3 minutes of CPU time, 13.5 of them in builds and 18.9 in test runs (8.3 in Icarus), so on two cores it cannot end below about 17 minutes. Before the unit testbenches were built as one C++ file and slow model code at -O0, a run on the same cores at a load of 10 to 13 took 24.5 minutes and 37.3 minutes of CPU time, 18.3 of them in builds.
+- The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.
+- The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
+- The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
+- Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
 - No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (18 of 20 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. The setting for overlapping cells does not find the weaker of two cells of one N_ID2 3 dB apart. The margins of the reset values are small: review case 3 at 12 samples needs a ratio of 7.4 dB and a DMRS threshold of 1,893 or less, and at 20 samples a ratio of 7.7 dB.
-
-Design weaknesses
------------------
-
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
 - With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
 - In the retry with an excluded N_ID1 only the reported timing comes from the weaker cell's own SSS. The demodulator, the DMRS detector and the measurements still work at the fine timing and on the PSS channel estimate of the shared peak, which the stronger cell dominates. The weaker cell's SSS and DMRS metrics are therefore low (SSS 2,264 and DMRS 1,362 for a cell 3 dB weaker 20 samples behind the stronger one on the three-path channel), and they fall below the reset thresholds in both three-path cases of review case 3.
-- Only the retry takes the cell timing. When the weaker cell's SSS beats the stronger one's in the first candidate of a shared entry, that candidate reports the weaker cell at the fine timing of the stronger PSS, and the retry reports the stronger cell.
 - The cell timing searches 64 SSB-rate samples on either side of the fine timing. Two cells of one entry lie within one bin of 64 samples unless SEARCH_MERGE is above 64, which merges peaks of different bins that lie farther apart.
 - In probes of ``top_search_two_cells`` run outside the make targets, the weaker cell was not reported, by the model and the RTL alike, with a three-path channel in place of the single path (one seed, 6 and 20 samples apart) and with the single path 40 samples apart. With three paths it was the second N_ID1 of the first candidate, 9.2 dB below the first, outside the SEARCH_DOMINANCE of 8 dB, so no retry was made. At 40 samples it was not the second N_ID1.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
-- The model checks a search candidate for duplicates against the 32 cells its job reported last, while the block holds every cell the job reports, up to CELLS_WANTED + 7. A model run of a job that reports more than 32 cells can therefore expect a record that the block ends as a duplicate. No case reports that many.
 - The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500. Its timing stage takes up to 1,145 cycles for the retry with an excluded N_ID1 in ``test-sss``, inside its own budget of 1,500, and delays that retry's record, and records queued behind it, by up to that much.
-- The sequencer's tracking engine drives the SSB table index (``ssb_index_o``) from the cell indices, which are not reset and are loaded only by a tracking job, so the index is unknown in simulation from reset until the first tracking job. The register file returns the table entry of that index, which the engine reads only after a job start, so no decision depends on it (``make gate-seq_track`` checks the index only after the start).
-- The AXI4 manager assumes that the memory system is reset together with the block. A hard reset of the block alone while responses are in flight leaves stray responses, which its assertions flag.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
-- The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
-- The model times the candidates of an aborted tracking job with the bounds it uses for search candidates (Reference model, Block model), which are its own estimates and not figures of the specification.
-- Where a killed candidate may have updated the measurement table before the kill, the model masks RSRP, RSSI, SINR and MEAS_COUNT of later records that the update would change, so those fields go unchecked there.
