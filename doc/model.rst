@@ -42,11 +42,11 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``demod(x_re, x_im, exp, first, sync, advance, symbol_phase, antennas)`` and ``pss_metric(h_re, h_im)``
      - ``demod_float(x, first, sync, advance, symbol_phase, antennas)``
    * - ``sss``
-     - ``sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas)``, ``sss_timing(re_re, re_im, nid, fraction, antennas)``, ``ratio(n, d)`` and ``sss_sequence(nid)``
+     - ``sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas)``, ``sss_timing(re_re, re_im, nid, fraction, antennas)``, ``sss_cancel(v_re, v_im, nid)``, ``ratio(n, d)`` and ``sss_sequence(nid)``
      - ``sss_detect_float(y, h, nid2, exclude_nid1, known_nid)`` and ``sss_timing_float(y, nid, fraction)``
    * - ``dmrs``
-     - ``dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas)``, which also returns the channel estimate ``h_re``, ``h_im`` and the rotators ``w`` and ``w0``, and ``dmrs_sequence(nid, issb)``
-     - ``dmrs_detect_float(res, h_pss, nid, lmax, ssb_index)``, which returns the estimate ``h`` at the RE scale
+     - ``dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas, exclude_nid1=-1)``, which also returns the channel estimate ``h_re``, ``h_im`` and the rotators ``w`` and ``w0``, and ``dmrs_sequence(nid, issb)``
+     - ``dmrs_detect_float(res, h_pss, nid, lmax, ssb_index, exclude_nid1)``, which returns the estimate ``h`` at the RE scale
    * - ``meas``
      - ``MeasTable(antennas)`` with ``update(ssb, job, commit=True)`` returning ``(rsrp, rssi, sinr, count)``, ``instant(ssb, antennas)`` and ``db(x, e)``; ``ssb`` carries ``extended_timing`` and ``job`` carries ``dec_stages``, as the measurement section lists
      - ``instant_float(signal, rssi, sinr)``
@@ -58,6 +58,8 @@ The candidate manager model follows the model interface of its section. ``offer(
 
 A search candidate that carries an excluded N_ID1 and passes the SSS detector is measured by ``sss_timing``, and ``chain.process`` returns its fine-sync result with the cell timing in place of the fine timing, as the SSS detector's result does. The duplicate rule, the measurement table and TIMING of the block model all take that timing. ``sss_timing_float`` uses exact twiddles and no narrowing, and scales its floor by 2^14 / 49 so that the floor keeps its ratio to the profile.
 
+The same candidate is passed to ``dmrs_detect`` with its excluded N_ID1, which makes it a measured candidate of the DMRS detector: the channel of the band pilots comes from the cell's own SSS with the excluded cell's SSS cancelled, and the coherent test adds M_F to every M_i. ``sss_detect`` cancels the excluded cell's SSS in that retry, and for every other passing search candidate it returns the second metric m_2 formed on the products with h1 cancelled, together with ``second_power`` and ``second_energy``. The floating-point functions apply the same cancellation without rounding (c is T / 16), form the coherent test on complex values and limit M* only at 0.
+
 The floating-point functions take complex samples at the ingress output scale. Their metrics are in the units of the bit-accurate fields (Q8.8 metrics, CFO in 2^-12 subcarrier) but unrounded, so the two modes can be compared field by field. In the DMRS channel estimate the floating-point mode uses √2 where the unit multiplies by 181/128, and exact weights of 1/8, 1/3 and 1/2 for the averages. The floating-point PSS search computes the correlation of every lag exactly, with the bin shift as a rotation of the samples. The floating-point candidate manager keeps the floor as an exact power, uses 256 × log2 of the power for the levels and 256 × log2(10) / 10 per decibel, and accumulates the power over the floor without rounding.
 
 Block model
@@ -65,7 +67,7 @@ Block model
 
 ``block.BlockModel(program, base_dir)`` takes the program that ``ffwave`` writes (build options, register writes, descriptors in ring order and the beat file) and returns the records, soft bits and final register values that the block must produce. It applies the register writes with their access rules, decodes each descriptor, and completes it as malformed, unsupported or done with the rules of the interface specification. A tracking job follows the schedule of the sequencer section: the first period of each cell, the window and coarse timing of each period, the issue order by window completion with the lowest slot first, the late skip, and the timing and drift update after each end. For every window the model runs the ingress from the warm-up deadline of the window's first block, takes the window through the ring and passes the candidate through the chain. Each reported candidate updates the measurement table, which is kept across jobs as in the block, and gives a cell record and its soft bits. The table is keyed by the job's SCS and DEC_STAGES as well, and ages its entries by the extended timing N of the measurement section, which the model forms from the record's TIMING moved by the timebase jumps of the program. The completion follows the job's cell records.
 
-A search job follows the search rules of the interface specification and the search schedule of the sequencer section. For each raster point the model forms the shift and the per-symbol phase, sets the point up after the previous one has drained, finds its first period and the search intervals of its periods, and merges the intervals that meet. An interval that starts while the ingress still runs for the previous one (its ingress tail or a window that has not completed) continues that run, so its first block needs no warm-up and the coverage rule counts the run from its start. Otherwise the ingress starts again with the interval. The PSS search output of every block comes from the ingress output with the point's shift, computed once per block. The candidate manager model takes the processed blocks of each interval and flushes at its end, and it is cleared at every new point. A candidate keeps the number of the point in which it was created, and its cell record gives that number as RASTER_POINT. An event list in timebase order then plays the sequencer: block ends, dispatches taken while a slot is free, the refusal rules (neighbour window, bound on the offset to the period grid, ingress coverage, early end), the stale answer of the ring, issue in the order of window completion, and the ends of fine sync, the SSS detector, the DMRS detector and the result DMA. The duplicate rule is applied when a candidate leaves the SSS detector, against the 32 cells reported last and the claims of the candidates ahead of it. The block holds every reported cell, so the two agree only while a job reports at most 32 cells. Each end returns its outcome with the identity fields of the SSS result and the dominance of the second N_ID1. The completion counts come from the same list, and RETIRED is the manager's count after the last point.
+A search job follows the search rules of the interface specification and the search schedule of the sequencer section. For each raster point the model forms the shift and the per-symbol phase, sets the point up after the previous one has drained, finds its first period and the search intervals of its periods, and merges the intervals that meet. An interval that starts while the ingress still runs for the previous one (its ingress tail or a window that has not completed) continues that run, so its first block needs no warm-up and the coverage rule counts the run from its start. Otherwise the ingress starts again with the interval. The PSS search output of every block comes from the ingress output with the point's shift, computed once per block. The candidate manager model takes the processed blocks of each interval and flushes at its end, and it is cleared at every new point. A candidate keeps the number of the point in which it was created, and its cell record gives that number as RASTER_POINT. An event list in timebase order then plays the sequencer: block ends, dispatches taken while a slot is free, the refusal rules (neighbour window, bound on the offset to the period grid, ingress coverage, early end), the stale answer of the ring, issue in the order of window completion, and the ends of fine sync, the SSS detector, the DMRS detector and the result DMA. The duplicate rule is applied when a candidate leaves the SSS detector, against every cell the job has reported and the claims of the candidates ahead of it. The model stops with an error if a job reports more than CELLS_WANTED + 7 cells, the size of the block's table. Each end returns its outcome with the identity fields of the SSS result and the dominance of the second N_ID1. The completion counts come from the same list, and RETIRED is the manager's count after the last point.
 
 An abort of a search job is taken at a timebase value. From then on every dispatch is refused as aborted, the PSS search keeps only the blocks whose last sample came before the abort, the manager flushes, and every live candidate ends as aborted two cycles later, whatever stage it has reached. Candidates that ended before that keep their ends, and no later point is searched. The completion has status aborted, and RETIRED is the manager's count once the point has drained, so it includes entries still waiting for a retry but not retry requests that were refused after the abort. An abort that falls before the job starts, or after the job has decided its completion, is discarded and is tested against the next job. An ENABLE clear changes no record of the job in which it falls, and it delays the start of the next job by the time firmware takes to set ENABLE again.
 
@@ -215,9 +217,9 @@ Self-tests
    * - ``pss_invariant``
      - an aligned noiseless PSS gives a PSS metric of exactly 127 for every N_ID2, one and two antennas, random channel phases and levels, window advances and symbol phases
    * - ``detect``
-     - N_ID, i_SSB, timing and every PBCH bit on noiseless SSBs built with py3gpp for a sample of cell IDs and all eight i_SSB, the tracking rules, the half-frame bit with L_max of 4, the total CFO, and the stated noise averages of the three metrics
+     - N_ID, i_SSB, timing and every PBCH bit on noiseless SSBs built with py3gpp for a sample of cell IDs and all eight i_SSB, the tracking rules, the half-frame bit with L_max of 4, the total CFO, and the stated noise averages of the three metrics. For two cells of one N_ID2 3 dB apart at 0, 6 and 20 samples, the cancellation, the second metric m_2 (with P_2 and E_2) and the retry's shift, energy and powers must equal the rules worked out one subcarrier at a time with py3gpp's SSS. The group also checks the bound of the cancellation, that a cell on a flat channel leaves nothing away from the ends of the SSS, that the weaker cell passes m_2 and the retry, that a lone cell leaves SECOND_VALID clear, that tracking and failed candidates keep M(h2), and that the floating-point mode finds the same N_ID1 within 0.5 dB
    * - ``dmrs``
-     - The channel estimate on RE buffers built from py3gpp SSBs behind a noiseless flat channel. With h = 128 m (1 + j) no rounding is left, and every pilot must hold exactly 181 m (1 + j) with φ = 0 and both rotators at (2^14, 0). Random channels, with σ on both sides of 0 and with a phase step between symbols, must give the channel at the phase of symbol 2 within 3ε + 2 + \|H\| / 2,048 per component, where ε is the input rounding in the normalized scale. The group also checks the exact floating-point estimate, the band and edge pilots of every v, and the stated gain (0.875 to 1.07 up to 16 samples of delay) and noise factor (0.62) of the filter
+     - The channel estimate on RE buffers built from py3gpp SSBs behind a noiseless flat channel. With h = 128 m (1 + j) no rounding is left, and every pilot must hold exactly 181 m (1 + j) with φ = 0 and both rotators at (2^14, 0). Random channels, with σ on both sides of 0 and with a phase step between symbols, must give the channel at the phase of symbol 2 within 3ε + 2 + \|H\| / 2,048 per component, where ε is the input rounding in the normalized scale. The group also checks the exact floating-point estimate, the band and edge pilots of every v, and the stated gain (0.875 to 1.07 up to 16 samples of delay) and noise factor (0.62) of the filter. For a measured candidate, E_F, M_F, M* and the selection must equal the coherent test worked out with py3gpp's DMRS for the weaker of two cells of one N_ID2, with one and two antennas, also with a known SSB index. On the exact flat channel with the SSS of an absent cell cancelled, every pilot of the estimate must equal the average formed by hand with E = 2 S. The floating-point mode must select the same i_SSB within 0.5 dB of the DMRS metric
    * - ``float``
      - the two modes agree on clean SSBs at 10 and 30 dB SNR: the same timing, N_ID and i_SSB, 0.5 dB on the three metrics, RSRP and RSSI (and the SINR at 10 dB), 3 units of 2^-12 subcarrier on the CFO, an RMS difference of the channel estimates below 2 %, and a soft-bit correlation above 0.99
    * - ``meas``
@@ -231,7 +233,7 @@ Self-tests
    * - ``cand``
      - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, and the same dispatches from the floating-point manager
    * - ``search``
-     - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the weaker one within the timing tolerance of its own first path, the cell timing of both modes on a cell 3 dB below another of its N_ID2 with path delays from −40 to 60 samples, the dominance constant R(d), and the check that the two timing bounds agree
+     - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the weaker one within the timing tolerance of its own first path, the cell timing of both modes on a cell 3 dB below another of its N_ID2 with path delays from −40 to 60 samples, a duplicate table that still holds the first of 39 reported cells with CELLS_WANTED 32 and stops the model at the 40th, the dominance constant R(d), and the check that the two timing bounds agree
    * - ``search_control``
      - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells, and failed record and soft-bit writes of the first cell record (status bus error, CREATED and ABORTED 1, the next job's cell reported), a failed record of the second job, a failed completion write that stops the engine (STATUS 0x14, RES_PI and JOB_CI held), a soft-bit error that passes over a completion, failed descriptor reads with and without word 0, and an abort together with a failed write refused
    * - ``block``

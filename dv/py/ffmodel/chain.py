@@ -76,7 +76,8 @@ def process(x_re, x_im, exps, first, cand, settings):
         return out
 
     # the retry with an excluded N_ID1 reports the timing of the cell's own SSS
-    if not cand.nid_known and cand.exclude_nid1 >= 0:
+    measured = not cand.nid_known and cand.exclude_nid1 >= 0
+    if measured:
         timing = sss.sss_timing(dem["rebuf_re"], dem["rebuf_im"], ident["nid"], settings.peak_fraction,
                                 settings.antennas)
         out["cell_timing"] = timing
@@ -84,7 +85,8 @@ def process(x_re, x_im, exps, first, cand, settings):
 
     det = dmrs.dmrs_detect(dem["rebuf_re"], dem["rebuf_im"], ident["nid"], settings.lmax,
                            cand.ssb_index if cand.ssb_index_known else -1,
-                           settings.dmrs_metric_min, settings.antennas)
+                           settings.dmrs_metric_min, settings.antennas,
+                           cand.exclude_nid1 if measured else -1)
     out["dmrs"] = det
     out["end"] = END_DMRS_FAIL if det["fail"] else END_REPORTED
     return out
@@ -117,12 +119,14 @@ def process_float(x, first, cand, settings):
     if ident["sss_metric"] < settings.sss_metric_min:
         out["end"] = END_IDENTITY_FAIL
         return out
-    if not cand.nid_known and cand.exclude_nid1 >= 0:
+    measured = not cand.nid_known and cand.exclude_nid1 >= 0
+    if measured:
         timing = sss.sss_timing_float(res[:, 2, 56:183], ident["nid"], settings.peak_fraction)
         out["cell_timing"] = timing
         out["sync"] = dict(sync, fine_timing=sync["fine_timing"] + timing["lag"])
     det = dmrs.dmrs_detect_float(res, dem["pss_estimate"], ident["nid"], settings.lmax,
-                                 cand.ssb_index if cand.ssb_index_known else -1)
+                                 cand.ssb_index if cand.ssb_index_known else -1,
+                                 cand.exclude_nid1 if measured else -1)
     out["dmrs"] = det
     out["end"] = END_DMRS_FAIL if det["dmrs_metric"] < settings.dmrs_metric_min else END_REPORTED
     # an RE is 16 times the 256-point DFT, and 0 dB is a sample power of 2^30

@@ -5,7 +5,7 @@ import numpy as np
 from . import cordic
 from .common import as_int, max_magnitude_bits, reduce_to_width, signed
 from .sequences import dmrs_bits, dmrs_symbols, sss
-from .sss import RECIP_TABLE, ratio
+from .sss import RECIP_TABLE, cancel, cancel_float, ratio
 
 WORDS = 128
 PILOTS = 60
@@ -22,6 +22,8 @@ WEIGHT_BAND = 8192
 WEIGHT_EDGE = 21845
 WEIGHT_OTHER = 32768
 SMOOTH_TAPS = (-2, 5, 10, 5, -2)
+OWN_SYMBOL3_FIRST = 84
+METRIC_MAX = 65535
 
 
 def dmrs_sequence(nid, issb):
@@ -129,10 +131,29 @@ def interpolation_index(v, d_k):
     return j, delta, (d_k < v), (d_k > 236 + v)
 
 
-def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas):
+def own_sss_test(y_re, y_im, k_band, band, sc_re, sc_im, seq_re, seq_im):
+    """M_F of every hypothesis and E_F, from the pilots of symbols 1 and 3 against the SSS cells."""
+    f_parts = []
+    own_energy = 0
+    for symbol, first in ((0, 0), (2, OWN_SYMBOL3_FIRST)):
+        v_re, v_im = _mul_conj(y_re[:, symbol, k_band], y_im[:, symbol, k_band], sc_re, sc_im)
+        vq_re = _round(v_re.sum(axis=0), 12)
+        vq_im = _round(v_im.sum(axis=0), 12)
+        own_energy += 2 * int((vq_re**2 + vq_im**2).sum())
+        m = first + band
+        f_re, f_im = _mul_conj(vq_re, vq_im, seq_re[:, m], seq_im[:, m])
+        f_parts.append((f_re.sum(axis=1), f_im.sum(axis=1)))
+    u = max(0, max_magnitude_bits(*[part for pair in f_parts for part in pair]) - 16)
+    own_power = sum((f_re >> u)**2 + (f_im >> u)**2 for f_re, f_im in f_parts)
+    own_metrics = np.array([ratio(int(p) << (2 * u), own_energy) for p in own_power], dtype=np.int64)
+    return own_metrics, own_energy
+
+
+def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas, exclude_nid1=-1):
     """Bit-accurate DMRS detection, channel estimate, equalization and soft bits of one candidate."""
     nid = int(nid)
     v = nid % 4
+    measured = exclude_nid1 is not None and int(exclude_nid1) >= 0
     re_re = as_int(re_re)
     re_im = as_int(re_im)
 
@@ -175,14 +196,36 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas):
     power = (corr_re >> t)**2 + (corr_im >> t)**2
     metrics = np.array([ratio(int(p) << (2 * t), energy_d) for p in power], dtype=np.int64)
 
+    # SSS cells of the band pilots, with the excluded cell's SSS removed for a measured candidate
+    k_pilot = v + 4 * np.arange(PILOTS)
+    d_sss = sss(nid)
+    y2_re = y_re[:, 1, SSS_FIRST:SSS_FIRST + PSS_LEN]
+    y2_im = y_im[:, 1, SSS_FIRST:SSS_FIRST + PSS_LEN]
+    if measured:
+        excluded = sss(3 * int(exclude_nid1) + nid % 3)
+        own_re, own_im = cancel(y2_re, y2_im, excluded)
+    else:
+        own_re, own_im = y2_re, y2_im
+    band = band_pilots(v)
+    cells = (k_pilot[band] - SSS_FIRST)[:, None] + np.arange(-1, 2)[None, :]
+    sc_re = (d_sss[cells] * own_re[:, cells]).sum(axis=-1)
+    sc_im = (d_sss[cells] * own_im[:, cells]).sum(axis=-1)
+
     # decision
     allowed = allowed_hypotheses(ssb_index, lmax)
-    issb = max(allowed, key=lambda i: (int(power[i]), -i))
-    dmrs_metric = int(metrics[issb])
+    extra = {}
+    if measured:
+        own_metrics, own_energy = own_sss_test(y_re, y_im, k_pilot[band], band, sc_re, sc_im, seq_re, seq_im)
+        combined = np.clip(metrics + own_metrics - 256, 0, METRIC_MAX)
+        issb = max(allowed, key=lambda i: (int(combined[i]), -i))
+        dmrs_metric = int(combined[issb])
+        extra = {"own_metrics": own_metrics, "measured_metrics": combined, "own_energy": own_energy}
+    else:
+        issb = max(allowed, key=lambda i: (int(power[i]), -i))
+        dmrs_metric = int(metrics[issb])
     fail = int(dmrs_metric < int(thr))
 
     # phase drift from the DMRS of symbols 1 and 3
-    k_pilot = v + 4 * np.arange(PILOTS)
     r1_re, r1_im = seq_re[issb, :PILOTS], seq_im[issb, :PILOTS]
     r3_re, r3_im = seq_re[issb, 84:84 + PILOTS], seq_im[issb, 84:84 + PILOTS]
     y1_re, y1_im = y_re[:, 0, k_pilot], y_im[:, 0, k_pilot]
@@ -194,9 +237,6 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas):
     sd_re, sd_im = _mul(tq_re, tq_im, s_re // 2, s_im // 2)
 
     # phase drift from the SSS and the PSS estimate
-    d_sss = sss(nid)
-    y2_re = y_re[:, 1, SSS_FIRST:SSS_FIRST + PSS_LEN]
-    y2_im = y_im[:, 1, SSS_FIRST:SSS_FIRST + PSS_LEN]
     u_re, u_im = _mul_conj(y2_re, y2_im, g_re, g_im)
     uq_re = _round((d_sss * u_re).sum(axis=0), 12)
     uq_im = _round((d_sss * u_im).sum(axis=0), 12)
@@ -224,15 +264,16 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas):
     x_im[:, EDGE_PILOTS] += c_im
 
     # PSS estimate and SSS on the band pilots and their neighbours
-    band = band_pilots(v)
-    cells = (k_pilot[band] - SSS_FIRST)[:, None] + np.arange(-1, 2)[None, :]
-    gc_re = g_re[:, cells].sum(axis=-1)
-    gc_im = g_im[:, cells].sum(axis=-1)
-    sc_re = (d_sss[cells] * y2_re[:, cells]).sum(axis=-1)
-    sc_im = (d_sss[cells] * y2_im[:, cells]).sum(axis=-1)
-    e_re, e_im = _rotate14(gc_re, gc_im, w0_re, w0_im)
-    e_re = e_re + sc_re
-    e_im = e_im + sc_im
+    if measured:
+        # the PSS estimate also holds the stronger cell's channel
+        e_re = 2 * sc_re
+        e_im = 2 * sc_im
+    else:
+        gc_re = g_re[:, cells].sum(axis=-1)
+        gc_im = g_im[:, cells].sum(axis=-1)
+        e_re, e_im = _rotate14(gc_re, gc_im, w0_re, w0_im)
+        e_re = e_re + sc_re
+        e_im = e_im + sc_im
     x_re[:, band] += (e_re * SQRT2_Q7 + 64) >> 7
     x_im[:, band] += (e_im * SQRT2_Q7 + 64) >> 7
 
@@ -306,10 +347,11 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas):
         "w0": (int(w0_re), int(w0_im)),
         "q_s": q_s,
         "q_n": q_n,
+        **extra,
     }
 
 
-def dmrs_detect_float(res, h_pss, nid, lmax=8, ssb_index=-1):
+def dmrs_detect_float(res, h_pss, nid, lmax=8, ssb_index=-1, exclude_nid1=-1):
     """Floating-point DMRS detection, channel estimate and equalization.
 
     res: complex REs [antenna, symbol 0..3, 240]; h_pss: PSS channel estimate
@@ -336,15 +378,39 @@ def dmrs_detect_float(res, h_pss, nid, lmax=8, ssb_index=-1):
     q = r[:, p_m[first]] * np.conj(r[:, p_m[first + 1]]) / 2.0
     corr = np.sum(d[None, :] * np.conj(q), axis=1)
     metrics = 256.0 * np.abs(corr) ** 2 / max(np.sum(np.abs(d) ** 2), 1e-300)
-    allowed = allowed_hypotheses(ssb_index, lmax)
-    issb = max(allowed, key=lambda i: (metrics[i], -i))
 
-    # phase drift
+    # SSS cells of the band pilots
+    measured = exclude_nid1 >= 0
     k_pilot = v + 4 * np.arange(PILOTS)
-    r1 = r[issb, :PILOTS]
-    r3 = r[issb, 84:84 + PILOTS]
     d_sss = sss(nid)
     y2 = res[:, 2, SSS_FIRST:SSS_FIRST + PSS_LEN]
+    own = cancel_float(y2, sss(3 * exclude_nid1 + int(nid) % 3)) if measured else y2
+    band = band_pilots(v)
+    cells = (k_pilot[band] - SSS_FIRST)[:, None] + np.arange(-1, 2)[None, :]
+    s_cell = (d_sss[cells] * own[:, cells]).sum(axis=-1)
+
+    # decision, with the coherent test of a measured candidate
+    allowed = allowed_hypotheses(ssb_index, lmax)
+    out = {}
+    if measured:
+        own_power = np.zeros(8)
+        own_energy = 0.0
+        for symbol, first in ((1, 0), (3, OWN_SYMBOL3_FIRST)):
+            coherent = np.sum(res[:, symbol, k_pilot[band]] * np.conj(s_cell), axis=0)
+            own_power += np.abs(np.conj(r[:, first + band]) @ coherent) ** 2
+            own_energy += 2.0 * np.sum(np.abs(coherent) ** 2)
+        own_metrics = 256.0 * own_power / max(own_energy, 1e-300)
+        combined = np.maximum(metrics + own_metrics - 256.0, 0.0)
+        issb = max(allowed, key=lambda i: (combined[i], -i))
+        dmrs_metric = combined[issb]
+        out = {"own_metrics": own_metrics, "measured_metrics": combined}
+    else:
+        issb = max(allowed, key=lambda i: (metrics[i], -i))
+        dmrs_metric = metrics[issb]
+
+    # phase drift
+    r1 = r[issb, :PILOTS]
+    r3 = r[issb, 84:84 + PILOTS]
     s_d = np.sum(np.sum(res[:, 3, k_pilot] * np.conj(res[:, 1, k_pilot]), axis=0) * r1 * np.conj(r3) / 2.0)
     s_p = np.sum(d_sss * np.sum(y2 * np.conj(h_pss), axis=0))
     phase = np.angle(s_d + s_p) / (2 * np.pi)
@@ -357,9 +423,10 @@ def dmrs_detect_float(res, h_pss, nid, lmax=8, ssb_index=-1):
     b = res[:, 3, k_pilot] * np.conj(r3) * np.conj(w)
     x = a + b
     x[:, EDGE_PILOTS] += res[:, 2, k_pilot[EDGE_PILOTS]] * np.conj(r[issb, edge_sequence_index(EDGE_PILOTS)])
-    band = band_pilots(v)
-    cells = (k_pilot[band] - SSS_FIRST)[:, None] + np.arange(-1, 2)[None, :]
-    e = h_pss[:, cells].sum(axis=-1) * w0 + (d_sss[cells] * y2[:, cells]).sum(axis=-1)
+    if measured:
+        e = 2.0 * s_cell
+    else:
+        e = h_pss[:, cells].sum(axis=-1) * w0 + s_cell
     x[:, band] += e * np.sqrt(2.0)
     counts = np.full(PILOTS, 2.0)
     counts[EDGE_PILOTS] = 3.0
@@ -382,8 +449,9 @@ def dmrs_detect_float(res, h_pss, nid, lmax=8, ssb_index=-1):
     scale = 2.0 ** (22 + antennas) / 2.0**12 / max(q_n, 1e-300)
     soft = np.stack((comb.real, comb.imag), axis=-1).reshape(-1) * scale
     return {
+        **out,
         "issb": int(issb),
-        "dmrs_metric": metrics[issb],
+        "dmrs_metric": dmrs_metric,
         "metrics": metrics,
         "phase": phase * 65536.0,
         "residual_cfo": residual_cfo,

@@ -11,7 +11,7 @@ SCS_KHZ = {0: 15, 1: 30, 3: 120, 4: 240}
 SCS_MU = {0: 0, 1: 1, 3: 3, 4: 4}
 LMAX = {0: 4, 1: 8, 2: 64}
 PERIOD_MS = {0: 5, 1: 10, 2: 20, 3: 40, 4: 80, 5: 160}
-# the duplicate check of a search job holds this many reported cells
+# largest CELLS_WANTED of a search job
 CELLS_WANTED_MAX = 32
 
 # bits that carry a field, per word; every other bit is reserved

@@ -29,7 +29,6 @@ INGRESS_TAIL = 1024
 WARM_SPAN = 8192
 SETUP_MARGIN = 256
 SEARCH_BATCH = 64
-DUPLICATE_TABLE = 32
 DOMINANCE_LIMIT = 51
 CYCLES_PER_SAMPLE = {0: 96, 1: 48, 3: 12, 4: 6}
 SETUP_CYCLES = (8, 16)
@@ -689,7 +688,10 @@ class Simulation:
         if code == cand.END_REPORTED:
             counts["reported"] += 1
             self.reported += 1
-            self.table = (self.table + [claim])[-DUPLICATE_TABLE:]
+            # the duplicate table holds every reported cell, at most CELLS_WANTED + 7 of them
+            self.table.append(claim)
+            if len(self.table) > self.job.cells_wanted + SLOTS - 1:
+                raise SearchError(f"{len(self.table)} cells reported with CELLS_WANTED {self.job.cells_wanted}")
             self.result.reports.append({
                 "cand": candidate, "out": out, "nid": out["sss"]["nid"], "issb": out["dmrs"]["issb"],
                 "timing": out["sync"]["fine_timing"], "cfo": out["sync"]["cfo"] + out["dmrs"]["residual_cfo"],

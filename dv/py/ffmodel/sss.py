@@ -11,6 +11,9 @@ WORDS = 128
 SSS_WORD = 39
 ESTIMATE_WORD = 96
 METRIC_MAX = 65535
+PRODUCT_WIDTH = 14
+RETRY_WIDTH = 13
+CANCEL_TAPS = np.array([1, 2, 2, 2, 2, 2, 2, 2, 1], dtype=np.int64)
 
 
 def recip(i):
@@ -74,25 +77,62 @@ def products(re_re, re_im, antennas):
     return z_re, z_im
 
 
+def cancel_sums(x):
+    """T(n) on the last axis, with x zero outside the SSS."""
+    return np.apply_along_axis(lambda row: np.convolve(row, CANCEL_TAPS, mode="same"), -1, x)
+
+
+def cancel(v_re, v_im, d):
+    """v - d c, with c the rounded local average of d v."""
+    d = np.asarray(d, dtype=np.int64)
+    v_re = as_int(v_re)
+    v_im = as_int(v_im)
+    c_re = (cancel_sums(d * v_re) + 8) >> 4
+    c_im = (cancel_sums(d * v_im) + 8) >> 4
+    return v_re - d * c_re, v_im - d * c_im
+
+
+def cancel_float(v, d):
+    """The cancellation without rounding, on complex values."""
+    return v - d * cancel_sums(d * np.asarray(v, dtype=complex)) / 16.0
+
+
+def sss_cancel(v_re, v_im, nid):
+    """cancel(v, d) for int arrays [127] and the SSS d of nid."""
+    return cancel(v_re, v_im, sss_sequence(nid))
+
+
+def correlate(d, q_re, q_im):
+    """P of every row of d against the products q, with C narrowed by 5 bits."""
+    c_re = (d @ q_re + 16) >> 5
+    c_im = (d @ q_im + 16) >> 5
+    return c_re**2 + c_im**2
+
+
 def sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas):
     """Bit-accurate SSS detection of one candidate."""
     nid2 = int(nid2)
+    exclude = -1 if exclude_nid1 is None else int(exclude_nid1)
+    tracking = known_nid is not None and int(known_nid) >= 0
+    retry = not tracking and exclude >= 0
+
     z_re, z_im = products(re_re, re_im, antennas)
-    shift = max(0, max_magnitude_bits(z_re, z_im) - 14)
+    width = RETRY_WIDTH if retry else PRODUCT_WIDTH
+    shift = max(0, max_magnitude_bits(z_re, z_im) - width)
     q_re = round_shift(z_re, shift)
     q_im = round_shift(z_im, shift)
+
+    # the retry removes the excluded cell's SSS before the correlation
+    if retry:
+        q_re, q_im = sss_cancel(q_re, q_im, 3 * exclude + nid2)
     energy = int((q_re**2 + q_im**2).sum())
 
     d = SEQUENCES[nid2]
-    c_re = d @ q_re
-    c_im = d @ q_im
-    c_re = (c_re + 16) >> 5
-    c_im = (c_im + 16) >> 5
-    power = c_re**2 + c_im**2
+    power = correlate(d, q_re, q_im)
 
     allowed = np.ones(NUM_NID1, dtype=bool)
-    if exclude_nid1 is not None and int(exclude_nid1) >= 0:
-        allowed[int(exclude_nid1)] = False
+    if exclude >= 0:
+        allowed[exclude] = False
     power_out = np.where(allowed, power, 0)
 
     def metric(h):
@@ -105,7 +145,7 @@ def sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas):
         return int(candidates[np.argmax(power[candidates])])
 
     thr = int(thr)
-    if known_nid is not None and int(known_nid) >= 0:
+    if tracking:
         known_nid = int(known_nid)
         if known_nid % 3 == nid2:
             k = known_nid // 3
@@ -123,16 +163,29 @@ def sss_detect(re_re, re_im, nid2, exclude_nid1, known_nid, thr, antennas):
         sss_metric = own
         allowed[first] = False
         second = best(allowed)
+    fail = int(sss_metric < thr)
     second_metric = metric(second) if second >= 0 else 0
+    second_power = 0
+    second_energy = 0
+
+    # second metric of a passing search candidate, on the products with h1 cancelled
+    if not tracking and not retry and not fail and second >= 0:
+        r_re, r_im = sss_cancel(q_re, q_im, nid)
+        second_energy = int((r_re**2 + r_im**2).sum())
+        second_power = int(correlate(d[second], r_re, r_im))
+        second_metric = ratio(second_power << 10, second_energy)
+
     return {
         "shift": shift,
         "energy": energy,
-        "fail": int(sss_metric < thr),
+        "fail": fail,
         "nid": nid,
         "sss_metric": sss_metric,
         "second_nid1": max(second, 0),
         "second_metric": second_metric,
         "second_valid": int(second >= 0 and second_metric >= thr),
+        "second_power": second_power,
+        "second_energy": second_energy,
         "power": power_out,
     }
 
@@ -143,9 +196,13 @@ def sss_detect_float(y, h, nid2, exclude_nid1=-1, known_nid=-1):
     y: complex SSS REs [antenna, 127] (symbol 2, subcarriers 56 to 182),
     h: complex PSS channel estimate [antenna, 127]. Metrics in Q8.8 units.
     """
+    nid2 = int(nid2)
     z = np.sum(np.asarray(y) * np.conj(np.asarray(h)), axis=0)
+    retry = known_nid < 0 and exclude_nid1 >= 0
+    if retry:
+        z = cancel_float(z, sss_sequence(3 * exclude_nid1 + nid2))
     energy = np.sum(np.abs(z) ** 2)
-    corr = SEQUENCES[int(nid2)] @ z
+    corr = SEQUENCES[nid2] @ z
     metrics = 256.0 * np.abs(corr) ** 2 / max(energy, 1e-300)
     allowed = np.ones(NUM_NID1, dtype=bool)
     if exclude_nid1 >= 0:
@@ -154,8 +211,14 @@ def sss_detect_float(y, h, nid2, exclude_nid1=-1, known_nid=-1):
         k = known_nid // 3
         own = metrics[k] if known_nid % 3 == nid2 else 0.0
         return {"nid": known_nid, "sss_metric": own, "metrics": metrics}
-    first = int(np.flatnonzero(allowed)[np.argmax(metrics[allowed])])
-    return {"nid": 3 * first + int(nid2), "sss_metric": metrics[first], "metrics": metrics}
+    ranked = np.flatnonzero(allowed)[np.argsort(-metrics[allowed], kind="stable")]
+    first, second = int(ranked[0]), int(ranked[1])
+    second_metric = metrics[second]
+    if not retry:
+        r = cancel_float(z, sss_sequence(3 * first + nid2))
+        second_metric = 256.0 * np.abs(SEQUENCES[nid2][second] @ r) ** 2 / max(np.sum(np.abs(r) ** 2), 1e-300)
+    return {"nid": 3 * first + nid2, "sss_metric": metrics[first], "metrics": metrics,
+            "second_nid1": second, "second_metric": second_metric}
 
 
 # cell timing of the retry with an excluded N_ID1

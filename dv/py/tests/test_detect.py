@@ -1,11 +1,13 @@
 import unittest
 
 import numpy as np
+import py3gpp
 
 import synth
 from ffmodel import chain, sss
 
 CELL_IDS = (0, 7, 334, 503, 670, 1007)
+THR_SSS = 0x800
 
 
 def run_candidate(nid, ibar, bits, rng, antennas=2, lmax=8, known=False, ssb_index=-1,
@@ -90,6 +92,167 @@ class DetectTest(unittest.TestCase):
         self.assertLess(abs(np.mean(quality) / 512.0 - 1.0), 0.2)
         self.assertLess(abs(np.mean(sss_metrics) / 256.0 - 1.0), 0.1)
         self.assertLess(abs(np.mean(dmrs_metrics) / 256.0 - 1.0), 0.1)
+
+
+def same_nid2_pair(rng, strong, weak, delay, level=600.0, snr_db=20.0, antennas=2, ibar=3, weak_db=-3.0):
+    """Integer REs [antenna, symbol 0..3, 240] of two cells on flat channels, the weaker one delay samples later."""
+    k = np.arange(240) - 120
+    res = np.zeros((antennas, 4, 240), dtype=complex)
+    weak_bits = rng.integers(0, 2, 864)
+    for a in range(antennas):
+        strong_gain = level * np.exp(2j * np.pi * rng.uniform())
+        weak_gain = level * 10 ** (weak_db / 20) * np.exp(2j * np.pi * rng.uniform())
+        res[a] += strong_gain * synth.ssb_grid(strong, ibar, rng.integers(0, 2, 864))
+        res[a] += weak_gain * synth.ssb_grid(weak, ibar, weak_bits) * np.exp(-2j * np.pi * k * delay / 256.0)
+    if snr_db is not None:
+        sigma = level * 10 ** (-snr_db / 20) / np.sqrt(2)
+        res += sigma * (rng.standard_normal(res.shape) + 1j * rng.standard_normal(res.shape))
+    return np.round(res), weak_bits
+
+
+def spec_sequence(nid):
+    return [int(x) for x in np.round(np.real(py3gpp.nrSSS(nid)))]
+
+
+def spec_cancel(v_re, v_im, d):
+    """cancel(v, d) of the SSS detector section, one subcarrier at a time."""
+    out_re, out_im = [], []
+    for n in range(127):
+        t_re = t_im = 0
+        for k in range(-4, 5):
+            if 0 <= n + k <= 126:
+                weight = 1 if abs(k) == 4 else 2
+                t_re += weight * d[n + k] * int(v_re[n + k])
+                t_im += weight * d[n + k] * int(v_im[n + k])
+        out_re.append(int(v_re[n]) - d[n] * ((t_re + 8) >> 4))
+        out_im.append(int(v_im[n]) - d[n] * ((t_im + 8) >> 4))
+    return out_re, out_im
+
+
+def spec_products(re_re, re_im, antennas, width):
+    """q(n) of the SSS detector section, narrowed to the given width."""
+    z_re, z_im = [], []
+    for n in range(127):
+        total_re = total_im = 0
+        for a in range(antennas):
+            y = complex(int(re_re[128 * a + 39 + n // 8][n % 8]), int(re_im[128 * a + 39 + n // 8][n % 8]))
+            h = complex(int(re_re[128 * a + 96 + n // 8][n % 8]), int(re_im[128 * a + 96 + n // 8][n % 8]))
+            total_re += int(y.real) * int(h.real) + int(y.imag) * int(h.imag)
+            total_im += int(y.imag) * int(h.real) - int(y.real) * int(h.imag)
+        z_re.append(total_re)
+        z_im.append(total_im)
+    top = max((x if x >= 0 else -x - 1).bit_length() for x in z_re + z_im)
+    shift = max(0, top - width)
+    if shift == 0:
+        return z_re, z_im, shift
+    return ([(x + (1 << (shift - 1))) >> shift for x in z_re],
+            [(x + (1 << (shift - 1))) >> shift for x in z_im], shift)
+
+
+def spec_power(d, q_re, q_im):
+    c_re = (sum(s * x for s, x in zip(d, q_re)) + 16) >> 5
+    c_im = (sum(s * x for s, x in zip(d, q_im)) + 16) >> 5
+    return c_re * c_re + c_im * c_im
+
+
+class CancellationTest(unittest.TestCase):
+    def test_cancel_rule(self):
+        rng = np.random.default_rng(56)
+        for trial in range(6):
+            nid = int(rng.integers(0, 1008))
+            d = spec_sequence(nid)
+            bits = 14 if trial % 2 else 13
+            v_re = rng.integers(-(1 << bits), (1 << bits) + 1, 127)
+            v_im = rng.integers(-(1 << bits), (1 << bits) + 1, 127)
+            if trial >= 4:
+                # the largest values, signed to add up in the average
+                v_re = np.array(d) * (1 << bits) * (1 - 2 * (trial % 2 == 0))
+                v_im = -np.array(d) * (1 << bits)
+            got_re, got_im = sss.sss_cancel(v_re, v_im, nid)
+            want_re, want_im = spec_cancel(v_re, v_im, d)
+            self.assertEqual(got_re.tolist(), want_re, trial)
+            self.assertEqual(got_im.tolist(), want_im, trial)
+            self.assertLessEqual(max(np.abs(got_re).max(), np.abs(got_im).max()), 1 << (bits + 1))
+
+    def test_cancel_removes_flat_cell(self):
+        # a cell on a flat channel leaves nothing away from the ends of the SSS
+        d = np.array(spec_sequence(600))
+        got_re, got_im = sss.sss_cancel(d * 1234, d * -567, 600)
+        self.assertFalse(np.any(got_re[4:123]) or np.any(got_im[4:123]))
+        self.assertTrue(np.any(got_re[:4]))
+
+    def test_second_metric_and_retry(self):
+        # the weaker cell ranks second and passes after the stronger cell's SSS is removed, and the
+        # retry finds it; every field is checked against the rules worked out subcarrier by subcarrier
+        rng = np.random.default_rng(57)
+        for delay in (0, 6, 20):
+            res, _ = same_nid2_pair(rng, 231, 42, delay)
+            words_re, words_im = synth.rebuf_words(res, 0)
+            first = sss.sss_detect(words_re, words_im, 0, -1, -1, THR_SSS, 2)
+            self.assertEqual((first["nid"], first["second_nid1"], first["second_valid"]), (231, 14, 1), delay)
+
+            q_re, q_im, shift = spec_products(words_re, words_im, 2, 14)
+            self.assertEqual(shift, first["shift"])
+            r_re, r_im = spec_cancel(q_re, q_im, spec_sequence(231))
+            energy = sum(x * x for x in r_re + r_im)
+            power = spec_power(spec_sequence(42), r_re, r_im)
+            self.assertEqual((first["second_energy"], first["second_power"]), (energy, power), delay)
+            self.assertEqual(first["second_metric"], sss.ratio(power << 10, energy))
+
+            retry = sss.sss_detect(words_re, words_im, 0, 77, -1, THR_SSS, 2)
+            self.assertEqual(retry["nid"], 42, delay)
+            self.assertGreaterEqual(retry["sss_metric"], THR_SSS, delay)
+            q_re, q_im, shift = spec_products(words_re, words_im, 2, 13)
+            self.assertEqual(shift, retry["shift"])
+            q_re, q_im = spec_cancel(q_re, q_im, spec_sequence(231))
+            energy = sum(x * x for x in q_re + q_im)
+            self.assertEqual(retry["energy"], energy)
+            for nid1 in (14, 100, 335):
+                self.assertEqual(int(retry["power"][nid1]), spec_power(spec_sequence(3 * nid1), q_re, q_im))
+            self.assertEqual(int(retry["power"][77]), 0)
+            second = retry["second_nid1"]
+            self.assertEqual(retry["second_metric"], sss.ratio(int(retry["power"][second]) << 10, energy))
+            self.assertEqual((retry["second_power"], retry["second_energy"]), (0, 0))
+
+    def test_second_metric_without_a_second_cell(self):
+        # with one cell the second N_ID1 is the best of 335 unrelated ones on the products, which the
+        # cancellation leaves at a few times the 1.0 (256) of a single unrelated sequence
+        rng = np.random.default_rng(58)
+        metrics = []
+        for trial in range(20):
+            nid = int(rng.integers(0, 1008))
+            res, _ = same_nid2_pair(rng, nid, nid, 0, snr_db=10.0, weak_db=-200.0)
+            words_re, words_im = synth.rebuf_words(res, nid % 3)
+            out = sss.sss_detect(words_re, words_im, nid % 3, -1, -1, THR_SSS, 2)
+            self.assertEqual(out["nid"], nid)
+            self.assertEqual(out["second_valid"], 0)
+            metrics.append(out["second_metric"])
+        self.assertLess(max(metrics), THR_SSS)
+        self.assertLess(np.mean(metrics), 6 * 256)
+
+    def test_tracking_and_failure_keep_the_ranking(self):
+        rng = np.random.default_rng(59)
+        res, _ = same_nid2_pair(rng, 231, 42, 6)
+        words_re, words_im = synth.rebuf_words(res, 0)
+        track = sss.sss_detect(words_re, words_im, 0, -1, 42, THR_SSS, 2)
+        self.assertEqual(track["second_nid1"], 77)
+        self.assertEqual(track["second_metric"], sss.ratio(int(track["power"][77]) << 10, track["energy"]))
+        self.assertEqual((track["second_power"], track["second_energy"]), (0, 0))
+        failed = sss.sss_detect(words_re, words_im, 0, -1, -1, 0xFFFF, 2)
+        self.assertEqual(failed["fail"], 1)
+        self.assertEqual((failed["second_power"], failed["second_energy"]), (0, 0))
+
+    def test_float_follows_the_cancellation(self):
+        rng = np.random.default_rng(60)
+        res, _ = same_nid2_pair(rng, 231, 42, 20, snr_db=None)
+        words_re, words_im = synth.rebuf_words(res, 0)
+        estimate = np.asarray(py3gpp.nrPSS(0)) * res[:, 0, 56:183]
+        for exclude in (-1, 77):
+            fixed = sss.sss_detect(words_re, words_im, 0, exclude, -1, THR_SSS, 2)
+            ideal = sss.sss_detect_float(res[:, 2, 56:183], estimate, 0, exclude)
+            self.assertEqual((fixed["nid"], fixed["second_nid1"]), (ideal["nid"], ideal["second_nid1"]))
+            for key in ("sss_metric", "second_metric"):
+                self.assertLess(abs(10 * np.log10(fixed[key] / ideal[key])), 0.5, (exclude, key))
 
 
 if __name__ == "__main__":

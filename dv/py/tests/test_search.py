@@ -1,10 +1,11 @@
 import json
 import os
+import types
 import unittest
 
 import numpy as np
 
-from ffmodel import block, cand, search, sss
+from ffmodel import block, cand, chain, search, sss
 from ffwave.__main__ import main as ffwave_main
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -168,6 +169,37 @@ class PieceTest(unittest.TestCase):
             self.assertTrue(delay - 2 <= exact["lag"] <= delay, (delay, exact["lag"]))
             self.assertEqual(fixed["power"].size, 132)
             self.assertEqual(fixed["span"].size, 129)
+
+    def test_duplicate_table_holds_every_report(self):
+        # CELLS_WANTED 32 and seven more in flight at the early end: the first of 39 cells still counts
+        job = types.SimpleNamespace(retry=1, cells_wanted=32)
+        owner = types.SimpleNamespace(job=job, cfar=0x0C00, dispatch=0x1000, dominance=10, merge=15,
+                                      period_ssb=19200, delay=0, stages=0, ratio=0, samples=lambda count: count)
+        simulation = search.Simulation(owner, search.FAST, 0, 0)
+        simulation.grid_origin = 0
+        simulation.manager = types.SimpleNamespace(outcome=lambda *args, **fields: None)
+        point = types.SimpleNamespace(number=0)
+
+        def candidate(nid, timing, tag):
+            out = {"end": chain.END_REPORTED, "sync": {"fine_timing": timing, "cfo": 0},
+                   "sss": {"nid": nid, "sss_metric": 4096, "second_metric": 0, "second_valid": 0, "second_nid1": 0},
+                   "dmrs": {"issb": 0, "residual_cfo": 0}}
+            return chain.Candidate(coarse_timing=timing, nid2=nid % 3,
+                                   extra={"out": out, "coarse": timing, "slot": tag % 8, "tag": tag, "point": point})
+
+        for number in range(39):
+            reported = candidate(3 * number, 1000 + 400 * number, number)
+            simulation.sss_exit(0, reported)
+            simulation.end(0, reported, cand.END_REPORTED)
+        self.assertEqual(len(simulation.table), 39)
+        simulation.events.clear()
+        again = candidate(0, 1100, 40)
+        simulation.sss_exit(0, again)
+        self.assertEqual([event[2:] for event in simulation.events], [("end", (again, cand.END_DUPLICATE))])
+        extra = candidate(3 * 40, 17000, 41)
+        simulation.sss_exit(0, extra)
+        with self.assertRaises(search.SearchError):
+            simulation.end(0, extra, cand.END_REPORTED)
 
     def test_dominance_ratio(self):
         self.assertEqual(search.dominance_ratio(0), 65536)
