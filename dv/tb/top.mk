@@ -165,6 +165,9 @@ $(eval $(call TB_LONG_TEST,top_search_noise,default,search_noise_15k,top_program
 $(eval $(call TB_LONG_TEST,top_search_same_nid2_far,default,search_same_nid2_far_30k,top_search_timing,model,+max_cycles=4000000))
 $(eval $(call TB_LONG_TEST,top_search_same_nid2_near,default,search_same_nid2_near_30k,top_search_timing,model,+max_cycles=4000000))
 
+# the weaker cell's SSS wins the first candidate of the shared entry on this channel draw, one period
+$(eval $(call TB_TEST,top_search_same_nid2_weak_first,default,search_same_nid2_weak_first_30k,top_search_timing,model,+max_cycles=1500000))
+
 # search latency with four candidates queued
 $(eval $(call TB_LONG_TEST,top_search_queue_15k,default,search_queue_15k,top_search_queue,model,+max_cycles=3000000))
 $(eval $(call TB_LONG_TEST,top_search_queue_30k,default,search_queue_30k,top_search_queue,model,+max_cycles=3000000))
