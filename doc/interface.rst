@@ -634,7 +634,7 @@ The second N_ID1 is dominant when the SSS detector reports it as passing THR_SSS
 
   m_2 × 2^16 ≥ m_1 × R(d), with R(d) = round(2^16 × 10^(−d / 10)) for d ≤ 51 and R(d) = 0 above.
 
-The retry with an excluded N_ID1 is taken once per entry and does not count against RETRY. The SSS detector then reports the best N_ID1 other than the excluded one, with the timing of that cell measured on its own SSS (see Records of search jobs).
+m_2 is measured after the SSS of the best N_ID1 has been removed from the products (microarchitecture specification, SSS detector, Second metric), so a cell that shares the PSS of a stronger one is not weighted by the stronger cell's channel. The retry with an excluded N_ID1 is taken once per entry and does not count against RETRY. The SSS detector removes the SSS of the excluded cell in the same way and reports the best N_ID1 other than the excluded one, with the timing of that cell measured on its own SSS (see Records of search jobs).
 
 Duplicates
 ^^^^^^^^^^
@@ -654,6 +654,8 @@ Records of search jobs
 Every reported search candidate writes a cell record. Its N_ID is the SSS detector's, TIMING is the candidate's timing converted to input samples like that of a tracking candidate, and CFO is the sum of the coarse CFO of the peak's hypothesis ((h − 2) × 2,048 for hypothesis h from 0 to 4), the fine-sync estimate and the DMRS residual. SSB_INDEX holds the index from the DMRS hypothesis: the full index with L_max of 4 (i_SSB mod 4) or 8, and its three LSBs with L_max of 64. With L_max of 64 the measurement average is kept per N_ID and timing phase (microarchitecture specification, Measurement engine, Table), so beams of one cell whose indices differ only in the MSBs are averaged apart. SKIPPED is 0 in search jobs.
 
 A candidate's timing is its fine timing, except in the retry with an excluded N_ID1. Two cells that share a list entry send the same PSS, so fine sync of that retry can lock onto the stronger cell, up to 64 SSB-rate samples from the cell that the retry reports. The SSS detector therefore replaces the fine timing of that retry by the timing of the first path that it finds in the reported cell's own SSS (microarchitecture specification, SSS detector, Cell timing). The duplicate rule, the measurement table and TIMING all use the candidate's timing. Every reported timing is held to the timing tolerance of the microarchitecture specification (Fine sync, Timing tolerance).
+
+The retry with an excluded N_ID1 is demodulated at the fine timing and frequency of the shared PSS, which the stronger cell dominates. Its DMRS detector therefore takes the cell's channel from the cell's own SSS, with the SSS of the excluded cell removed, and adds a coherent test of the PBCH DMRS against it to the hypothesis test (microarchitecture specification, DMRS detector, Own SSS and coherent test). DMRS_METRIC of its record is that combined metric. SSS_METRIC, SECOND_NID1 and SECOND_METRIC of the retry are measured on the products with the excluded cell's SSS removed.
 
 Candidates and completion counts
 --------------------------------

@@ -1,7 +1,7 @@
 SSS detector
 ============
 
-``ff_sss`` finds the physical-layer cell identity group N_ID1 of one candidate at a time. It reads the SSS resource elements and the PSS channel estimate of the candidate from the RE buffer, forms their antenna-combined products, and correlates the products coherently against the SSS of every N_ID1 for the candidate's N_ID2. The correlator has 16 lanes that take two subcarriers each per cycle, so the 336 hypotheses take 21 passes of 64 cycles. The sequences come from two 7-bit LFSRs. The unit reports the best two N_ID1 with their metrics, or ends the candidate as an identity failure and frees its RE buffer. For the retry with an excluded N_ID1 it also measures the timing of the reported cell from that cell's own SSS.
+``ff_sss`` finds the physical-layer cell identity group N_ID1 of one candidate at a time. It reads the SSS resource elements and the PSS channel estimate of the candidate from the RE buffer, forms their antenna-combined products, and correlates the products coherently against the SSS of every N_ID1 for the candidate's N_ID2. The correlator has 16 lanes that take two subcarriers each per cycle, so the 336 hypotheses take 21 passes of 64 cycles. The sequences come from two 7-bit LFSRs. The unit reports the best two N_ID1 with their metrics, or ends the candidate as an identity failure and frees its RE buffer. Two cells of one N_ID2 share the PSS channel estimate, so the unit removes the SSS of the stronger cell from the products before it measures the weaker one, both for the second metric and in the retry with an excluded N_ID1. For that retry it also measures the timing of the reported cell from that cell's own SSS.
 
 Ports
 -----
@@ -117,6 +117,36 @@ A tracking candidate (``nid_known`` set) checks the known cell. k is the N_ID1 f
 
 A candidate that fails ends with ``EndIdentityFail`` on ``end_o`` and its RE buffer's bit of ``rebuf_free_o`` pulses in the same cycle. No result follows.
 
+Cancellation
+------------
+
+The PSS channel estimate of two cells of one N_ID2 is the sum of both channels, so every product carries the stronger cell's SSS weighted by its channel power. That term is smooth across the subcarriers apart from the sign pattern of its sequence, and a local average removes it. For complex values v(n), n = 0 to 126, and an SSS d(n), the cancellation is
+
+  x(n) = d(n) × v(n) for 0 ≤ n ≤ 126, and x(n) = 0 otherwise,
+
+  T(n) = x(n − 4) + 2 (x(n − 3) + x(n − 2) + ... + x(n + 3)) + x(n + 4), exact,
+
+  c(n) = (T(n) + 8) >> 4, I and Q separately,
+
+  cancel(v, d)(n) = v(n) − d(n) × c(n).
+
+c is the average of d × v over nine subcarriers with the end taps at half weight. A value that lies within [−2^k, 2^k] leaves a result within [−2^(k+1), 2^(k+1)]. The DMRS detector applies the same cancellation to the SSS resource elements.
+
+The retry with an excluded N_ID1 (a search candidate, ``nid_known`` clear, with ``exclude_valid`` set) narrows its products by one bit more, s = max(0, B − 13), so that q lies within [−2^13, 2^13]. Before the correlation q is replaced by cancel(q, d_0), with d_0 the SSS of N_ID 3 × ``exclude_nid1`` + N_ID2, and E, C(h), P(h) and every metric of the candidate use the replaced values. The ranking, the decision and the result are otherwise as above.
+
+Second metric
+-------------
+
+A search candidate without an excluded N_ID1 that passes reports the second N_ID1 h2 of the ranking with a metric measured after the cancellation of h1. With the products q of the candidate (within [−2^14, 2^14]) and d_1 and d_2 the SSS of 3 h1 + N_ID2 and 3 h2 + N_ID2,
+
+- r(n) = cancel(q, d_1)(n), within [−2^15, 2^15],
+- C_2 = Σ_{n=0..126} d_2(n) × r(n), exact (at most 23 bits signed per component),
+- E_2 = Σ_{n=0..126} (Re r(n))² + (Im r(n))², exact and below 2^38,
+- C'_2 = (C_2 + 16) >> 5 and P_2 = (Re C'_2)² + (Im C'_2)²,
+- m_2 = ratio(2^10 × P_2, E_2).
+
+The result carries m_2 as ``second_metric`` and ``second_valid`` = m_2 ≥ THR_SSS. In tracking and in the retry with an excluded N_ID1 the second metric is M(h2) of the ranking as before. The weaker of two cells of one N_ID2 is found only when it ranks second on the products q, because h2 is not chosen again after the cancellation.
+
 .. list-table:: Result
    :header-rows: 1
    :widths: 25 75
@@ -130,7 +160,7 @@ A candidate that fails ends with ``EndIdentityFail`` on ``end_o`` and its RE buf
    * - ``sss_metric``
      - M(h1) for search, M(k) for tracking
    * - ``second_nid1``, ``second_metric``
-     - h2 and M(h2) for search, h1 of the reduced set and its metric for tracking
+     - h2 and m_2 for search without an excluded N_ID1, h2 and M(h2) for the retry with one, h1 of the reduced set and its metric for tracking
    * - ``second_valid``
      - the reported second metric ≥ THR_SSS
 
@@ -217,9 +247,11 @@ The relative error is below 0.4 %. R is a generated table (``ff_sss_recip_pkg``,
 Operation
 ---------
 
-The unit accepts a candidate when its correlator is idle, even while the previous result still waits for ``res_ready_i``. The RE buffer is read in two sweeps of 64 cycles. Each sweep reads, for every group of eight subcarriers, Y and H of antenna 0 and then of antenna 1, one word per cycle (without RX2 the antenna-1 slots stay empty so the schedule is the same). Four complex multipliers form z for two subcarriers of both antennas per cycle. The first sweep only finds B. The second sweep forms q, accumulates E, writes q into a 64-entry array of subcarrier pairs in flops, and feeds pass 0 of the correlator directly. Passes 1 to 20 read the array. At the end of each pass the 16 lane sums are copied to a holding register, and a serial stage narrows, squares and ranks one lane per cycle during the next pass. After the last pass the two metrics (three in tracking) go through the ratio unit in turn, and the decision follows.
+The unit accepts a candidate when its correlator is idle, even while the previous result still waits for ``res_ready_i``. The RE buffer is read in two sweeps of 64 cycles. Each sweep reads, for every group of eight subcarriers, Y and H of antenna 0 and then of antenna 1, one word per cycle (without RX2 the antenna-1 slots stay empty so the schedule is the same). Four complex multipliers form z for two subcarriers of both antennas per cycle. The first sweep only finds B. The second sweep forms q and passes it through the cancellation unit ``ff_sss_cancel``, which gathers the pairs of a group into a word of eight, forms c once the next word has arrived, and returns the cancelled pairs. Only the retry with an excluded N_ID1 loads a sequence into it, and every other candidate passes with c = 0. Its output is summed into E, written into a 64-entry array of subcarrier pairs in flops, and fed to pass 0 of the correlator directly. Passes 1 to 20 read the array. At the end of each pass the 16 lane sums are copied to a holding register, and a serial stage narrows, squares and ranks one lane per cycle during the next pass. After the last pass the two metrics (three in tracking) go through the ratio unit in turn, and the decision follows.
 
-The THR_SSS value is sampled when the decision is taken. A candidate takes 1,452 cycles from acceptance to result or end, as measured by the unit test, against the budget of 1,500. A measured candidate then takes up to 1,145 cycles in the timing stage, which has a budget of 1,500 of its own, so its result leaves up to 2,597 cycles after acceptance.
+For a search candidate without an excluded N_ID1 the array is read once more after the last pass has been ranked, through the cancellation unit with d_1. One accumulator correlates the output with d_2, E_2 is summed on the same squarers as E, and the ratio unit forms m_2. A passing candidate waits in the result register for m_2, as a measured candidate waits for its cell timing. The correlator takes the next candidate at the decision, and the first sweep of that candidate reads only the RE buffer, so the array has been read out before its next products are written.
+
+The THR_SSS value is sampled when the decision is taken, and for ``second_valid`` when m_2 is formed.
 
 Timing stage
 ~~~~~~~~~~~~
@@ -233,7 +265,7 @@ Three cycles after the last lag the threshold T and d_lo are known. The stage th
 Kill
 ~~~~
 
-A kill whose mask names a held slot, the candidate in the correlator, the candidate in the timing stage or the result waiting at ``res_o``, discards it within one cycle. No further read, result, end or free pulse follows for it. The demodulator frees the buffer of a killed slot itself.
+A kill whose mask names a held slot, the candidate in the correlator, the candidate in the timing stage or waiting for m_2, or the result waiting at ``res_o``, discards it within one cycle. No further read, result, end or free pulse follows for it. The demodulator frees the buffer of a killed slot itself.
 
 Assertions
 ~~~~~~~~~~
@@ -250,7 +282,7 @@ The bit-accurate model should offer
 - ``re_re``, ``re_im``: int arrays [antennas × 128][8], the RE buffer words of the candidate (antenna a at word offset 128a),
 - ``nid2``: 0 to 2, ``exclude_nid1``: N_ID1 to leave out or −1, ``known_nid``: the known N_ID for tracking or −1, ``thr``: THR_SSS, ``antennas``: 1 or 2,
 
-returning the ints ``shift`` (s), ``energy`` (E), ``fail`` (0 or 1), ``nid``, ``sss_metric``, ``second_nid1``, ``second_metric``, ``second_valid``, and the int array ``power`` [336] of P(h) (0 for an excluded h). A second function ``ratio(n, d) -> int`` serves the DMRS detector. ``sss_sequence(nid) -> int array [127]`` returns d(n) as ±1 for the sequence test.
+returning the ints ``shift`` (s), ``energy`` (E), ``fail`` (0 or 1), ``nid``, ``sss_metric``, ``second_nid1``, ``second_metric``, ``second_valid``, ``second_power`` (P_2) and ``second_energy`` (E_2), both 0 where no m_2 is formed, and the int array ``power`` [336] of P(h) (0 for an excluded h). For the retry with an excluded N_ID1, E and P(h) are those of the cancelled products. A second function ``ratio(n, d) -> int`` serves the DMRS detector. ``sss_sequence(nid) -> int array [127]`` returns d(n) as ±1 for the sequence test, and ``sss_cancel(v_re, v_im, nid) -> (re, im)`` returns cancel(v, d) for int arrays [127] and the SSS d of ``nid``.
 
 The cell timing is a separate function,
 
