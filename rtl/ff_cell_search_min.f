@@ -116,6 +116,8 @@ rtl/ff_seq_track.sv
 rtl/ff_skid.sv
 rtl/ff_sss.sv
 rtl/ff_sss_corr.sv
+rtl/ff_sss_cancel.sv
+rtl/ff_sss_resid.sv
 rtl/ff_sss_prod.sv
 rtl/ff_sss_ratio.sv
 rtl/ff_sss_seq.sv

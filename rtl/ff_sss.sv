@@ -32,9 +32,9 @@ module ff_sss #(
   localparam int unsigned QW = 16;
   localparam int unsigned QMagBits = 14;
   localparam int unsigned ShiftW = 5;
-  localparam int unsigned SquareW = 29;
-  localparam int unsigned EnergyW = 36;
+  localparam int unsigned EnergyW = 40;
   localparam int unsigned PowerW = 33;
+  localparam int unsigned SecondPowerW = 36;
   localparam int unsigned RatioNumW = 56;
   localparam int unsigned RatioDenW = 48;
   localparam int unsigned PowerScale = 10;
@@ -84,13 +84,13 @@ module ff_sss #(
   logic [ZW-2:0] magnitude_q;
   logic [ShiftW-1:0] shift;
   logic q_valid_q;
+  logic [1:0] q_index_q;
   logic [1:0][QW-1:0] q_re_q;
   logic [1:0][QW-1:0] q_im_q;
-  logic square_valid_q;
-  logic [SquareW-1:0] square_q[4];
-  logic sum_valid_q;
-  logic [SquareW:0] sum_q[2];
-  logic [EnergyW-1:0] energy_q;
+  logic r_valid;
+  logic [1:0][QW-1:0] r_re;
+  logic [1:0][QW-1:0] r_im;
+  logic [EnergyW-1:0] energy;
 
   logic corr_done;
   power_t best_power;
@@ -98,6 +98,30 @@ module ff_sss #(
   power_t known_power;
   logic [8:0] best_nid1;
   logic [8:0] second_nid1;
+
+  // second metric on the stored products with the best N_ID1 cancelled
+  logic search_first;
+  logic post_start;
+  logic post_flush;
+  logic post_busy;
+  logic post_done;
+  logic [ff_pkg::SlotW-1:0] post_slot_q;
+  logic [SecondPowerW-1:0] post_power;
+  logic [EnergyW-1:0] post_energy;
+  logic post_replay_valid;
+  logic [1:0][QW-1:0] post_replay_re;
+  logic [1:0][QW-1:0] post_replay_im;
+  logic post_ratio_q;
+  logic post_ready_q;
+  logic [15:0] post_metric_q;
+  logic second_hold_q;
+  logic second_hold_d;
+  logic kill_second;
+  logic second_wait;
+  logic post_metric_valid;
+  logic post_now;
+  logic [15:0] post_metric;
+  logic [9:0] excluded_nid;
 
   logic ratio_in_valid;
   logic [RatioNumW-1:0] ratio_num;
@@ -139,7 +163,7 @@ module ff_sss #(
   logic signed [LagW-1:0] time_lag;
 
   assign unused_job = ^{job_i, thr_i.pss_quality_min, thr_i.dmrs_metric_min, thr_i.fine_half_range,
-      thr_i.fft_advance, thr_i.exp_headroom, pair_index};
+      thr_i.fft_advance, thr_i.exp_headroom};
   assign tracking = cand_q.sync.cand.nid_known;
   assign kill_cand = state_q != StIdle && kill_i[cand_q.sync.cand.slot];
   assign kill_res = res_valid_q && kill_i[res_q.demod.sync.cand.slot];
@@ -147,7 +171,9 @@ module ff_sss #(
   assign accept = in_valid_i && in_ready_o;
   assign start = accept;
   assign measured = !tracking && cand_q.sync.cand.exclude_valid;
-  assign res_free = (!res_valid_q || res_ready_i) && !hold_q;
+  assign search_first = !tracking && !cand_q.sync.cand.exclude_valid;
+  assign kill_second = second_hold_q && kill_i[res_q.demod.sync.cand.slot];
+  assign res_free = (!res_valid_q || res_ready_i) && !hold_q && !second_hold_q;
   assign hand_off = state_q == StDecide && !kill_cand && !fail && res_free;
 
   // control
@@ -295,15 +321,18 @@ module ff_sss #(
     return value[ZW-2:0] ^ {(ZW - 1) {value[ZW-1]}};
   endfunction
 
-  function automatic logic [ShiftW-1:0] shift_of(logic [ZW-2:0] bits);
+  // the retry with an excluded N_ID1 keeps one bit for the cancellation
+  function automatic logic [ShiftW-1:0] shift_of(logic [ZW-2:0] bits, logic spare);
     logic [ShiftW-1:0] len;
+    logic [ShiftW-1:0] limit;
     len = '0;
     for (int unsigned b = 0; b < ZW - 1; b++) begin
       if (bits[b]) begin
         len = ShiftW'(b + 1);
       end
     end
-    return (len > ShiftW'(QMagBits)) ? len - ShiftW'(QMagBits) : '0;
+    limit = ShiftW'(QMagBits) - ShiftW'(spare);
+    return (len > limit) ? len - limit : '0;
   endfunction
 
   // the shift leaves every value within 15 bits, so the upper bits are sign copies
@@ -330,42 +359,65 @@ module ff_sss #(
     end
   end
 
-  assign shift = shift_of(magnitude_q);
+  assign shift = shift_of(magnitude_q, measured);
 
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < 2; s++) begin
       q_re_q[s] <= narrow(pair_re[s], shift);
       q_im_q[s] <= narrow(pair_im[s], shift);
     end
-  end
-
-  // product energy
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < 2; s++) begin
-      square_q[2*s]   <= SquareW'($signed(q_re_q[s]) * $signed(q_re_q[s]));
-      square_q[2*s+1] <= SquareW'($signed(q_im_q[s]) * $signed(q_im_q[s]));
-      sum_q[s]        <= (SquareW + 1)'(square_q[2*s]) + (SquareW + 1)'(square_q[2*s+1]);
-    end
+    q_index_q <= pair_index;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      q_valid_q      <= 1'b0;
-      square_valid_q <= 1'b0;
-      sum_valid_q    <= 1'b0;
-      energy_q       <= '0;
+      q_valid_q <= 1'b0;
     end else if (start || kill_cand) begin
-      q_valid_q      <= 1'b0;
-      square_valid_q <= 1'b0;
-      sum_valid_q    <= 1'b0;
-      energy_q       <= '0;
+      q_valid_q <= 1'b0;
     end else begin
-      q_valid_q      <= pair_valid && pair_store;
-      square_valid_q <= q_valid_q;
-      sum_valid_q    <= square_valid_q;
-      if (sum_valid_q) begin
-        energy_q <= energy_q + EnergyW'(sum_q[0]) + EnergyW'(sum_q[1]);
-      end
+      q_valid_q <= pair_valid && pair_store;
+    end
+  end
+
+  // cancellation of the excluded cell, and the replay for the second metric
+  assign excluded_nid = {cand_q.sync.cand.exclude_nid1, 1'b0} + 10'(cand_q.sync.cand.exclude_nid1)
+      + 10'(cand_q.sync.cand.nid2);
+  assign post_start = corr_done && search_first && !kill_cand;
+  assign post_flush = post_busy && (kill_i[post_slot_q]
+      || (state_q == StDecide && fail && search_first));
+
+  ff_sss_resid u_resid (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .main_flush_i     (kill_cand),
+      .main_start_i     (start),
+      .main_load_i      (state_q == StGap && gap_q == '0),
+      .main_enable_i    (measured),
+      .main_nid_i       (excluded_nid),
+      .main_valid_i     (q_valid_q),
+      .main_index_i     (q_index_q),
+      .main_re_i        (q_re_q),
+      .main_im_i        (q_im_q),
+      .post_flush_i     (post_flush),
+      .post_start_i     (post_start),
+      .post_cancel_nid_i({best_nid1, 1'b0} + 10'(best_nid1) + 10'(cand_q.sync.cand.nid2)),
+      .post_second_nid_i({second_nid1, 1'b0} + 10'(second_nid1) + 10'(cand_q.sync.cand.nid2)),
+      .post_valid_i     (post_replay_valid),
+      .post_re_i        (post_replay_re),
+      .post_im_i        (post_replay_im),
+      .out_valid_o      (r_valid),
+      .out_re_o         (r_re),
+      .out_im_o         (r_im),
+      .energy_o         (energy),
+      .post_busy_o      (post_busy),
+      .post_done_o      (post_done),
+      .post_power_o     (post_power),
+      .post_energy_o    (post_energy)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (post_start) begin
+      post_slot_q <= cand_q.sync.cand.slot;
     end
   end
 
@@ -379,9 +431,14 @@ module ff_sss #(
       .exclude_nid1_i (cand_q.sync.cand.exclude_nid1),
       .known_valid_i  (tracking),
       .known_nid_i    (cand_q.sync.cand.nid),
-      .in_valid_i     (q_valid_q),
-      .in_re_i        (q_re_q),
-      .in_im_i        (q_im_q),
+      .in_valid_i     (r_valid),
+      .in_re_i        (r_re),
+      .in_im_i        (r_im),
+      .post_flush_i   (post_flush),
+      .post_start_i   (post_start),
+      .post_valid_o   (post_replay_valid),
+      .post_re_o      (post_replay_re),
+      .post_im_o      (post_replay_im),
       .done_o         (corr_done),
       .best_power_o   (best_power),
       .best_nid1_o    (best_nid1),
@@ -399,7 +456,10 @@ module ff_sss #(
     endcase
   end
 
-  assign ratio_in_valid = state_q == StRatio && ratio_issue_q != 2'd3 && !kill_cand;
+  // the replay ends long after the decision and long before the next one, so the two never
+  // share a cycle of the ratio unit (a_ratio_shared)
+  assign ratio_in_valid = (state_q == StRatio && ratio_issue_q != 2'd3 && !kill_cand)
+      || (post_done && !post_flush);
 
   ff_sss_ratio #(
       .NumW(RatioNumW),
@@ -408,8 +468,8 @@ module ff_sss #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (ratio_in_valid),
-      .num_i      (ratio_num),
-      .den_i      (RatioDenW'(energy_q)),
+      .num_i      (post_done ? RatioNumW'(post_power) << PowerScale : ratio_num),
+      .den_i      (post_done ? RatioDenW'(post_energy) : RatioDenW'(energy)),
       .out_valid_o(ratio_out_valid),
       .ratio_o    (ratio)
   );
@@ -420,11 +480,36 @@ module ff_sss #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_ratio_q  <= 1'b0;
+      post_ready_q  <= 1'b0;
+      post_metric_q <= '0;
+    end else if (post_flush || post_start) begin
+      post_ratio_q  <= 1'b0;
+      post_ready_q  <= 1'b0;
+      post_metric_q <= '0;
+    end else begin
+      if (post_done) begin
+        post_ratio_q <= 1'b1;
+      end else if (post_ratio_q && ratio_out_valid) begin
+        post_ratio_q  <= 1'b0;
+        post_ready_q  <= 1'b1;
+        post_metric_q <= ratio;
+      end
+    end
+  end
+
+  assign post_metric_valid = post_ratio_q && ratio_out_valid;
+  assign post_now = post_ready_q || post_metric_valid;
+  assign post_metric = post_metric_valid ? ratio : post_metric_q;
+  assign second_wait = search_first && !post_now;
+
   // decision
   assign metric = tracking ? metric_q[2] : metric_q[0];
   assign fail = metric < thr_i.sss_metric_min;
   assign second_id = tracking ? best_nid1 : second_nid1;
-  assign second_metric = tracking ? metric_q[0] : metric_q[1];
+  assign second_metric = tracking ? metric_q[0] : search_first ? post_metric : metric_q[1];
   assign nid           = tracking ? cand_q.sync.cand.nid
       : {best_nid1, 1'b0} + 10'(best_nid1) + 10'(cand_q.sync.cand.nid2);
 
@@ -446,7 +531,8 @@ module ff_sss #(
       .lag_o        (time_lag)
   );
 
-  // a measured candidate waits in the result register for its cell timing
+  // a measured candidate waits in the result register for its cell timing, and a search
+  // candidate without an exclusion for its second metric
   always_ff @(posedge clk_i) begin
     if (hand_off) begin
       res_q.demod         <= cand_q;
@@ -457,12 +543,16 @@ module ff_sss #(
       res_q.second_valid  <= second_metric >= thr_i.sss_metric_min;
     end else if (hold_q && time_done) begin
       res_q.demod.sync.fine_timing <= res_q.demod.sync.fine_timing + ff_pkg::ff_sidx_t'(time_lag);
+    end else if (second_hold_q && post_metric_valid) begin
+      res_q.second_metric <= ratio;
+      res_q.second_valid  <= ratio >= thr_i.sss_metric_min;
     end
   end
 
   always_comb begin
-    res_valid_d = res_valid_q;
-    hold_d      = hold_q;
+    res_valid_d   = res_valid_q;
+    hold_d        = hold_q;
+    second_hold_d = second_hold_q;
     if (kill_res || (res_valid_q && res_ready_i)) begin
       res_valid_d = 1'b0;
     end
@@ -472,22 +562,31 @@ module ff_sss #(
       hold_d      = 1'b0;
       res_valid_d = 1'b1;
     end
+    if (kill_second) begin
+      second_hold_d = 1'b0;
+    end else if (second_hold_q && post_metric_valid) begin
+      second_hold_d = 1'b0;
+      res_valid_d   = 1'b1;
+    end
     if (hand_off) begin
-      res_valid_d = !measured;
-      hold_d      = measured;
+      res_valid_d   = !measured && !second_wait;
+      hold_d        = measured;
+      second_hold_d = second_wait;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res_valid_q <= 1'b0;
-      hold_q      <= 1'b0;
-      end_q       <= '0;
-      free_q      <= '0;
-      idle_q      <= 1'b1;
+      res_valid_q   <= 1'b0;
+      hold_q        <= 1'b0;
+      second_hold_q <= 1'b0;
+      end_q         <= '0;
+      free_q        <= '0;
+      idle_q        <= 1'b1;
     end else begin
-      res_valid_q <= res_valid_d;
-      hold_q      <= hold_d;
+      res_valid_q   <= res_valid_d;
+      hold_q        <= hold_d;
+      second_hold_q <= second_hold_d;
       end_q       <= '0;
       free_q      <= '0;
       if (state_q == StDecide && !kill_cand && fail) begin
@@ -496,7 +595,8 @@ module ff_sss #(
         end_q.code  <= ff_pkg::EndIdentityFail;
         free_q      <= NumBufs'(1) << cand_q.rebuf;
       end
-      idle_q <= state_d == StIdle && !res_valid_d && !hold_d;
+      idle_q <= state_d == StIdle && !res_valid_d && !hold_d && !second_hold_d && !post_busy
+          && !post_ratio_q;
     end
   end
 
@@ -534,6 +634,15 @@ module ff_sss #(
   ) >= -q_t'(1 << QMagBits)))
   else $error("product shift left a value outside 15 bits");
 
+  a_ratio_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_q == StRatio && (post_done || post_ratio_q)))
+  else $error("second metric and decision in the ratio unit together");
+
+  a_one_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hold_q && second_hold_q))
+  else $error("result held for its cell timing and its second metric together");
+
   // Icarus 13 cannot parse an implication and checks no concurrent assertion
 `ifndef __ICARUS__
   a_res_stable :
@@ -546,6 +655,11 @@ module ff_sss #(
   a_ready_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o |-> state_q == StIdle)
   else $error("input ready while a candidate is held");
+
+  a_second_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      second_hold_q |-> !res_valid_q && (post_busy || post_ratio_q))
+  else $error("result offered before its second metric");
 
   a_hold_not_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -11,6 +11,11 @@ module ff_sss_corr (
     input  logic              in_valid_i,
     input  logic [ 1:0][15:0] in_re_i,
     input  logic [ 1:0][15:0] in_im_i,
+    input  logic              post_flush_i,
+    input  logic              post_start_i,
+    output logic              post_valid_o,
+    output logic [ 1:0][15:0] post_re_o,
+    output logic [ 1:0][15:0] post_im_o,
     output logic              done_o,
     output logic [32:0]       best_power_o,
     output logic [ 8:0]       best_nid1_o,
@@ -105,6 +110,13 @@ module ff_sss_corr (
   acc_t round_im;
   logic unused_round;
 
+  // the stored products once more for the second metric
+  logic post_q;
+  logic [PairW-1:0] post_pair_q;
+  logic post_valid_q;
+  logic [1:0][QW-1:0] post_re_q;
+  logic [1:0][QW-1:0] post_im_q;
+
   assign pass_end = ci_valid_q && ci_pair_q == PairW'(Pairs - 1);
 
   // pass 0 comes from the product sweep and fills the store
@@ -157,6 +169,38 @@ module ff_sss_corr (
       end
     end
   end
+
+  // the next candidate's first sweep leaves the store untouched, so neither its start nor its
+  // kill stops this replay
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_q       <= 1'b0;
+      post_pair_q  <= '0;
+      post_valid_q <= 1'b0;
+    end else if (post_flush_i) begin
+      post_q       <= 1'b0;
+      post_pair_q  <= '0;
+      post_valid_q <= 1'b0;
+    end else begin
+      post_valid_q <= post_q;
+      if (post_start_i) begin
+        post_q      <= 1'b1;
+        post_pair_q <= '0;
+      end else if (post_q) begin
+        post_pair_q <= post_pair_q + PairW'(1);
+        post_q      <= post_pair_q != PairW'(Pairs - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    post_re_q <= store_re_q[post_pair_q];
+    post_im_q <= store_im_q[post_pair_q];
+  end
+
+  assign post_valid_o = post_valid_q;
+  assign post_re_o    = post_re_q;
+  assign post_im_o    = post_im_q;
 
   // sequences follow the correlator input stage
   assign seq_load = start_i || (pass_end && ci_pass_q != PassW'(Passes - 1));
@@ -330,6 +374,10 @@ module ff_sss_corr (
   a_input_only_in_pass0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_valid_i && replay_q))
   else $error("product arrived during a replayed pass");
+
+  a_store_not_written_in_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_valid_i && (post_q || post_start_i)))
+  else $error("products stored while the store is read for the second metric");
 
   a_ranking_keeps_pace :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pass_end && eval_q))

@@ -132,7 +132,7 @@ The PSS channel estimate of two cells of one N_ID2 is the sum of both channels, 
 
 c is the average of d × v over nine subcarriers with the end taps at half weight. A value that lies within [−2^k, 2^k] leaves a result within [−2^(k+1), 2^(k+1)]. The DMRS detector applies the same cancellation to the SSS resource elements.
 
-The retry with an excluded N_ID1 (a search candidate, ``nid_known`` clear, with ``exclude_valid`` set) narrows its products by one bit more, s = max(0, B − 13), so that q lies within [−2^13, 2^13]. Before the correlation q is replaced by cancel(q, d_0), with d_0 the SSS of N_ID 3 × ``exclude_nid1`` + N_ID2, and E, C(h), P(h) and every metric of the candidate use the replaced values. The ranking, the decision and the result are otherwise as above.
+The retry with an excluded N_ID1 (a search candidate, ``nid_known`` clear, with ``exclude_valid`` set) narrows its products by one bit more, s = max(0, B − 13), so that q lies within [−2^13, 2^13]. Before the correlation q(n), n = 0 to 126, is replaced by cancel(q, d_0)(n), with d_0 the SSS of N_ID 3 × ``exclude_nid1`` + N_ID2, and E, C(h), P(h) and every metric of the candidate use the replaced values. q(127) stays zero. The ranking, the decision and the result are otherwise as above.
 
 Second metric
 -------------
@@ -251,7 +251,7 @@ The unit accepts a candidate when its correlator is idle, even while the previou
 
 For a search candidate without an excluded N_ID1 the array is read once more after the last pass has been ranked, through the cancellation unit with d_1. One accumulator correlates the output with d_2, E_2 is summed on the same squarers as E, and the ratio unit forms m_2. A passing candidate waits in the result register for m_2, as a measured candidate waits for its cell timing. The correlator takes the next candidate at the decision, and the first sweep of that candidate reads only the RE buffer, so the array has been read out before its next products are written.
 
-The THR_SSS value is sampled when the decision is taken, and for ``second_valid`` when m_2 is formed.
+The THR_SSS value is sampled when the decision is taken, and for ``second_valid`` when m_2 is formed. A candidate takes 1,467 cycles from acceptance to result or end, as measured by the unit test (``make test-sss``), against the budget of 1,500. The gathering and the cancellation add 15 of them, for every candidate. A search candidate without an excluded N_ID1 that passes waits up to 80 cycles more for m_2, and a measured candidate up to 1,145 cycles in the timing stage, which has a budget of 1,500 of its own, so its result leaves up to 2,612 cycles after acceptance.
 
 Timing stage
 ~~~~~~~~~~~~
@@ -270,7 +270,7 @@ A kill whose mask names a held slot, the candidate in the correlator, the candid
 Assertions
 ~~~~~~~~~~
 
-The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, that the correlator and the timing stage never read in the same cycle, that a measured candidate is not offered before its cell timing, and that the product shift leaves every q within 16 bits. The timing stage checks that every SSS word finds room in its buffer, that no pass starts before the sequence is formed, that d_lo lies within 18 lags ahead of d_pk, and that a span reaches T by d_pk.
+The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, that the correlator and the timing stage never read in the same cycle, that a measured candidate is not offered before its cell timing nor a candidate that waits for m_2 before it, that the replay for m_2 and the decision never use the ratio unit in the same cycle, and that the product shift leaves every q within 16 bits. ``ff_sss_resid`` checks that the products of a new candidate never reach the cancellation while the replay is still in it, that a cancelled word never arrives before the previous one has been split into pairs, and that every cancelled product of the correlator stays within 16 bits. ``ff_sss_corr`` checks that no product is stored while the array is replayed. The timing stage checks that every SSS word finds room in its buffer, that no pass starts before the sequence is formed, that d_lo lies within 18 lags ahead of d_pk, and that a span reaches T by d_pk.
 
 Model interface
 ---------------

@@ -16,6 +16,9 @@ from ffmodel import sss as sss_model  # noqa: E402
 THR = 0x0C00
 FRACTION = 0x80
 END_NONE, END_FAIL, END_KILL = 0, 1, 2
+# fields compared exactly, the others are checked as directed below
+CHECK_METRIC, CHECK_SECOND_NID1, CHECK_SECOND_METRIC, CHECK_SECOND_VALID = 1, 2, 4, 8
+CHECK_ALL = 15
 # timing tolerance of the fine sync section at the reset advance of 4
 EARLY, LATE = 14, 4
 
@@ -62,7 +65,40 @@ def cases(rng):
     pair = [{"nid": strong}, {"nid": weak, "power_db": -3.0, "delay": 30}]
     out.append((pair, None, "flat", strong // 3, -1, THR, 1800, 0))
     out.append((pair, None, "flat", strong // 3, -1, THR, 0, 0))
+    # the second metric of a pair 6 samples apart without noise, and its retry on three paths
+    strong = int(rng.integers(0, 336)) * 3 + 1
+    weak = (strong + 3 * int(rng.integers(1, 335))) % 1008
+    pair = [{"nid": strong}, {"nid": weak, "power_db": -3.0, "delay": 6}]
+    out.append((pair, None, "flat", -1, -1, THR, 0, 1))
+    out.append((pair, 12.0, "three_path", strong // 3, -1, THR, 0, 1))
     return out
+
+
+def directed(cells, snr, kind, exclude, known, expect):
+    """Expected identity fields of the cancellation rule, for a model without it.
+
+    The cancellation leaves the ranking of a search candidate without an exclusion and every
+    tracking result as they were. The retry of a pair reports the weaker cell and passes, and
+    its metrics are left to the model. The second metric of an N_ID1 with no cell averages
+    1.0, far below THR_SSS, and for the weaker cell of a noiseless flat pair that ranks second
+    it is about 110 (SSS detector section, Second metric).
+    """
+    out = dict(expect)
+    if known >= 0:
+        return out, CHECK_ALL
+    if exclude >= 0:
+        weak = [c["nid"] for c in cells if c["nid"] // 3 != exclude]
+        out["nid"] = weak[0]
+        out["fail"] = 0
+        return out, 0
+    if expect["fail"]:
+        return out, CHECK_ALL
+    weak = [c["nid"] for c in cells if c.get("power_db", 0.0) < 0.0]
+    ranked_weak = bool(weak) and expect["second_nid1"] == weak[0] // 3
+    if ranked_weak and not (snr is None and kind == "flat"):
+        return out, CHECK_METRIC | CHECK_SECOND_NID1
+    out["second_valid"] = int(ranked_weak)
+    return out, CHECK_METRIC | CHECK_SECOND_NID1 | CHECK_SECOND_VALID
 
 
 def lag_range(cells, snr, kind, expect, nid2, exclude, known):
@@ -90,10 +126,18 @@ def main():
     lines = []
     all_cases = cases(rng)
     timing = getattr(sss_model, "sss_timing", None)
+    # the model offers the cancellation once it follows the SSS detector section
+    model_cancels = hasattr(sss_model, "sss_cancel")
+    left = 0
     for number, (cells, snr, kind, exclude, known, thr, kill_at, nid2) in enumerate(all_cases):
         rx, _ = re_stim.received(rng, cells, snr, 2, kind)
         re, im = re_stim.rebuf_words(rx, nid2, rng=rng)
         expect = sss_model.sss_detect(re, im, nid2, exclude, known, thr, args.antennas)
+        check = CHECK_ALL
+        if not model_cancels:
+            expect, check = directed(cells, snr, kind, exclude, known, expect)
+            if not expect["fail"] and not kill_at:
+                left += bin(CHECK_ALL & ~check).count("1")
         if kill_at:
             end = END_KILL
         else:
@@ -109,12 +153,14 @@ def main():
             slot, rebuf, nid2, int(exclude >= 0), max(exclude, 0), int(known >= 0), max(known, 0),
             thr, kill_at, end, expect["nid"], expect["sss_metric"], expect["second_nid1"],
             expect["second_metric"], expect["second_valid"], fine_timing, FRACTION, measured,
-            low, high)))
+            low, high, check)))
         for w in range(256):
             lines.append(" ".join(f"{int(re[w][e])} {int(im[w][e])}" for e in range(8)))
         print(f"case {number}: end {end} nid {expect['nid']} metric {expect['sss_metric']} "
               f"second {expect['second_nid1']} {expect['second_metric']} shift {expect['shift']}"
-              + (f" lag {low} to {high}" if measured else ""))
+              + (f" lag {low} to {high}" if measured else "") + f" check {check}")
+    if not model_cancels:
+        print(f"the model has no cancellation: {left} result fields checked as directed only")
     with open(os.path.join(args.out), "w", encoding="ascii") as handle:
         handle.write(f"{len(all_cases)}\n")
         handle.write("\n".join(lines) + "\n")

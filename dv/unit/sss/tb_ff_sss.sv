@@ -8,6 +8,11 @@ module tb_ff_sss;
   localparam int unsigned EndResult = 0;
   localparam int unsigned EndFail = 1;
   localparam int unsigned EndKill = 2;
+  localparam int unsigned CheckMetric = 1;
+  localparam int unsigned CheckSecondNid1 = 2;
+  localparam int unsigned CheckSecondMetric = 4;
+  localparam int unsigned CheckSecondValid = 8;
+  localparam int unsigned Fields = 21;
 
   typedef struct packed {
     int slot;
@@ -30,6 +35,7 @@ module tb_ff_sss;
     int measured;
     int lag_low;
     int lag_high;
+    int check;
   } case_t;
 
   logic clk;
@@ -65,6 +71,7 @@ module tb_ff_sss;
   int corr_end_cycle[MaxCases];
   int worst_cycles;
   int worst_timing;
+  int worst_second;
   int lag;
   logic in_ready_prev = 1'b1;
   int accepted;
@@ -134,7 +141,7 @@ module tb_ff_sss;
     int n;
     int re;
     int im;
-    int field[20];
+    int field[Fields];
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("TEST FAILED cannot open %s", path);
@@ -144,7 +151,7 @@ module tb_ff_sss;
     for (int c = 0; c < num_cases; c++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           field[0],
           field[1],
           field[2],
@@ -164,7 +171,8 @@ module tb_ff_sss;
           field[16],
           field[17],
           field[18],
-          field[19]
+          field[19],
+          field[20]
       );
       cases[c] = {
         field[0],
@@ -186,9 +194,10 @@ module tb_ff_sss;
         field[16],
         field[17],
         field[18],
-        field[19]
+        field[19],
+        field[20]
       };
-      if (n != 20) begin
+      if (n != Fields) begin
         $display("TEST FAILED malformed case %0d", c);
         $finish;
       end
@@ -210,6 +219,7 @@ module tb_ff_sss;
     checked = 0;
     worst_cycles = 0;
     worst_timing = 0;
+    worst_second = 0;
     accepted = 0;
     running = 1'b1;
     rst_n = 1'b0;
@@ -313,11 +323,16 @@ module tb_ff_sss;
         if (checked >= num_cases || chk.end_kind != EndResult) begin
           fail($sformatf("unexpected result for case %0d", checked));
         end else begin
+          // a field outside the check mask is checked as directed by the vector script
           if (res.nid != 10'(chk.exp_nid)
-              || res.sss_metric != 16'(chk.exp_metric)
-              || res.second_nid1 != 9'(chk.exp_second_nid1)
-              || res.second_metric != 16'(chk.exp_second_metric)
-              || res.second_valid != (chk.exp_second_valid != 0)
+              || ((chk.check & CheckMetric) != 0 && res.sss_metric != 16'(chk.exp_metric))
+              || ((chk.check & CheckSecondNid1) != 0
+                  && res.second_nid1 != 9'(chk.exp_second_nid1))
+              || ((chk.check & CheckSecondMetric) != 0
+                  && res.second_metric != 16'(chk.exp_second_metric))
+              || ((chk.check & CheckSecondValid) != 0
+                  && res.second_valid != (chk.exp_second_valid != 0))
+              || res.sss_metric < 16'(chk.thr)
               || res.demod.pss_metric != 16'(checked)
               || res.demod.rebuf != ff_pkg::ff_rebuf_t'(chk.rebuf)) begin
             fail($sformatf(
@@ -359,6 +374,11 @@ module tb_ff_sss;
         outcome = cycle - corr_end_cycle[checked];
         if (outcome > worst_timing) worst_timing = outcome;
       end
+      if (res_valid && !res_valid_prev && checked < num_cases && chk.measured == 0
+          && chk.nid_known == 0) begin
+        outcome = cycle - corr_end_cycle[checked];
+        if (outcome > worst_second) worst_second = outcome;
+      end
       if (rebuf_valid && rebuf_req.write) begin
         fail("write on a read port");
       end
@@ -373,6 +393,8 @@ module tb_ff_sss;
     if (!idle) fail("not idle at the end");
     $display("worst cycles from acceptance to the correlator's end: %0d", worst_cycles);
     $display("worst cycles of the timing stage: %0d", worst_timing);
+    $display("worst cycles from the correlator's end to a result with a second metric: %0d",
+             worst_second);
     if (worst_cycles > Budget) fail("cycle budget of the correlator exceeded");
     if (worst_timing > Budget) fail("cycle budget of the timing stage exceeded");
     if (errors == 0) begin

@@ -7,6 +7,8 @@ SSS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
   $(RTL_DIR)/ff_sss_seq.sv \
   $(RTL_DIR)/ff_sss_prod.sv \
   $(RTL_DIR)/ff_sss_ratio.sv \
+  $(RTL_DIR)/ff_sss_cancel.sv \
+  $(RTL_DIR)/ff_sss_resid.sv \
   $(RTL_DIR)/ff_sss_corr.sv \
   $(RTL_DIR)/ff_sss_lanes.sv \
   $(RTL_DIR)/ff_sss_span.sv \
