@@ -56,6 +56,7 @@ rtl/ff_dma_results.sv
 rtl/ff_dma_soft.sv
 rtl/ff_dmrs.sv
 rtl/ff_dmrs_chan.sv
+rtl/ff_dmrs_own.sv
 rtl/ff_dmrs_eq.sv
 rtl/ff_dmrs_gold.sv
 rtl/ff_dmrs_jump.sv

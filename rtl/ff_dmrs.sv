@@ -47,10 +47,14 @@ module ff_dmrs #(
   localparam int unsigned PowerExpBias = 32;
   localparam int unsigned FieldW = 32;
 
-  localparam logic [1:0] SweepScan = 2'd0;
-  localparam logic [1:0] SweepPilot = 2'd1;
-  localparam logic [1:0] SweepChan = 2'd2;
-  localparam logic [1:0] SweepEqual = 2'd3;
+  localparam logic [2:0] SweepScan = 3'd0;
+  localparam logic [2:0] SweepPilot = 3'd1;
+  localparam logic [2:0] SweepChan = 3'd2;
+  localparam logic [2:0] SweepEqual = 3'd3;
+  localparam logic [2:0] SweepOwn = 3'd4;
+  localparam int unsigned CellW = 18;
+  localparam int unsigned BandPos = 16;
+  localparam int unsigned OwnEnergyW = 48;
 
   typedef logic [7:0][1:0][ValW-1:0] nword_t;
 
@@ -78,6 +82,8 @@ module ff_dmrs #(
   logic kill_now;
   logic accept;
   logic [1:0] v;
+  logic measured;
+  logic [9:0] excluded_nid;
   logic unused;
 
   // The decodes that feed submodule ports are wired by name, because Icarus evaluates
@@ -96,18 +102,23 @@ module ff_dmrs #(
 
   assign accept      = in_valid_i && in_ready_o;
   assign v           = cand_q.nid[1:0];
+
+  // the retry with an excluded N_ID1 shares its PSS with the excluded cell
+  assign measured = !cand_q.demod.sync.cand.nid_known && cand_q.demod.sync.cand.exclude_valid;
+  assign excluded_nid = {cand_q.demod.sync.cand.exclude_nid1, 1'b0}
+      + 10'(cand_q.demod.sync.cand.exclude_nid1) + 10'(cand_q.demod.sync.cand.nid2);
   assign kill_cand   = state_q != StIdle && kill_i[cand_q.demod.sync.cand.slot];
   assign kill_now    = kill_cand;
 
   // reads, scan and normalization
-  logic [1:0] rd_sweep;
+  logic [2:0] rd_sweep;
   logic rd_running;
   logic rd_active;
   logic [7:0] rd_addr;
   logic credit_ok;
   logic signed [4:0] norm_shift;
   logic nw_valid_q;
-  logic [1:0] nw_sweep_q;
+  logic [2:0] nw_sweep_q;
   logic [1:0] nw_part_q;
   logic [1:0] nw_slot_q;
   logic [4:0] nw_pos_q;
@@ -122,6 +133,7 @@ module ff_dmrs #(
       StScan:  rd_sweep = SweepScan;
       StPilot: rd_sweep = SweepPilot;
       StChan:  rd_sweep = SweepChan;
+      StOwn:   rd_sweep = SweepOwn;
       StEqual: rd_sweep = SweepEqual;
       default: begin
         rd_sweep   = SweepScan;
@@ -169,14 +181,18 @@ module ff_dmrs #(
   logic gen_load;
   logic pilot_valid;
   logic chan_valid;
+  logic own_valid;
+  logic own_skip;
   logic [NumHyp-1:0][3:0] gen_sym1;
   logic [NumHyp-1:0][3:0] gen_sym3;
   logic [3:0] gen_sym2;
 
   assign gen_load = (state_q == StScanDrain && wait_q == '0)
-      || (state_q == StRotate && state_d == StChan);
+      || (state_q == StRotate && state_d == StChan) || (state_q == StOwn && wait_q == '0);
   assign pilot_valid = nw_valid_q && nw_sweep_q == SweepPilot;
   assign chan_valid = nw_valid_q && nw_sweep_q == SweepChan;
+  assign own_valid = nw_valid_q && nw_sweep_q == SweepOwn;
+  assign own_skip = state_q == StOwn && wait_q != '0 && wait_q <= WaitW'(OwnSkip);
 
   ff_dmrs_sequences u_sequences (
       .clk_i        (clk_i),
@@ -189,6 +205,8 @@ module ff_dmrs #(
       .load_i       (gen_load),
       .pilot_valid_i(pilot_valid),
       .chan_valid_i (chan_valid),
+      .own_valid_i  (own_valid),
+      .skip_i       (own_skip),
       .part_i       (nw_part_q),
       .slot_i       (nw_slot_q),
       .sym1_o       (gen_sym1),
@@ -220,6 +238,34 @@ module ff_dmrs #(
       .energy_o   (pair_energy)
   );
 
+  // coherent test of a measured candidate against its own SSS
+  logic own_start;
+  logic [NumHyp-1:0][1:0][1:0][CorrW-1:0] own_corr;
+  logic [OwnEnergyW-1:0] own_energy;
+  logic [1:0][BandPos-1:0][1:0][1:0][CellW-1:0] own_cell;
+
+  assign own_start = state_q == StOwn && wait_q == '0;
+
+  ff_dmrs_own u_own (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (kill_cand),
+      .clear_i       (own_start),
+      .nid_i         (cand_q.nid),
+      .excluded_nid_i(excluded_nid),
+      .v_i           (v),
+      .in_valid_i    (own_valid),
+      .in_part_i     (nw_part_q),
+      .in_slot_i     (nw_slot_q),
+      .in_pos_i      (nw_pos_q),
+      .in_word_i     (nw_word_q),
+      .gen_sym1_i    (gen_sym1),
+      .gen_sym3_i    (gen_sym3),
+      .corr_o        (own_corr),
+      .energy_o      (own_energy),
+      .cell_o        (own_cell)
+  );
+
   // detection and DMRS metric
   logic pilot_drain_last;
   logic detect;
@@ -230,16 +276,19 @@ module ff_dmrs #(
   logic [15:0] metric;
   logic fail;
 
-  assign pilot_drain_last = state_q == StPilotDrain && wait_q == 5'(DrainCycles - 1);
+  assign pilot_drain_last = measured ? state_q == StOwnDrain && wait_q == 5'(OwnDrainCycles - 1)
+      : state_q == StPilotDrain && wait_q == 5'(DrainCycles - 1);
   assign detect = state_q == StDetect && !hyp_q[3];
   assign lmax4 = job_i.lmax == ff_pkg::Lmax4;
-  assign ratio_start = state_q == StRatio && wait_q == '0 && !kill_cand;
+  assign ratio_start = state_q == StRatio && (measured ? wait_q < 5'(2 * NumHyp) : wait_q == '0)
+      && !kill_cand;
 
   ff_dmrs_detect u_detect (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .kill_i       (kill_cand),
-      .drain_i      (pilot_drain),
+      .measured_i   (measured),
+      .drain_i      (pilot_drain || state_q == StOwnDrain),
       .drain_last_i (pilot_drain_last),
       .detect_i     (detect),
       .hyp_i        (hyp_q[2:0]),
@@ -247,8 +296,11 @@ module ff_dmrs #(
       .ssb_index_i  (cand_q.demod.sync.cand.ssb_index[2:0]),
       .lmax4_i      (lmax4),
       .corr_i       (corr),
+      .own_i        (own_corr),
       .ratio_start_i(ratio_start),
+      .ratio_step_i (wait_q),
       .energy_i     (pair_energy),
+      .own_energy_i (own_energy),
       .best_hyp_o   (best_hyp),
       .ratio_valid_o(ratio_valid),
       .ratio_o      (ratio),
@@ -300,6 +352,8 @@ module ff_dmrs #(
       .clear_i     (chan_start),
       .v_i         (v),
       .nid_i       (cand_q.nid),
+      .measured_i  (measured),
+      .cell_i      (own_cell),
       .rot_i       (rot),
       .rot0_i      (rot0),
       .in_valid_i  (chan_valid),
@@ -424,6 +478,7 @@ module ff_dmrs #(
       .rst_ni        (rst_ni),
       .accept_i      (accept),
       .kill_i        (kill_cand),
+      .measured_i    (measured),
       .rd_active_i   (rd_active),
       .credit_ok_i   (credit_ok),
       .ratio_valid_i (ratio_valid),

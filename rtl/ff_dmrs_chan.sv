@@ -2,7 +2,9 @@ module ff_dmrs_chan #(
     localparam int unsigned ValW   = 16,
     localparam int unsigned RotW   = 19,
     localparam int unsigned SumW   = 20,
-    localparam int unsigned PowerW = 44
+    localparam int unsigned PowerW = 44,
+    localparam int unsigned CellW  = 18,
+    localparam int unsigned BandPos = 16
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -10,6 +12,8 @@ module ff_dmrs_chan #(
     input  logic                                            clear_i,
     input  logic [       1:0]                               v_i,
     input  logic [       9:0]                               nid_i,
+    input  logic                                            measured_i,
+    input  logic [       1:0][BandPos-1:0][1:0][1:0][CellW-1:0] cell_i,
     input  logic [       1:0][RotW-1:0]                     rot_i,
     input  logic [       1:0][RotW-1:0]                     rot0_i,
     input  logic                                            in_valid_i,
@@ -147,8 +151,11 @@ module ff_dmrs_chan #(
   cval_t prev_pss_q[NumAnt];
   cval_t ext_sss[ExtRes];
   cval_t ext_pss[ExtRes];
-  logic signed [1:0][ValW-1:0] cell_sss[2];
+  logic signed [1:0][CellW-1:0] cell_sss[2];
   logic signed [1:0][ValW-1:0] cell_pss[2];
+  logic [1:0][CellW-1:0] own_cell[2];
+  logic [3:0] own_index;
+  logic own_band;
 
   for (genvar e = 0; e < WordRes; e++) begin : g_despread
     val_t word_re;
@@ -186,6 +193,20 @@ module ff_dmrs_chan #(
     ext_pss[ExtRes-1] = in_word_i[0];
   end
 
+  // a measured candidate takes twice its own SSS cells from the own-SSS sweep and no PSS estimate
+  assign own_index = 4'(in_pos_i - 5'd7);
+  assign own_band  = in_pos_i >= 5'd7 && in_pos_i <= 5'd22;
+
+  logic [BandPos-1:0][1:0][1:0][CellW-1:0] ant_cells;
+  logic [1:0][1:0][CellW-1:0] pos_cells;
+
+  assign ant_cells = in_ant ? cell_i[1] : cell_i[0];
+  assign pos_cells = ant_cells[own_index];
+
+  for (genvar c = 0; c < 2; c++) begin : g_own_cell
+    assign own_cell[c] = pos_cells[c];
+  end
+
   // three subcarriers around each pilot, at most 3 x 2^13 per component
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -194,11 +215,15 @@ module ff_dmrs_chan #(
         cell_pss[c][q] = '0;
         for (int vv = 0; vv < 4; vv++) begin
           if (v == 2'(vv)) begin
-            cell_sss[c][q] = $signed(ext_sss[4*c+vv][q]) + $signed(ext_sss[4*c+vv+1][q]) +
-                $signed(ext_sss[4*c+vv+2][q]);
+            cell_sss[c][q] = CellW'($signed(ext_sss[4*c+vv][q])) + CellW'($signed(ext_sss[4*c+vv+1][q]))
+                + CellW'($signed(ext_sss[4*c+vv+2][q]));
             cell_pss[c][q] = $signed(ext_pss[4*c+vv][q]) + $signed(ext_pss[4*c+vv+1][q]) +
                 $signed(ext_pss[4*c+vv+2][q]);
           end
+        end
+        if (measured_i) begin
+          cell_sss[c][q] = own_band ? $signed(own_cell[c][q]) <<< 1 : '0;
+          cell_pss[c][q] = '0;
         end
       end
     end
@@ -210,7 +235,7 @@ module ff_dmrs_chan #(
   logic [4:0] s1_pos_q;
   logic s1_last_q;
   logic [1:0][OpW-1:0] s1_op_q[2];
-  logic signed [1:0][ValW-1:0] s1_cell_q[2];
+  logic signed [1:0][CellW-1:0] s1_cell_q[2];
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < 2; c++) begin
@@ -237,7 +262,7 @@ module ff_dmrs_chan #(
   logic s2_last_q;
   logic signed [ProdW-1:0] s2_prod_q[2][4];
   logic [1:0][OpW-1:0] s2_op_q[2];
-  logic signed [1:0][ValW-1:0] s2_cell_q[2];
+  logic signed [1:0][CellW-1:0] s2_cell_q[2];
 
   always_comb begin
     if (s1_kind_q == KindPss) begin
@@ -271,7 +296,7 @@ module ff_dmrs_chan #(
   logic s3_last_q;
   rot_t s3_re_q[2];
   rot_t s3_im_q[2];
-  logic signed [1:0][ValW-1:0] s3_cell_q[2];
+  logic signed [1:0][CellW-1:0] s3_cell_q[2];
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < 2; c++) begin

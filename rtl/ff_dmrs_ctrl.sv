@@ -9,6 +9,7 @@ module ff_dmrs_ctrl #(
     input  logic                               rst_ni,
     input  logic                               accept_i,
     input  logic                               kill_i,
+    input  logic                               measured_i,
     input  logic                               rd_active_i,
     input  logic                               credit_ok_i,
     input  logic                               ratio_valid_i,
@@ -36,6 +37,7 @@ module ff_dmrs_ctrl #(
   localparam int unsigned DenseLast = 22;
   localparam int unsigned EqPositions = 72;
   localparam int unsigned EqPeriod = 8;
+  localparam int unsigned OwnLastPos = 16;
 
   state_e state_q;
   state_e state_d;
@@ -45,8 +47,11 @@ module ff_dmrs_ctrl #(
   logic [WaitW-1:0] wait_q;
   logic [HypW-1:0] hyp_q;
 
-  // last slot of each channel sweep group
+  // last slot of each channel sweep group, and of each own-SSS group
   logic [PhaseW-1:0] chan_group_last;
+  logic [PhaseW-1:0] own_group_last;
+
+  assign own_group_last = (pos_q == '0) ? 3'd3 : 3'd5;
 
   always_comb begin
     if (pos_q < 7'(EdgeLow) || pos_q >= 7'(EdgeHigh)) begin
@@ -70,7 +75,15 @@ module ff_dmrs_ctrl #(
         StScan: if (slot_q == SlotCntW'(PilotSlots - 1)) state_d = StScanDrain;
         StScanDrain: if (wait_q == 5'd3) state_d = StPilot;
         StPilot: if (slot_q == SlotCntW'(PilotSlots - 1)) state_d = StPilotDrain;
-        StPilotDrain: if (wait_q == 5'(DrainCycles - 1)) state_d = StDetect;
+        StPilotDrain: begin
+          if (wait_q == 5'(DrainCycles - 1) && measured_i) begin
+            state_d = StOwn;
+          end else if (wait_q == 5'(DrainCycles - 1)) begin
+            state_d = StDetect;
+          end
+        end
+        StOwn: if (pos_q == 7'(OwnLastPos) && phase_q == own_group_last) state_d = StOwnDrain;
+        StOwnDrain: if (wait_q == 5'(OwnDrainCycles - 1)) state_d = StDetect;
         StDetect: if (hyp_q == 4'(NumHyp + 2)) state_d = StRatio;
         StRatio: begin
           if (ratio_valid_i && fail_i) begin
@@ -122,6 +135,12 @@ module ff_dmrs_ctrl #(
         if (state_q == StChan) begin
           phase_q <= (phase_q == chan_group_last) ? '0 : phase_q + 3'd1;
           if (phase_q == chan_group_last) begin
+            pos_q <= pos_q + 7'd1;
+          end
+        end
+        if (state_q == StOwn) begin
+          phase_q <= (phase_q == own_group_last) ? '0 : phase_q + 3'd1;
+          if (phase_q == own_group_last) begin
             pos_q <= pos_q + 7'd1;
           end
         end

@@ -3,6 +3,8 @@ package ff_dmrs_pkg;
   localparam int unsigned NumHyp = 8;
   localparam int unsigned WaitW = 5;
   localparam int unsigned DrainCycles = 16;
+  localparam int unsigned OwnDrainCycles = 20;
+  localparam int unsigned OwnSkip = 7;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -11,6 +13,8 @@ package ff_dmrs_pkg;
     StScanDrain,
     StPilot,
     StPilotDrain,
+    StOwn,
+    StOwnDrain,
     StDetect,
     StRatio,
     StVector,

@@ -7,7 +7,7 @@ module ff_dmrs_read #(
     input  logic                                  flush_i,
     input  logic                                  clear_i,
     input  logic                                  active_i,
-    input  logic             [1:0]                sweep_i,
+    input  logic             [2:0]                sweep_i,
     input  logic             [7:0]                slot_i,
     input  logic             [6:0]                pos_i,
     input  logic             [2:0]                phase_i,
@@ -18,7 +18,7 @@ module ff_dmrs_read #(
     input  ff_pkg::ff_iq16_t [7:0]                rebuf_rdata_i,
     output logic signed      [4:0]                norm_shift_o,
     output logic                                  out_valid_o,
-    output logic             [1:0]                out_sweep_o,
+    output logic             [2:0]                out_sweep_o,
     output logic             [1:0]                out_part_o,
     output logic             [1:0]                out_slot_o,
     output logic             [4:0]                out_pos_o,
@@ -39,9 +39,12 @@ module ff_dmrs_read #(
   localparam int unsigned Sym2Base = 32;
   localparam int unsigned PssBase = 96;
   localparam int unsigned FirstSssWord = 7;
-  localparam logic [1:0] SweepScan = 2'd0;
-  localparam logic [1:0] SweepPilot = 2'd1;
-  localparam logic [1:0] SweepChan = 2'd2;
+  localparam int unsigned SssBase = 39;
+  localparam logic [2:0] SweepScan = 3'd0;
+  localparam logic [2:0] SweepPilot = 3'd1;
+  localparam logic [2:0] SweepChan = 3'd2;
+  localparam logic [2:0] SweepOwn = 3'd4;
+  localparam int unsigned OwnLastSss = 14;
 
   typedef logic [7:0][1:0][ValW-1:0] nword_t;
 
@@ -61,7 +64,7 @@ module ff_dmrs_read #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // read schedule
-  logic [1:0] rd_sweep;
+  logic [2:0] rd_sweep;
   logic rd_active;
   logic [1:0] rd_part;
   logic [1:0] rd_slot;
@@ -149,6 +152,30 @@ module ff_dmrs_read #(
           rd_real = pos_i != 7'(DenseLast);
         end
       end
+      SweepOwn: begin
+        // SSS words two positions ahead of the pilots, after a first group of positions 7 and 8
+        rd_active = active_i;
+        if (pos_i == '0) begin
+          rd_part = 2'd2;
+          rd_ant  = phase_i[0];
+          rd_slot = {1'b0, rd_ant};
+          rd_pos  = 5'(FirstSssWord) + 5'(phase_i[1]);
+          rd_addr = {rd_ant, 7'(SssBase) + 7'(phase_i[1])};
+        end else if (phase_i < 3'd2) begin
+          rd_part = 2'd2;
+          rd_ant  = phase_i[0];
+          rd_slot = {1'b0, rd_ant};
+          rd_pos  = 5'(pos_i) + 5'(FirstSssWord + 1);
+          rd_addr = {rd_ant, 7'(SssBase + 1) + 7'(pos_i)};
+          rd_real = pos_i <= 7'(OwnLastSss);
+        end else begin
+          rd_part = 2'd0;
+          rd_slot = 2'(phase_i - 3'd2);
+          rd_ant  = rd_slot[0];
+          rd_pos  = 5'(pos_i) + 5'(FirstSssWord - 1);
+          rd_addr = {rd_ant, rd_slot[1], 6'(rd_pos)};
+        end
+      end
       default: begin
         rd_active = active_i && ((phase_i == 3'd0 && credit_ok_i) || phase_i == 3'd1);
         rd_ant    = phase_i[0];
@@ -175,7 +202,7 @@ module ff_dmrs_read #(
 
   // read tags, two cycles behind the request
   logic [ReadLatency-1:0] tag_valid_q;
-  logic [1:0] tag_sweep_q[ReadLatency];
+  logic [2:0] tag_sweep_q[ReadLatency];
   logic [1:0] tag_part_q[ReadLatency];
   logic [1:0] tag_slot_q[ReadLatency];
   logic [4:0] tag_pos_q[ReadLatency];
@@ -264,7 +291,7 @@ module ff_dmrs_read #(
 
   // normalized word to the datapaths
   logic nw_valid_q;
-  logic [1:0] nw_sweep_q;
+  logic [2:0] nw_sweep_q;
   logic [1:0] nw_part_q;
   logic [1:0] nw_slot_q;
   logic [4:0] nw_pos_q;

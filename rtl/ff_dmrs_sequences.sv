@@ -13,6 +13,8 @@ module ff_dmrs_sequences #(
     input  logic                         load_i,
     input  logic                         pilot_valid_i,
     input  logic                         chan_valid_i,
+    input  logic                         own_valid_i,
+    input  logic                         skip_i,
     input  logic [       1:0]            part_i,
     input  logic [       1:0]            slot_i,
     output logic [NumHyp-1:0][BitsW-1:0] sym1_o,
@@ -50,10 +52,12 @@ module ff_dmrs_sequences #(
     end
   end
 
+  // the own-SSS sweep first skips the pilots below the SSS band
   assign step_sym1 = !load_i && ((pilot_valid_i
       && ((part_i == 2'd0 && slot_i == 2'd3) || (part_i == 2'd1 && slot_i == 2'd1)))
-      || (chan_valid_i && part_i == 2'd0 && slot_i == 2'd3));
-  assign step_sym3 = !load_i && (pilot_valid_i || chan_valid_i) && part_i == 2'd0 && slot_i == 2'd3;
+      || ((chan_valid_i || own_valid_i) && part_i == 2'd0 && slot_i == 2'd3) || skip_i);
+  assign step_sym3 = !load_i && (((pilot_valid_i || chan_valid_i || own_valid_i)
+      && part_i == 2'd0 && slot_i == 2'd3) || skip_i);
   assign step_sym2 = !load_i && chan_valid_i && part_i == 2'd1 && slot_i == 2'd1;
 
   // the channel sweep runs the selected hypothesis on generator 0, so no

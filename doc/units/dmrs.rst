@@ -248,7 +248,7 @@ Operation
 
 The unit takes one candidate at a time and accepts the next when the last soft-bit beat of the previous one has been taken. After acceptance it forms the jumped x2 states of the 16 generators, one hypothesis per cycle. It then reads the 104 words per antenna twice: a normalization sweep that finds B, and a pilot sweep. The pilot sweep reads, for each word position of symbols 1 and 3, symbol 1 of antenna 0 and of antenna 1 and then symbol 3 of both, followed by the symbol-2 DMRS words and the SSS and PSS-estimate words. Without RX2 the antenna-1 slots stay in the schedule and read as zero. The pilot sweep feeds the 140 pairs, the eight Corr_i, the eight S_D candidates (one per hypothesis) and S_P. After the decision the CORDIC takes the angle and then w and w_0 in consecutive cycles.
 
-A measured candidate has an own-SSS sweep between the pilot sweep and the decision. The Gold generators are loaded again and stepped past the 14 pilots below the band. The sweep first reads the SSS words of word positions 7 and 8 (subcarriers 56 to 71) of both antennas, and then, for each position p from 7 to 22, the SSS words of position p + 2 of both antennas followed by symbols 1 and 3 of antenna 0 and of antenna 1 (100 slots, the SSS slots past position 22 read nothing and supply zeros). The cancellation (``ff_sss_cancel``) forms c for a word once the next word of its antenna has arrived, so the cells of position p are complete before its pilots, which wait in a short delay line. The eight F_{1,i} and F_{3,i} and E_F are summed in the sweep, and the cells S_a(j) of the band pilots are kept in flops for the channel sweep. The decision then takes the eight M_i and the eight M_{F,i} through the ratio unit, one per cycle.
+A measured candidate has an own-SSS sweep between the pilot sweep and the decision. The Gold generators are loaded again and stepped past the 14 pilots below the band. The sweep first reads the SSS words of word positions 7 and 8 (subcarriers 56 to 71) of both antennas, and then, for each position p from 7 to 22, the SSS words of position p + 2 of both antennas followed by symbol 1 of both antennas and symbol 3 of both antennas (100 slots, the SSS slots past position 22 read nothing and supply zeros). The cancellation (``ff_sss_cancel``) forms c for a word once the next word of its antenna has arrived, so the cells of position p are complete before its pilots, which wait in a short delay line. The eight F_{1,i} and F_{3,i} and E_F are summed in the sweep, and the cells S_a(j) of the band pilots are kept in flops for the channel sweep. The decision then takes the eight M_i and the eight M_{F,i} through the ratio unit, one per cycle.
 
 The channel sweep reads the 30 word positions in order, 212 slots in all, grouped per position:
 
@@ -267,7 +267,7 @@ The channel sweep reads the 30 word positions in order, 212 slots in all, groupe
 
 The SSS and PSS words are read one position ahead because the cells of the pilots at the word edges use the neighbouring words. At position 22 the four SSS and PSS slots read nothing and supply zeros, which only the cells of pilots outside the band use. One set of eight multipliers rotates the DMRS pilots by w or conj(w) and the PSS cells by w_0. All word kinds leave the rotation pipeline with the same latency, so the sums X of a position are complete one cycle after its last word, before the first word of the next position arrives. The weighting and the smoothing filter then write H into flops, two pilots per antenna and position, and Q_S and Q_N are accumulated in the same sweep. The result is offered when the last pilot has been written. The equalization sweep reads each data word of both antennas, handles one data RE per cycle, and packs the soft values into beats behind a small FIFO, and a word is read only when the FIFO has room for its values. The RE buffer is freed a few cycles after the last read, once its data has arrived, while the soft-bit beats may still wait for ``soft_ready_i``. The soft-bit stream starts only after the result has been taken.
 
-The unit test measures 742 cycles from acceptance to the result, 461 cycles to a DMRS-failure end, and 1,318 cycles to the freeing of the buffer, which ends the processing, against the budget of 1,500, for a candidate that is not measured. Backpressure on ``soft_ready_i`` adds to the last figure once the four-beat FIFO is full.
+The unit test (``make test-dmrs``) measures 742 cycles from acceptance to the result, 461 cycles to a DMRS-failure end, and 1,318 cycles to the freeing of the buffer, which ends the processing, against the budget of 1,500, for a candidate that is not measured. The own-SSS sweep and the sixteen ratios add 136 cycles to each of these for a measured candidate, which frees its buffer after 1,454 cycles. Backpressure on ``soft_ready_i`` adds to the last figure once the four-beat FIFO is full.
 
 Kill
 ~~~~
@@ -277,7 +277,7 @@ A kill whose mask names the held slot discards the candidate within one cycle, i
 Assertions
 ~~~~~~~~~~
 
-The unit checks that ``res_o`` and ``soft_o`` are held until taken, that no soft-bit beat is offered before the result has been taken, that exactly 54 beats follow a result with ``last`` on the final one, that ``in_ready_o`` is low while a candidate is held, that a free pulse names the held buffer, and that the estimate is complete within 31 cycles of the last channel-sweep read. The channel datapath checks that the symbol-3 pilots of an antenna follow its symbol-1 pilots and that the positions reach the smoothing filter in order.
+The unit checks that ``res_o`` and ``soft_o`` are held until taken, that no soft-bit beat is offered before the result has been taken, that exactly 54 beats follow a result with ``last`` on the final one, that ``in_ready_o`` is low while a candidate is held, that a free pulse names the held buffer, and that the estimate is complete within 31 cycles of the last channel-sweep read. The channel datapath checks that the symbol-3 pilots of an antenna follow its symbol-1 pilots and that the positions reach the smoothing filter in order. The own-SSS datapath checks that the pilots of a position meet the SSS cells of that position and that antenna 1 follows antenna 0, and the detection that no ratio of a measured candidate arrives after its last one.
 
 Structure
 ~~~~~~~~~
@@ -298,6 +298,8 @@ Structure
      - jumped x2 states and the Gold generators of the eight hypotheses
    * - ``ff_dmrs_pilot``
      - pair correlations, phase drift terms and E_D
+   * - ``ff_dmrs_own``
+     - own SSS values with the excluded cell cancelled, their cells, and the coherent test of a measured candidate
    * - ``ff_dmrs_detect``
      - allowed hypotheses, the selection of î and the DMRS metric
    * - ``ff_dmrs_drift``

@@ -2,6 +2,7 @@
 """Write the DMRS detector unit-test cases with their expected results."""
 
 import argparse
+import inspect
 import os
 import sys
 
@@ -20,7 +21,10 @@ LMAX_CODE = {4: 0, 8: 1, 64: 2}
 
 
 def cases(rng):
-    """(cells, snr, channel, cfo, lmax, known index or -1, thr, kill_at, peak)."""
+    """(cells, snr, channel, cfo, lmax, known index or -1, thr, kill_at, peak, excluded N_ID1 or -1).
+
+    The first cell is the one the candidate reports.
+    """
     out = []
 
     def cell(ibar):
@@ -41,6 +45,20 @@ def cases(rng):
     # large drifts turn the full-drift rotator well away from 1, in SSS groups 2 and 1
     out.append(([{"nid": 1007, "ibar": 1}], 10.0, "three_path", 0.2, 8, -1, THR, 0, 20000))
     out.append(([{"nid": 338, "ibar": 4}], 3.0, "three_path", -0.15, 8, -1, THR, 0, 20000))
+    out = [case + (-1,) for case in out]
+    # the retry with an excluded N_ID1: the weaker of two cells of one N_ID2, without noise 20
+    # samples later, on three paths 6 samples later, with a kill in the own-SSS sweep, and a
+    # cell that is not there
+    for snr, kind, delay, kill_at in ((None, "flat", 20, 0), (15.0, "three_path", 6, 0),
+                                      (15.0, "three_path", -12, 700)):
+        strong = int(rng.integers(0, 336)) * 3 + int(rng.integers(0, 3))
+        weak = (strong + 3 * int(rng.integers(1, 335))) % 1008
+        pair = [{"nid": weak, "ibar": int(rng.integers(0, 8)), "power_db": -3.0, "delay": delay},
+                {"nid": strong, "ibar": int(rng.integers(0, 8))}]
+        out.append((pair, snr, kind, 0.0, 8, -1, THR, kill_at, 20000, strong // 3))
+    absent = (weak + 3 * 41) % 1008
+    pair = [{"nid": absent, "ibar": 0, "power_db": -60.0}, {"nid": strong, "ibar": 2}]
+    out.append((pair, 15.0, "three_path", 0.0, 8, -1, THR, 0, 20000, strong // 3))
     return out
 
 
@@ -53,11 +71,26 @@ def main():
     rng = np.random.default_rng(args.seed)
     lines = []
     all_cases = cases(rng)
-    for number, (cells, snr, kind, cfo, lmax, known, thr, kill_at, peak) in enumerate(all_cases):
+    # the model offers the measured candidate once it follows the DMRS detector section
+    model_measures = "exclude_nid1" in inspect.signature(dmrs_detect).parameters
+    directed = 0
+    for number, (cells, snr, kind, cfo, lmax, known, thr, kill_at, peak, excluded) in enumerate(all_cases):
         nid = cells[0]["nid"] if cells else int(rng.integers(0, 1008))
         rx, _ = re_stim.received(rng, cells, snr, 2, kind, cfo_sc=cfo)
         re, im = re_stim.rebuf_words(rx, nid % 3, peak=peak, rng=rng)
-        expect = dmrs_detect(re, im, nid, lmax, known, thr, args.antennas)
+        check = 1
+        if excluded < 0:
+            expect = dmrs_detect(re, im, nid, lmax, known, thr, args.antennas)
+        elif model_measures:
+            expect = dmrs_detect(re, im, nid, lmax, known, thr, args.antennas, exclude_nid1=excluded)
+        else:
+            # without the rule in the model only the decision is checked: the cell is found with
+            # its own i_SSB, and a cell that is not there fails
+            expect = dmrs_detect(re, im, nid, lmax, known, thr, args.antennas)
+            present = cells[0].get("power_db", 0.0) > -20.0
+            expect = dict(expect, fail=int(not present), issb=cells[0]["ibar"] if present else 0)
+            check = 0
+            directed += 1
         if kill_at:
             end = END_KILL
         else:
@@ -68,12 +101,15 @@ def main():
         soft = [0] * 864 if expect["fail"] else expect["soft"]
         lines.append(" ".join(str(v) for v in (
             number % 8, number % 3, nid, LMAX_CODE[lmax], int(known >= 0), max(known, 0), thr, kill_at,
-            end, expect["issb"], expect["dmrs_metric"], *fields)))
+            end, expect["issb"], expect["dmrs_metric"], *fields, int(excluded >= 0), max(excluded, 0),
+            check)))
         lines.append(" ".join(str(v) for v in soft))
         for w in range(256):
             lines.append(" ".join(f"{int(re[w][e])} {int(im[w][e])}" for e in range(8)))
         print(f"case {number}: end {end} issb {expect['issb']} metric {expect['dmrs_metric']} "
-              f"cfo {fields[0]} sigma {expect['sigma']}")
+              f"cfo {fields[0]} sigma {expect['sigma']} check {check}")
+    if directed:
+        print(f"the model has no measured candidate: {directed} cases checked for end and i_SSB only")
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(f"{len(all_cases)}\n")
         handle.write("\n".join(lines) + "\n")

@@ -1,10 +1,10 @@
 module tb_ff_dmrs;
 
   localparam ff_pkg::ff_cfg_t Cfg = ff_pkg::FfCfgBuild;
-  localparam int unsigned MaxCases = 16;
+  localparam int unsigned MaxCases = 20;
   localparam int unsigned Words = 256;
   localparam int unsigned NumSoft = 864;
-  localparam int unsigned Fields = 15;
+  localparam int unsigned Fields = 18;
   localparam int unsigned Budget = 1500;
   localparam int unsigned Watchdog = 100000;
   localparam int unsigned EndResult = 0;
@@ -27,6 +27,9 @@ module tb_ff_dmrs;
     int exp_signal;
     int exp_noise;
     int exp_power_exp;
+    int exclude_valid;
+    int exclude_nid1;
+    int check;
   } case_t;
 
   logic clk;
@@ -169,7 +172,10 @@ module tb_ff_dmrs;
         field[11],
         field[12],
         field[13],
-        field[14]
+        field[14],
+        field[15],
+        field[16],
+        field[17]
       };
       for (int i = 0; i < NumSoft; i++) begin
         n = $fscanf(fd, "%d", value);
@@ -193,12 +199,13 @@ module tb_ff_dmrs;
         result_seen <= result_seen + 1;
         if (chk.end_kind == EndFail) begin
           fail("unexpected result");
-        end else if (res.issb != 3'(chk.exp_issb) || res.dmrs_metric != 16'(chk.exp_metric)
+        end else if (res.issb != 3'(chk.exp_issb) || res.sss.nid != 10'(chk.nid)
+                     || (chk.check != 0 && (res.dmrs_metric != 16'(chk.exp_metric)
                      || res.residual_cfo != ff_pkg::ff_cfo_t'(chk.exp_cfo)
                      || res.signal_power != 32'(chk.exp_signal)
                      || res.noise_power != 32'(chk.exp_noise)
-                     || res.power_exp != 6'(chk.exp_power_exp)
-                     || res.sss.nid != 10'(chk.nid)) begin
+                     || res.power_exp != 6'(chk.exp_power_exp)))
+                     || res.dmrs_metric < 16'(chk.thr)) begin
           fail($sformatf(
                "issb %0d metric %0d cfo %0d powers %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d",
                res.issb,
@@ -224,7 +231,7 @@ module tb_ff_dmrs;
         values = soft_beat.value;
         for (int i = 0; i < 16; i++) begin
           got = values[i];
-          if (int'(got) != soft_exp[current][16*beats_seen+i]) begin
+          if (chk.check != 0 && int'(got) != soft_exp[current][16*beats_seen+i]) begin
             fail($sformatf(
                  "soft value %0d is %0d, expected %0d",
                  16 * beats_seen + i,
@@ -292,6 +299,9 @@ module tb_ff_dmrs;
       in_data.demod.sync.cand.ssb_index_known = chk.index_known != 0;
       in_data.demod.sync.cand.tracking = chk.index_known != 0;
       in_data.demod.sync.cand.ssb_index = 6'(chk.ssb_index);
+      in_data.demod.sync.cand.nid2 = 2'(chk.nid % 3);
+      in_data.demod.sync.cand.exclude_valid = chk.exclude_valid != 0;
+      in_data.demod.sync.cand.exclude_nid1 = 9'(chk.exclude_nid1);
       in_valid = 1'b1;
       while (!in_ready) @(negedge clk);
       @(negedge clk);

@@ -17,6 +17,8 @@ DMRS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
   $(RTL_DIR)/ff_dmrs_pilot.sv \
   $(RTL_DIR)/ff_dmrs_sss.sv \
   $(RTL_DIR)/ff_dmrs_chan.sv \
+  $(RTL_DIR)/ff_dmrs_own.sv \
+  $(RTL_DIR)/ff_sss_cancel.sv \
   $(RTL_DIR)/ff_dmrs_smooth.sv \
   $(RTL_DIR)/ff_dmrs_eq.sv \
   $(RTL_DIR)/ff_dmrs_sequences.sv \
