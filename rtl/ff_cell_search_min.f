@@ -56,6 +56,7 @@ rtl/ff_dma_results.sv
 rtl/ff_dma_soft.sv
 rtl/ff_dmrs.sv
 rtl/ff_dmrs_chan.sv
+rtl/ff_dmrs_own.sv
 rtl/ff_dmrs_eq.sv
 rtl/ff_dmrs_gold.sv
 rtl/ff_dmrs_jump.sv
@@ -120,6 +121,8 @@ rtl/ff_seq_track.sv
 rtl/ff_skid.sv
 rtl/ff_sss.sv
 rtl/ff_sss_corr.sv
+rtl/ff_sss_cancel.sv
+rtl/ff_sss_resid.sv
 rtl/ff_sss_prod.sv
 rtl/ff_sss_ratio.sv
 rtl/ff_sss_seq.sv
