@@ -7,19 +7,20 @@ Failing tests
 -------------
 
 - ``top_search_min_30k`` (``make top-long``) fails. In the reduced build the assertion ``a_no_open_on_waiting_read`` of ``ff_cell_search`` fires in cycle 1,255,371 of the initial search over two raster points, because a window is opened on the slot of a ring read that is still waiting. The test passed on the RTL before that assertion was added, when its job had CELLS_WANTED 0.
-- ``top_search_same_nid2_far`` (review case 3, first paths 20 samples apart, at the reset values). The retry with N_ID1 77 excluded finds N_ID 42 with an SSS metric of 2,264 and the model gives it a timing one sample ahead of its first path. The DMRS detector of that retry still works on the FFT windows and the PSS channel estimate of the shared peak, which the stronger cell dominates, so the weaker cell's DMRS metric is 1,362 against THR_DMRS 0x0700 (1,792) and its candidate ends as a DMRS failure. Candidates that the search cases create on a strong cell's own SSS and PBCH symbols reach DMRS metrics of up to 1,777, and up to 1,195 among those that pass THR_SSS, so a threshold low enough for the weaker cell would leave them a margin of about 0.5 dB. The reset THR_DMRS is kept at 0x0700 for that reason. On the RTL that asserts that no window opens on the slot of a waiting ring read, the test stops earlier, about 406,400 cycles in, on ``a_no_open_on_waiting_read`` of ``ff_cell_search`` (slot 1), as ``top_search_min_30k`` does.
-- ``top_search_same_nid2_near`` (review case 3, first paths 6 samples apart, at the reset values). On the shared PSS channel estimate the weaker cell's SSS metric is 1,764 in the first candidate, 9.6 dB below the stronger cell's and below THR_SSS (2,048), so SECOND_VALID is clear and no retry is taken. With THR_SSS at 0x0600 and a ratio of 10 dB the retry is taken, but an unrelated N_ID1 (metric 1,562) then beats the weaker cell's (1,435).
+- ``top_search_same_nid2_weak_first`` (``make test``, review case 3 on one draw of the three-path channel, first paths 20 samples apart, one period, at the reset values) fails. In this draw the weaker cell, N_ID 42, has slightly more energy on the SSS subcarriers than N_ID 231 (−1.87 against −1.95 dB over both antennas), so it wins the first candidate of the shared entry with an SSS metric of 10,140. The entry's coarse timing lies at the first path of N_ID 42, and fine sync stops at the low end of its half range, where the span of four lags reaches the threshold on the first paths of N_ID 231. The record gives N_ID 42 at TIMING 7,053, 15 samples ahead of its first path at 7,068 and one sample outside the timing tolerance. The block and the model agree on every record, because only the retry with an excluded N_ID1 takes the cell timing (interface specification, Records of search jobs).
+- ``top_search_same_nid2_half_range`` (``make test``, the same pair on another draw of the channel, one period, at the reset values) fails. The coarse timing of the shared entry lies at the first path of the weaker cell, 21 samples after the first path of N_ID 231, which is then outside the FINE_SYNC half range of 16. Fine sync stops at the low end of the range, and the record gives N_ID 231, which wins the SSS detector, at TIMING 7,053, 5 samples after its first path at 7,048 and one sample outside the timing tolerance. The block and the model agree on every record.
 
 Cases that can give wrong data or a hang
 ----------------------------------------
 
-- Only the retry takes the cell timing. When the weaker cell's SSS beats the stronger one's in the first candidate of a shared entry, that candidate reports the weaker cell at the fine timing of the stronger PSS, and the retry reports the stronger cell.
+- Only the retry takes the cell timing. When the weaker cell's SSS beats the stronger one's in the first candidate of a shared entry, that candidate reports the weaker cell at a fine timing set by the stronger cell's PSS, and the retry reports the stronger cell (``top_search_same_nid2_weak_first``).
+- The fine timing of a shared entry is searched only within the FINE_SYNC half range of the entry's coarse timing, which can lie at the later of two cells of one N_ID2. The earlier cell's first path then lies outside the range, and its record is late (``top_search_same_nid2_half_range``). In 449 model runs of the geometry of ``top_search_same_nid2_far`` over one period, each with its own draw of the channel and the noise (seeds 1 to 449, run outside the make targets), the first record was outside the timing tolerance of its own first path in 43: N_ID 231 at 5 samples after it in 34 runs and at 12 samples after it (its path at 12 samples) in 4, and N_ID 42 at 15 samples ahead of it in 5.
 
 Missing checks
 --------------
 
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
-- The initial-search tests at every numerology, review cases 3, 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
+- The initial-search tests at every numerology, review cases 3 (apart from its two one-period cases), 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - ``make synth`` has run from start to end only on the sources before the last changes of the sequencer, fine sync, the PSS search and the FFT engine. The whole-block figures (``make sta``, +293.4 ps) link the netlists of those four units from single ``make synth-UNIT`` runs on the current sources with the other netlists of that run. The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
 - ``make pnr`` has not run to the end, and no entry has passed its layout with the current constraints at the time of writing. Each entry was started as the machine allowed, at most two layouts at a time while the whole-block synthesis ran.
 - Six large units have no layout, because the part that holds the unit's worst path is past 40,000 cells with the smallest parameters it takes (``make synth-pnr-ENTRY``): the FFT engine's twiddle multipliers of the third stage (``ff_fft_twiddle``, 43,813 cells), the PSS search's lag power stage (``ff_pss_lag``, 45,346 cells with one antenna), fine sync's correlator (``ff_fine_sync_corr``, 57,566 cells with one antenna), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 61,149 of its 62,460 cells. Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
@@ -44,14 +45,14 @@ Weaknesses of figure
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 - The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
 - Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
-- No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (18 of 20 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. The setting for overlapping cells does not find the weaker of two cells of one N_ID2 3 dB apart. The margins of the reset values are small: review case 3 at 12 samples needs a ratio of 7.4 dB and a DMRS threshold of 1,893 or less, and at 20 samples a ratio of 7.7 dB.
+- No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (18 of 20 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. The interface specification (Search settings) still says that the setting for overlapping cells does not find the weaker of two cells of one N_ID2 3 dB apart. With the second metric measured on the products with the stronger cell's SSS cancelled, that cell lies 3.1, 3.3 and 4.6 dB below the stronger one in ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near``, and in model runs of these three cases at 5 dB, outside the make targets, both cells were reported.
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
 - With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
-- In the retry with an excluded N_ID1 only the reported timing comes from the weaker cell's own SSS. The demodulator, the DMRS detector and the measurements still work at the fine timing and on the PSS channel estimate of the shared peak, which the stronger cell dominates. The weaker cell's SSS and DMRS metrics are therefore low (SSS 2,264 and DMRS 1,362 for a cell 3 dB weaker 20 samples behind the stronger one on the three-path channel), and they fall below the reset thresholds in both three-path cases of review case 3.
+- The retry with an excluded N_ID1 is demodulated at the fine timing and CFO of the shared peak, which the stronger cell dominates. Its SSS and DMRS metrics are measured with the stronger cell's SSS cancelled, and the DMRS detector takes the weaker cell's channel from its own SSS. N_ID 42 of ``top_search_same_nid2_far`` then reaches an SSS metric of 5,834 and a DMRS metric of 3,583 (2,264 and 1,362 before), above the reset thresholds. Its PBCH still shares its resource elements with the stronger cell's, 3 dB above it, and in model probes of such a pair without noise, run outside the make targets, 20 to 30% of its soft bits had the wrong sign.
 - The cell timing searches 64 SSB-rate samples on either side of the fine timing. Two cells of one entry lie within one bin of 64 samples unless SEARCH_MERGE is above 64, which merges peaks of different bins that lie farther apart.
-- In probes of ``top_search_two_cells`` run outside the make targets, the weaker cell was not reported, by the model and the RTL alike, with a three-path channel in place of the single path (one seed, 6 and 20 samples apart) and with the single path 40 samples apart. With three paths it was the second N_ID1 of the first candidate, 9.2 dB below the first, outside the SEARCH_DOMINANCE of 8 dB, so no retry was made. At 40 samples it was not the second N_ID1.
+- In model probes of ``top_search_two_cells`` run outside the make targets, both cells were reported with the three-path channel in place of the single path (6 and 20 samples apart). With the single path 40 samples apart the weaker cell was not reported. It ranked second in the first candidate, but its second metric (1,537) stayed below THR_SSS, so no retry was made. These probes were not run on the RTL.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
-- The SSS detector takes 1,452 cycles per candidate, 48 cycles inside its budget of 1,500. Its timing stage takes up to 1,145 cycles for the retry with an excluded N_ID1 in ``test-sss``, inside its own budget of 1,500, and delays that retry's record, and records queued behind it, by up to that much.
+- The SSS detector takes 1,467 cycles per candidate in ``test-sss``, 33 cycles inside its budget of 1,500. A passing search candidate without an excluded N_ID1 then waits up to 80 cycles more for its second metric. The timing stage takes up to 1,145 cycles for the retry with an excluded N_ID1, inside its own budget of 1,500, and delays that retry's record, and records queued behind it, by up to that much. The DMRS detector frees the buffer of that retry after 1,454 cycles in ``test-dmrs``, 46 cycles inside its budget.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).

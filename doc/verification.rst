@@ -328,11 +328,15 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_two_cells``
      - default
      - top-long
-     - review case 3: two N_ID2 0 cells 12 SSB-rate samples apart, the second 3 dB weaker, with no channel, over two periods of a neighbour job at 30 kHz; one entry, the first cell reported in period 0 and the second by the retry with the first N_ID1 excluded in period 1, each record against the model and within the fine-sync timing tolerance of its own first path. The weaker cell's SSS metric lies 7.4 dB below the stronger one's and its DMRS metric is 1,893, both on the shared PSS channel estimate, so the case passes the reset ratio of 8 dB and THR_DMRS 0x0700 by a small margin
+     - review case 3: two N_ID2 0 cells 12 SSB-rate samples apart, the second 3 dB weaker, with no channel, over two periods of a neighbour job at 30 kHz; one entry, the first cell reported in period 0 and the second by the retry with the first N_ID1 excluded in period 1, each record against the model and within the fine-sync timing tolerance of its own first path. With the stronger cell's SSS cancelled, the weaker cell's second metric lies 3.1 dB below the first, and the retry's DMRS metric with the coherent test on its own SSS is 4,616
    * - ``top_search_same_nid2_far``, ``top_search_same_nid2_near``
      - default
      - top-long
      - review case 3 at the reset values on the three-path channel: N_ID 231 at +0.15 subcarrier and N_ID 42 3 dB weaker at −0.2 subcarrier, with their first paths 20 and 6 SSB-rate samples apart, over two periods of a neighbour job at 30 kHz and 20 dB SNR. Both cells must be reported, the weaker one from period 1, with no duplicate record, the count identity held, every record against the model, and each record within the fine-sync timing tolerance of its own first path (``top_search_timing``)
+   * - ``top_search_same_nid2_weak_first``, ``top_search_same_nid2_half_range``
+     - default
+     - test
+     - the pair of ``top_search_same_nid2_far`` on two other draws of the channel and the noise (seeds 11 and 71), over one period. In the first the weaker cell has slightly more energy on the SSS subcarriers and wins the first candidate, and in the second the coarse timing of the shared entry lies at the weaker cell's first path, 21 samples after the stronger one's. The cell that each case names must be reported, with every record against the model and within the fine-sync timing tolerance of its own first path. Both fail on that tolerance (see Known issues)
    * - ``top_search_dominance``
      - default
      - test
@@ -688,6 +692,46 @@ The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the run
      - as in the runs above: 16 of 17 cells reported, 12 after period 0, 29 candidates and 13 dropped; 22 of 25 cells, 18 after period 0, 44 candidates, 20 dropped and 2 retired
 
 After the changes of the sequencer, register file, DMA, capture ring and measurement engine that ``top_search_min_30k`` meets, a part of these tests was run again on the merged RTL: ``top_regs``, the twelve search tests of ``make test`` but ``top_search_err_completion``, ``top_track_15k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_two_cells``, ``top_search_hold``, ``top_search_queue_15k``, ``test-sss``, ``test-csr`` and ``test-model-search`` passed with the same counts, and with worst latencies of 10,141 cycles in ``top_latency_30k`` and 8,849 in ``top_search_queue_15k``, a few cycles from the runs in the table. ``top_search_same_nid2_near`` failed as before, and ``top_search_same_nid2_far`` stopped on ``a_no_open_on_waiting_read`` (see Known issues).
+
+Runs with the SSS cancellation and the own-SSS DMRS test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below were run one at a time with their make targets on the RTL in which the SSS detector cancels the stronger cell's SSS for the second metric and the retry with an excluded N_ID1, and the DMRS detector of that retry takes the channel from the cell's own SSS and adds the coherent test, with the model that follows both rules. The other tests of ``make test`` and ``make top-long`` were not run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Tests
+     - Result
+     - Measured
+   * - ``test-sss``
+     - passed
+     - every field of the 25 cases against the model, 1,467 cycles to the correlator's end, 80 more for a second metric, 1,145 in the timing stage
+   * - ``test-dmrs``
+     - passed
+     - every field of the 17 cases against the model, four of them measured candidates, 1,454 cycles to the buffer free of a measured candidate
+   * - ``test-model-detect``, ``-dmrs``, ``-float``, ``-search``, ``-search_control``, ``-block``, ``-tracking`` and ``-cand``
+     - passed
+     -
+   * - ``top_search_two_cells``
+     - passed
+     - 49 candidates, 2 reported and 47 failed, both records against the model and one sample ahead of their first paths
+   * - ``top_search_same_nid2_far``
+     - passed
+     - 45 candidates, 2 reported, 41 failed and 2 duplicates, N_ID 42 reported by the retry in period 1 one sample ahead of its first path
+   * - ``top_search_same_nid2_near``
+     - passed
+     - 4 candidates, 2 reported and 2 failed, both records at their first paths
+   * - ``top_search_neighbour``
+     - passed
+     - one record against the model
+   * - ``top_search_same_nid2_weak_first``
+     - failed (known issue)
+     - the model's record, N_ID 42 at 7,053, 15 samples ahead of its first path
+   * - ``top_search_same_nid2_half_range``
+     - failed (known issue)
+     - the model's record, N_ID 231 at 7,053, 5 samples after its first path
 
 Open failures
 ~~~~~~~~~~~~~

@@ -167,6 +167,8 @@ $(eval $(call TB_LONG_TEST,top_search_same_nid2_near,default,search_same_nid2_ne
 
 # the weaker cell's SSS wins the first candidate of the shared entry on this channel draw, one period
 $(eval $(call TB_TEST,top_search_same_nid2_weak_first,default,search_same_nid2_weak_first_30k,top_search_timing,model,+max_cycles=1500000))
+# the shared entry takes its coarse timing at the weaker cell's first path, 21 samples after the stronger one's
+$(eval $(call TB_TEST,top_search_same_nid2_half_range,default,search_same_nid2_half_range_30k,top_search_timing,model,+max_cycles=1500000))
 
 # search latency with four candidates queued
 $(eval $(call TB_LONG_TEST,top_search_queue_15k,default,search_queue_15k,top_search_queue,model,+max_cycles=3000000))
