@@ -792,7 +792,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
    * - ``ff_demod_read.sv`` 177
      - unreachable
      - a request fires only in the three request states that the case lists
-   * - ``ff_dmrs_ctrl.sv`` 96, ``ff_meas.sv`` 435, ``ff_seq_track.sv`` 303, ``ff_seq_grid.sv`` 202
+   * - ``ff_meas.sv`` 479, ``ff_seq_track.sv`` 271, ``ff_seq_grid.sv`` 185
      - unreachable
      - default arm of a case that lists every state of its enum
 

@@ -464,10 +464,6 @@ module ff_ingress #(
 
   // Icarus 13 cannot parse an implication and checks no concurrent assertion
 `ifndef __ICARUS__
-  logic busy;
-
-  assign busy = run_i || !idle_o;
-
   a_drop_only_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && !fifo_in_ready |-> fifo_count == FifoCountW'(FifoDepth))
@@ -477,11 +473,15 @@ module ff_ingress #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !push |=> drop_q)
   else $error("accepted beat neither written nor dropped");
 
-  // a run's samples must leave with the parameters they entered with
+  // A run's samples must leave with the parameters they entered with. The
+  // clock of this unit stops in the cycle it becomes idle, so the next edge
+  // that this check sees can belong to a later job, whose parameters may
+  // differ. The sequencer's own check covers the run request on the free clock.
   // verilog_format: off
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy |=> $stable(job_i.dec_stages) && $stable(job_i.nco_step) && $stable(job_i.exp_floor))
+      !idle_o |=> idle_o ||
+        ($stable(job_i.dec_stages) && $stable(job_i.nco_step) && $stable(job_i.exp_floor)))
   else $error("job parameters changed while the ingress ran or drained");
   // verilog_format: on
 

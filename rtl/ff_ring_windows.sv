@@ -247,12 +247,21 @@ module ff_ring_windows #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < NumWin; k++) begin
-      if (open_mask[k]) begin
-        first_q[k] <= open_i.first;
-        last_q[k]  <= open_i.last;
-        span_q[k]  <= new_span;
+  // The bounds decide completion and drops, so they are reset with the open
+  // flags. A closed slot masks them in the logic, but a netlist started from X
+  // would otherwise carry them to the completion outputs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= '0;
+      last_q  <= '0;
+      span_q  <= '0;
+    end else begin
+      for (int k = 0; k < NumWin; k++) begin
+        if (open_mask[k]) begin
+          first_q[k] <= open_i.first;
+          last_q[k]  <= open_i.last;
+          span_q[k]  <= new_span;
+        end
       end
     end
   end
