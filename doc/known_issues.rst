@@ -6,7 +6,6 @@ Each line names a failing test, a missed or unmeasured target, a missing check o
 Failing tests
 -------------
 
-- ``top_search_min_30k`` (``make top-long``) fails. In the reduced build the assertion ``a_no_open_on_waiting_read`` of ``ff_cell_search`` fires in cycle 1,255,371 of the initial search over two raster points, because a window is opened on the slot of a ring read that is still waiting. The test passed on the RTL before that assertion was added, when its job had CELLS_WANTED 0.
 - ``top_search_same_nid2_weak_first`` (``make test``, review case 3 on one draw of the three-path channel, first paths 20 samples apart, one period, at the reset values) fails. In this draw the weaker cell, N_ID 42, has slightly more energy on the SSS subcarriers than N_ID 231 (−1.87 against −1.95 dB over both antennas), so it wins the first candidate of the shared entry with an SSS metric of 10,140. The entry's coarse timing lies at the first path of N_ID 42, and fine sync stops at the low end of its half range, where the span of four lags reaches the threshold on the first paths of N_ID 231. The record gives N_ID 42 at TIMING 7,053, 15 samples ahead of its first path at 7,068 and one sample outside the timing tolerance. The block and the model agree on every record, because only the retry with an excluded N_ID1 takes the cell timing (interface specification, Records of search jobs).
 - ``top_search_same_nid2_half_range`` (``make test``, the same pair on another draw of the channel, one period, at the reset values) fails. The coarse timing of the shared entry lies at the first path of the weaker cell, 21 samples after the first path of N_ID 231, which is then outside the FINE_SYNC half range of 16. Fine sync stops at the low end of the range, and the record gives N_ID 231, which wins the SSS detector, at TIMING 7,053, 5 samples after its first path at 7,048 and one sample outside the timing tolerance. The block and the model agree on every record.
 
