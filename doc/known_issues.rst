@@ -8,8 +8,9 @@ Failing tests
 
 - ``top_search_err_completion`` fails. After the failed completion write of the first neighbour job, with the second job prefetched, the first STATUS read that shows FATAL (16 cycles after the memory answered SLVERR) also shows PREFETCHED, and the next read, a few cycles later, shows FATAL and IDLE alone. The interface specification (Errors) gives STATUS after the failed write as FATAL 1 with PREFETCHED 0, and the test holds every read that shows FATAL to that. In ``top_track_err_completion`` and ``top_err_completion`` the first read with FATAL is already clean.
 - ``top_search_min_30k`` (``make top-long``) fails. In the reduced build the assertion ``a_no_open_on_waiting_read`` of ``ff_cell_search`` fires in cycle 1,255,371 of the initial search over two raster points, because a window is opened on the slot of a ring read that is still waiting. The test passed on the RTL before that assertion was added, when its job had CELLS_WANTED 0.
-- ``top_search_same_nid2_far`` (review case 3, first paths 20 samples apart, at the reset values). The retry with N_ID1 77 excluded finds N_ID 42 with an SSS metric of 2,264 and the model gives it a timing one sample ahead of its first path. The DMRS detector of that retry still works on the FFT windows and the PSS channel estimate of the shared peak, which the stronger cell dominates, so the weaker cell's DMRS metric is 1,362 against THR_DMRS 0x0700 (1,792) and its candidate ends as a DMRS failure. Candidates that the search cases create on a strong cell's own SSS and PBCH symbols reach DMRS metrics of up to 1,777, and up to 1,195 among those that pass THR_SSS, so a threshold low enough for the weaker cell would leave them a margin of about 0.5 dB. The reset THR_DMRS is kept at 0x0700 for that reason.
-- ``top_search_same_nid2_near`` (review case 3, first paths 6 samples apart, at the reset values). On the shared PSS channel estimate the weaker cell's SSS metric is 1,764 in the first candidate, 9.6 dB below the stronger cell's and below THR_SSS (2,048), so SECOND_VALID is clear and no retry is taken. With THR_SSS at 0x0600 and a ratio of 10 dB the retry is taken, but an unrelated N_ID1 (metric 1,562) then beats the weaker cell's (1,435).
+- ``top_search_same_nid2_far`` (review case 3, first paths 20 samples apart, at the reset values) fails on its first cell record, whose SECOND_METRIC differs from the reference model, because the model does not yet have the cancellation of the SSS detector and the own-SSS test of the DMRS detector (microarchitecture specification, SSS detector, Cancellation and Second metric, and DMRS detector, Own SSS and coherent test). With these rules the retry with N_ID1 77 excluded finds N_ID 42 with an SSS metric of 5,834 and a DMRS metric of 3,583 against THR_DMRS (1,792), at a timing one sample ahead of its first path. The RTL run gave those records against a bit-accurate model of the rules kept outside the repository (45 candidates, both cells reported, 41 failed and 2 duplicates), with the assertion ``a_no_open_on_waiting_read`` of ``ff_cell_search`` changed as described under Design weaknesses. That model was written from the specification by the same hand as the RTL, so the run is no independent check.
+- ``top_search_same_nid2_near`` (review case 3, first paths 6 samples apart, at the reset values) fails on its first cell record for the same reason. With the rules the first candidate reports the second N_ID1 14 with a metric of 5,608 after the cancellation (1,764 on the shared products), the retry finds N_ID 42 with an SSS metric of 4,177 and a DMRS metric of 5,938, and the RTL run against the model outside the repository passed (4 candidates, both cells reported, 2 failed).
+- ``top_search_two_cells`` and every search test of ``make test`` whose job reports a cell (for example ``top_search_neighbour``) fail on SECOND_METRIC and SECOND_VALID of their cell records until the reference model has the second metric of the SSS detector section. ``top_search_two_cells`` and ``top_search_neighbour`` passed against the model outside the repository. The other search tests of ``make test`` were not run.
 
 Checks outside CI
 -----------------
@@ -37,6 +38,10 @@ Design weaknesses
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
 - With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
+- The SSS detector chooses the second N_ID1 on the products weighted by the shared PSS channel estimate and forms only its metric after the cancellation, so the weaker of two cells of one N_ID2 is retried only when it ranks second there. In trials of the rules outside the make targets, with random three-path channels, 20 dB SNR and a 3 dB pair, it ranked second in about half to 90% of the trials, depending on the offsets in timing and frequency between the cells, while a full search after the cancellation would have found it in 97 to 100%. That search would take another 21 passes of the correlator and does not fit the budget of 1,500 cycles.
+- The retry with an excluded N_ID1 is demodulated at the timing and frequency of the shared PSS. A weaker cell at another frequency keeps its intercarrier interference, so its DMRS test and soft bits are weaker than those of a cell demodulated on its own, and the residual CFO of its record, whose range is about ±0.23 subcarrier, wraps when the two cells lie further apart. In ``top_search_same_nid2_far`` the cells are 0.35 subcarrier apart. Demodulating the retry at the cell timing and a frequency of the cell's own would need the sequencer and the demodulator.
+- ``test-sss`` and ``test-dmrs`` take the fields that the cancellation and the own-SSS test change from the reference model once it has them (``sss_cancel``, and the argument ``exclude_nid1`` of ``dmrs_detect``). Until then they check those fields as directed by the specification: the retry reports the weaker cell and passes, the second metric of an N_ID1 without a cell stays below THR_SSS and that of the weaker cell of a noiseless pair passes it, and a measured candidate finds its cell's i_SSB or fails when the cell is absent. The metrics, CFO, powers and soft bits of those results are then not compared, which the vector logs count (49 fields of ``test-sss``, 4 cases of ``test-dmrs``).
+- The assertion ``a_no_open_on_waiting_read`` of ``ff_cell_search`` fired for port 1 in ``top_search_two_cells`` and ``top_search_same_nid2_far``, in a cycle after which only port 0 (fine sync) had waited, when a window was opened on the slot that port 1's idle request still named. A probe showed the generate-local ``waiting`` of port 1 low in the cycles before. Verilator 5.052 appears to take the antecedent of that ``|=>`` from the other port. The assertion held in both tests when written with a registered antecedent and no implication, which is how the runs above were made.
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
 - In the retry with an excluded N_ID1 only the reported timing comes from the weaker cell's own SSS. The demodulator, the DMRS detector and the measurements still work at the fine timing and on the PSS channel estimate of the shared peak, which the stronger cell dominates. The weaker cell's SSS and DMRS metrics are therefore low (SSS 2,264 and DMRS 1,362 for a cell 3 dB weaker 20 samples behind the stronger one on the three-path channel), and they fall below the reset thresholds in both three-path cases of review case 3.
 - Only the retry takes the cell timing. When the weaker cell's SSS beats the stronger one's in the first candidate of a shared entry, that candidate reports the weaker cell at the fine timing of the stronger PSS, and the retry reports the stronger cell.

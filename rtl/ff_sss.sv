@@ -577,16 +577,22 @@ module ff_sss #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res_valid_q   <= 1'b0;
-      hold_q        <= 1'b0;
       second_hold_q <= 1'b0;
-      end_q         <= '0;
-      free_q        <= '0;
-      idle_q        <= 1'b1;
     end else begin
-      res_valid_q   <= res_valid_d;
-      hold_q        <= hold_d;
       second_hold_q <= second_hold_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+      hold_q      <= 1'b0;
+      end_q       <= '0;
+      free_q      <= '0;
+      idle_q      <= 1'b1;
+    end else begin
+      res_valid_q <= res_valid_d;
+      hold_q      <= hold_d;
       end_q       <= '0;
       free_q      <= '0;
       if (state_q == StDecide && !kill_cand && fail) begin
