@@ -48,8 +48,9 @@ Weaknesses of figure
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
 - With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
+- The SSS detector chooses the second N_ID1 on the products weighted by the shared PSS channel estimate and forms only its metric after the cancellation, so the weaker of two cells of one N_ID2 is retried only when it ranks second there. In trials of the rules outside the make targets, with random three-path channels, 20 dB SNR and a 3 dB pair, it ranked second in about half to 90% of the trials, depending on the offsets in timing and frequency between the cells, while a full search after the cancellation would have found it in 97 to 100%. That search would take another 21 passes of the correlator and does not fit the budget of 1,500 cycles.
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
-- The retry with an excluded N_ID1 is demodulated at the fine timing and CFO of the shared peak, which the stronger cell dominates. Its SSS and DMRS metrics are measured with the stronger cell's SSS cancelled, and the DMRS detector takes the weaker cell's channel from its own SSS. N_ID 42 of ``top_search_same_nid2_far`` then reaches an SSS metric of 5,834 and a DMRS metric of 3,583 (2,264 and 1,362 before), above the reset thresholds. Its PBCH still shares its resource elements with the stronger cell's, 3 dB above it, and in model probes of such a pair without noise, run outside the make targets, 20 to 30% of its soft bits had the wrong sign.
+- The retry with an excluded N_ID1 is demodulated at the fine timing and CFO of the shared peak, which the stronger cell dominates. Its SSS and DMRS metrics are measured with the stronger cell's SSS cancelled, and the DMRS detector takes the weaker cell's channel from its own SSS, so N_ID 42 of ``top_search_same_nid2_far`` reaches an SSS metric of 5,834 and a DMRS metric of 3,583 (2,264 and 1,362 before), above the reset thresholds. A weaker cell at another frequency keeps its intercarrier interference, and the residual CFO of its record, whose range is about ±0.23 subcarrier, wraps when the two cells lie further apart (0.35 subcarrier in ``top_search_same_nid2_far``). Its PBCH also shares its resource elements with the stronger cell's, 3 dB above it, and in model probes of such a pair without noise, run outside the make targets, 20 to 30% of its soft bits had the wrong sign. Demodulating the retry at the cell timing and at a frequency of the cell's own would need the sequencer and the demodulator.
 - The cell timing searches 64 SSB-rate samples on either side of the fine timing. Two cells of one entry lie within one bin of 64 samples unless SEARCH_MERGE is above 64, which merges peaks of different bins that lie farther apart.
 - In model probes of ``top_search_two_cells`` run outside the make targets, both cells were reported with the three-path channel in place of the single path (6 and 20 samples apart). With the single path 40 samples apart the weaker cell was not reported. It ranked second in the first candidate, but its second metric (1,537) stayed below THR_SSS, so no retry was made. These probes were not run on the RTL.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
