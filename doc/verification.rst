@@ -696,7 +696,7 @@ After the changes of the sequencer, register file, DMA, capture ring and measure
 Runs with the SSS cancellation and the own-SSS DMRS test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests below were run one at a time with their make targets on the RTL in which the SSS detector cancels the stronger cell's SSS for the second metric and the retry with an excluded N_ID1, and the DMRS detector of that retry takes the channel from the cell's own SSS and adds the coherent test, with the model that follows both rules. The other tests of ``make test`` and ``make top-long`` were not run on it.
+The tests below were run one at a time with their make targets on the RTL in which the SSS detector cancels the stronger cell's SSS for the second metric and in the retry with an excluded N_ID1, and the DMRS detector of that retry takes the channel from the cell's own SSS and adds the coherent test, together with the capture ring's reset window bounds. The model followed both rules, so the second metric changes the expected SECOND_METRIC and SECOND_VALID of every search record and the retries that follow from them. The tracking tests and the other tests of ``make test`` and ``make top-long`` were not run on this RTL. ``test-dmrs`` and ``test-dmrs-min`` were run before the last change of the SSS detector and the capture ring, neither of which is in their sources.
 
 .. list-table::
    :header-rows: 1
@@ -705,33 +705,45 @@ The tests below were run one at a time with their make targets on the RTL in whi
    * - Tests
      - Result
      - Measured
-   * - ``test-sss``
+   * - ``test-sss``, ``test-sss-min``
      - passed
-     - every field of the 25 cases against the model, 1,467 cycles to the correlator's end, 80 more for a second metric, 1,145 in the timing stage
-   * - ``test-dmrs``
+     - every field of the 25 cases against the model, 1,467 cycles to the correlator's end, 80 more for a second metric, 1,145 and 1,134 cycles in the timing stage
+   * - ``test-dmrs``, ``test-dmrs-min``
      - passed
      - every field of the 17 cases against the model, four of them measured candidates, 1,454 cycles to the buffer free of a measured candidate
    * - ``test-model-detect``, ``-dmrs``, ``-float``, ``-search``, ``-search_control``, ``-block``, ``-tracking`` and ``-cand``
      - passed
      -
-   * - ``top_search_two_cells``
+   * - the search tests of ``make test`` in the default build (14), among them ``top_search_neighbour``, ``top_search_dominance``, ``top_search_stale``, ``top_search_abort``, ``top_search_enable_clear``, ``top_wrap_search``, ``top_gating_240k`` and the five bus-error tests
      - passed
-     - 49 candidates, 2 reported and 47 failed, both records against the model and one sample ahead of their first paths
-   * - ``top_search_same_nid2_far``
+     - ``top_search_dominance`` 20 candidates, 2 reported and 18 failed, as before
+   * - ``top_search_iverilog``
      - passed
-     - 45 candidates, 2 reported, 41 failed and 2 duplicates, N_ID 42 reported by the retry in period 1 one sample ahead of its first path
-   * - ``top_search_same_nid2_near``
-     - passed
-     - 4 candidates, 2 reported and 2 failed, both records at their first paths
-   * - ``top_search_neighbour``
-     - passed
-     - one record against the model
+     - record and completion against the model
    * - ``top_search_same_nid2_weak_first``
      - failed (known issue)
      - the model's record, N_ID 42 at 7,053, 15 samples ahead of its first path
    * - ``top_search_same_nid2_half_range``
      - failed (known issue)
      - the model's record, N_ID 231 at 7,053, 5 samples after its first path
+   * - ``top_search_two_cells``
+     - passed
+     - 49 candidates, 2 reported and 47 failed, both records one sample ahead of their first paths
+   * - ``top_search_same_nid2_far``
+     - passed
+     - 45 candidates, 2 reported, 41 failed and 2 duplicates, N_ID 42 reported by the retry in period 1 one sample ahead of its first path
+   * - ``top_search_same_nid2_near``
+     - passed
+     - 4 candidates, 2 reported and 2 failed, both records at their first paths
+   * - ``top_search_15k`` to ``top_search_240k``, ``top_search_noise``, ``top_search_min_30k``
+     - passed
+     - both cells of each, no candidate in ``top_search_noise``, 102 candidates with 2 reported in ``top_search_min_30k``
+   * - ``top_search_queue_15k`` to ``top_search_queue_240k``
+     - passed
+     - 48, 36, 34 and 15 candidates created, 3, 2, 2 and 4 reported together
+   * - ``top_search_hold``, ``top_search_hold_restart``
+     - passed
+     - 16 of 17 cells reported, 29 candidates and 13 dropped; 22 of 25 cells, 46 candidates, 4 failed and 20 dropped (44 candidates and 2 failed before the second metric)
 
 Open failures
 ~~~~~~~~~~~~~
