@@ -12,7 +12,7 @@ Failing tests
 Cases that can give wrong data or a hang
 ----------------------------------------
 
-- Only the retry takes the cell timing. When the weaker cell's SSS beats the stronger one's in the first candidate of a shared entry, that candidate reports the weaker cell at a fine timing set by the stronger cell's PSS, and the retry reports the stronger cell (``top_search_same_nid2_weak_first``).
+- Only the retry takes the cell timing. When the weaker cell's SSS beats the stronger one's in the first candidate of a shared entry, that candidate reports the weaker cell at a fine timing set by the stronger cell's PSS, and the retry reports the stronger cell. ``top_search_same_nid2_weak_first`` shows the first candidate.
 - The fine timing of a shared entry is searched only within the FINE_SYNC half range of the entry's coarse timing, which can lie at the later of two cells of one N_ID2. The earlier cell's first path then lies outside the range, and its record is late (``top_search_same_nid2_half_range``). In 449 model runs of the geometry of ``top_search_same_nid2_far`` over one period, each with its own draw of the channel and the noise (seeds 1 to 449, run outside the make targets), the first record was outside the timing tolerance of its own first path in 43: N_ID 231 at 5 samples after it in 34 runs and at 12 samples after it (its path at 12 samples) in 4, and N_ID 42 at 15 samples ahead of it in 5.
 
 Missing checks
