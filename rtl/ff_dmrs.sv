@@ -102,11 +102,6 @@ module ff_dmrs #(
 
   assign accept      = in_valid_i && in_ready_o;
   assign v           = cand_q.nid[1:0];
-
-  // the retry with an excluded N_ID1 shares its PSS with the excluded cell
-  assign measured = !cand_q.demod.sync.cand.nid_known && cand_q.demod.sync.cand.exclude_valid;
-  assign excluded_nid = {cand_q.demod.sync.cand.exclude_nid1, 1'b0}
-      + 10'(cand_q.demod.sync.cand.exclude_nid1) + 10'(cand_q.demod.sync.cand.nid2);
   assign kill_cand   = state_q != StIdle && kill_i[cand_q.demod.sync.cand.slot];
   assign kill_now    = kill_cand;
 
@@ -244,6 +239,10 @@ module ff_dmrs #(
   logic [OwnEnergyW-1:0] own_energy;
   logic [1:0][BandPos-1:0][1:0][1:0][CellW-1:0] own_cell;
 
+  // the retry with an excluded N_ID1 shares its PSS with the excluded cell
+  assign measured = !cand_q.demod.sync.cand.nid_known && cand_q.demod.sync.cand.exclude_valid;
+  assign excluded_nid = {cand_q.demod.sync.cand.exclude_nid1, 1'b0}
+      + 10'(cand_q.demod.sync.cand.exclude_nid1) + 10'(cand_q.demod.sync.cand.nid2);
   assign own_start = state_q == StOwn && wait_q == '0;
 
   ff_dmrs_own u_own (

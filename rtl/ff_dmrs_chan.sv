@@ -1,35 +1,35 @@
 module ff_dmrs_chan #(
-    localparam int unsigned ValW   = 16,
-    localparam int unsigned RotW   = 19,
-    localparam int unsigned SumW   = 20,
+    localparam int unsigned ValW = 16,
+    localparam int unsigned RotW = 19,
+    localparam int unsigned SumW = 20,
     localparam int unsigned PowerW = 44,
-    localparam int unsigned CellW  = 18,
+    localparam int unsigned CellW = 18,
     localparam int unsigned BandPos = 16
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            flush_i,
-    input  logic                                            clear_i,
-    input  logic [       1:0]                               v_i,
-    input  logic [       9:0]                               nid_i,
-    input  logic                                            measured_i,
-    input  logic [       1:0][BandPos-1:0][1:0][1:0][CellW-1:0] cell_i,
-    input  logic [       1:0][RotW-1:0]                     rot_i,
-    input  logic [       1:0][RotW-1:0]                     rot0_i,
-    input  logic                                            in_valid_i,
-    input  logic [       1:0]                               in_part_i,
-    input  logic [       1:0]                               in_slot_i,
-    input  logic [       4:0]                               in_pos_i,
-    input  logic                                            in_last_i,
-    input  logic [       7:0][     1:0][ValW-1:0]           in_word_i,
-    input  logic [       3:0]                               gen_sym1_i,
-    input  logic [       3:0]                               gen_sym2_i,
-    input  logic [       3:0]                               gen_sym3_i,
-    output logic                                            sum_valid_o,
-    output logic [       4:0]                               sum_pos_o,
-    output logic [       1:0][     1:0][     1:0][SumW-1:0] sum_o,
-    output logic [PowerW-1:0]                               signal_sum_o,
-    output logic [PowerW-1:0]                               noise_sum_o
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  logic                                                          flush_i,
+    input  logic                                                          clear_i,
+    input  logic [       1:0]                                             v_i,
+    input  logic [       9:0]                                             nid_i,
+    input  logic                                                          measured_i,
+    input  logic [       1:0][BandPos-1:0][     1:0][     1:0][CellW-1:0] cell_i,
+    input  logic [       1:0][   RotW-1:0]                                rot_i,
+    input  logic [       1:0][   RotW-1:0]                                rot0_i,
+    input  logic                                                          in_valid_i,
+    input  logic [       1:0]                                             in_part_i,
+    input  logic [       1:0]                                             in_slot_i,
+    input  logic [       4:0]                                             in_pos_i,
+    input  logic                                                          in_last_i,
+    input  logic [       7:0][        1:0][ValW-1:0]                      in_word_i,
+    input  logic [       3:0]                                             gen_sym1_i,
+    input  logic [       3:0]                                             gen_sym2_i,
+    input  logic [       3:0]                                             gen_sym3_i,
+    output logic                                                          sum_valid_o,
+    output logic [       4:0]                                             sum_pos_o,
+    output logic [       1:0][        1:0][     1:0][SumW-1:0]            sum_o,
+    output logic [PowerW-1:0]                                             signal_sum_o,
+    output logic [PowerW-1:0]                                             noise_sum_o
 );
 
   localparam int unsigned NumAnt = 2;
@@ -215,8 +215,8 @@ module ff_dmrs_chan #(
         cell_pss[c][q] = '0;
         for (int vv = 0; vv < 4; vv++) begin
           if (v == 2'(vv)) begin
-            cell_sss[c][q] = CellW'($signed(ext_sss[4*c+vv][q])) + CellW'($signed(ext_sss[4*c+vv+1][q]))
-                + CellW'($signed(ext_sss[4*c+vv+2][q]));
+            cell_sss[c][q] = CellW'($signed(ext_sss[4*c+vv][q])) +
+                CellW'($signed(ext_sss[4*c+vv+1][q])) + CellW'($signed(ext_sss[4*c+vv+2][q]));
             cell_pss[c][q] = $signed(ext_pss[4*c+vv][q]) + $signed(ext_pss[4*c+vv+1][q]) +
                 $signed(ext_pss[4*c+vv+2][q]);
           end

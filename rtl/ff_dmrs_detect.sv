@@ -1,31 +1,31 @@
 module ff_dmrs_detect #(
-    localparam int unsigned NumHyp  = ff_dmrs_pkg::NumHyp,
-    localparam int unsigned CorrW   = 26,
+    localparam int unsigned NumHyp = ff_dmrs_pkg::NumHyp,
+    localparam int unsigned CorrW = 26,
     localparam int unsigned EnergyW = 44,
     localparam int unsigned OwnEnergyW = 48,
     localparam int unsigned MetricW = 16
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               kill_i,
-    input  logic                               measured_i,
-    input  logic                               drain_i,
-    input  logic                               drain_last_i,
-    input  logic                               detect_i,
-    input  logic [        2:0]                 hyp_i,
-    input  logic                               index_known_i,
-    input  logic [        2:0]                 ssb_index_i,
-    input  logic                               lmax4_i,
-    input  logic [ NumHyp-1:0][1:0][CorrW-1:0] corr_i,
-    input  logic [ NumHyp-1:0][1:0][1:0][CorrW-1:0] own_i,
-    input  logic                               ratio_start_i,
-    input  logic [        4:0]                 ratio_step_i,
-    input  logic [EnergyW-1:0]                 energy_i,
-    input  logic [OwnEnergyW-1:0]              own_energy_i,
-    output logic [        2:0]                 best_hyp_o,
-    output logic                               ratio_valid_o,
-    output logic [MetricW-1:0]                 ratio_o,
-    output logic [MetricW-1:0]                 metric_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             kill_i,
+    input  logic                                             measured_i,
+    input  logic                                             drain_i,
+    input  logic                                             drain_last_i,
+    input  logic                                             detect_i,
+    input  logic [           2:0]                            hyp_i,
+    input  logic                                             index_known_i,
+    input  logic [           2:0]                            ssb_index_i,
+    input  logic                                             lmax4_i,
+    input  logic [    NumHyp-1:0][1:0][CorrW-1:0]            corr_i,
+    input  logic [    NumHyp-1:0][1:0][      1:0][CorrW-1:0] own_i,
+    input  logic                                             ratio_start_i,
+    input  logic [           4:0]                            ratio_step_i,
+    input  logic [   EnergyW-1:0]                            energy_i,
+    input  logic [OwnEnergyW-1:0]                            own_energy_i,
+    output logic [           2:0]                            best_hyp_o,
+    output logic                                             ratio_valid_o,
+    output logic [   MetricW-1:0]                            ratio_o,
+    output logic [   MetricW-1:0]                            metric_o
 );
 
   localparam int unsigned KW = 17;
@@ -165,8 +165,15 @@ module ff_dmrs_detect #(
     logic [1:0][1:0][CorrW-1:0] value;
 
     assign value = own_i[h];
-    assign own_hyp_bits[h] = magnitude_bits($signed(value[0][0])) | magnitude_bits($signed(value[0][1]))
-        | magnitude_bits($signed(value[1][0])) | magnitude_bits($signed(value[1][1]));
+    assign own_hyp_bits[h] = magnitude_bits(
+        $signed(value[0][0])
+    ) | magnitude_bits(
+        $signed(value[0][1])
+    ) | magnitude_bits(
+        $signed(value[1][0])
+    ) | magnitude_bits(
+        $signed(value[1][1])
+    );
   end
 
   always_comb begin
@@ -182,20 +189,21 @@ module ff_dmrs_detect #(
   always_ff @(posedge clk_i) begin
     own_bits_q <= own_bits;
     if (drain_last_i) begin
-      own_shift_q <= (bitlen_magnitude(own_bits_q) > 5'd16) ? bitlen_magnitude(own_bits_q) - 5'd16 : '0;
+      own_shift_q <= (bitlen_magnitude(own_bits_q) > 5'd16) ? bitlen_magnitude(own_bits_q) - 5'd16 :
+          '0;
     end
-    own_k_q[0] <= KW'($signed(own_hyp[0][0]) >>> own_shift_q);
-    own_k_q[1] <= KW'($signed(own_hyp[0][1]) >>> own_shift_q);
-    own_k_q[2] <= KW'($signed(own_hyp[1][0]) >>> own_shift_q);
-    own_k_q[3] <= KW'($signed(own_hyp[1][1]) >>> own_shift_q);
+    own_k_q[0]   <= KW'($signed(own_hyp[0][0]) >>> own_shift_q);
+    own_k_q[1]   <= KW'($signed(own_hyp[0][1]) >>> own_shift_q);
+    own_k_q[2]   <= KW'($signed(own_hyp[1][0]) >>> own_shift_q);
+    own_k_q[3]   <= KW'($signed(own_hyp[1][1]) >>> own_shift_q);
     own_hyp_q[0] <= hyp_i;
     for (int k = 0; k < 4; k++) begin
       own_sq_q[k] <= HypPowerW'(own_k_q[k] * own_k_q[k]);
     end
-    own_hyp_q[1] <= own_hyp_q[0];
+    own_hyp_q[1]  <= own_hyp_q[0];
     own_pair_q[0] <= (HypPowerW + 1)'(own_sq_q[0]) + (HypPowerW + 1)'(own_sq_q[1]);
     own_pair_q[1] <= (HypPowerW + 1)'(own_sq_q[2]) + (HypPowerW + 1)'(own_sq_q[3]);
-    own_hyp_q[2] <= own_hyp_q[1];
+    own_hyp_q[2]  <= own_hyp_q[1];
   end
 
   // powers of every hypothesis, for the sixteen ratios of a measured candidate

@@ -17,12 +17,12 @@ module ff_dmrs_own #(
     input  logic [        1:0]                                              in_part_i,
     input  logic [        1:0]                                              in_slot_i,
     input  logic [        4:0]                                              in_pos_i,
-    input  logic [        7:0][     1:0][ ValW-1:0]                         in_word_i,
-    input  logic [ NumHyp-1:0][     3:0]                                    gen_sym1_i,
-    input  logic [ NumHyp-1:0][     3:0]                                    gen_sym3_i,
-    output logic [ NumHyp-1:0][     1:0][      1:0][CorrW-1:0]              corr_o,
+    input  logic [        7:0][        1:0][ValW-1:0]                       in_word_i,
+    input  logic [ NumHyp-1:0][        3:0]                                 gen_sym1_i,
+    input  logic [ NumHyp-1:0][        3:0]                                 gen_sym3_i,
+    output logic [ NumHyp-1:0][        1:0][     1:0][CorrW-1:0]            corr_o,
     output logic [EnergyW-1:0]                                              energy_o,
-    output logic [        1:0][BandPos-1:0][      1:0][     1:0][CellW-1:0] cell_o
+    output logic [        1:0][BandPos-1:0][     1:0][      1:0][CellW-1:0] cell_o
 );
 
   localparam int unsigned NumAnt = 2;
@@ -149,7 +149,11 @@ module ff_dmrs_own #(
 
   for (genvar e = 0; e < WordRes; e++) begin : g_own
     for (genvar q = 0; q < 2; q++) begin : g_part
-      assign s_new[q][e] = cancel_negate[e] ? -$signed(cancel_word[e][q]) : $signed(cancel_word[e][q]);
+      assign s_new[q][e] = cancel_negate[e] ? -$signed(
+          cancel_word[e][q]
+      ) : $signed(
+          cancel_word[e][q]
+      );
     end
   end
 
@@ -253,12 +257,12 @@ module ff_dmrs_own #(
     dl_pilot_q[0][1] <= in_word_i[{1'b1, v_i}];
     dl_bits_q[0]     <= in_slot_i[1] ? gen_sym3_i : gen_sym1_i;
     for (int s = 1; s < Delay; s++) begin
-      dl_sym3_q[s]  <= dl_sym3_q[s-1];
-      dl_ant_q[s]   <= dl_ant_q[s-1];
-      dl_pos_q[s]   <= dl_pos_q[s-1];
+      dl_sym3_q[s] <= dl_sym3_q[s-1];
+      dl_ant_q[s] <= dl_ant_q[s-1];
+      dl_pos_q[s] <= dl_pos_q[s-1];
       dl_pilot_q[s][0] <= dl_pilot_q[s-1][0];
       dl_pilot_q[s][1] <= dl_pilot_q[s-1][1];
-      dl_bits_q[s]  <= dl_bits_q[s-1];
+      dl_bits_q[s] <= dl_bits_q[s-1];
     end
   end
 
@@ -379,10 +383,16 @@ module ff_dmrs_own #(
           own_im_q[h][l] <= '0;
         end
       end else if (n_valid_q) begin
-        own_re_q[h][n_sym3_q] <= own_re_q[h][n_sym3_q] + CorrW'($signed(term0[0]))
-            + CorrW'($signed(term1[0]));
-        own_im_q[h][n_sym3_q] <= own_im_q[h][n_sym3_q] + CorrW'($signed(term0[1]))
-            + CorrW'($signed(term1[1]));
+        own_re_q[h][n_sym3_q] <= own_re_q[h][n_sym3_q] + CorrW'($signed(
+            term0[0]
+        )) + CorrW'($signed(
+            term1[0]
+        ));
+        own_im_q[h][n_sym3_q] <= own_im_q[h][n_sym3_q] + CorrW'($signed(
+            term0[1]
+        )) + CorrW'($signed(
+            term1[1]
+        ));
       end
     end
 

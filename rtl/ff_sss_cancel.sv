@@ -71,8 +71,8 @@ module ff_sss_cancel #(
         ext[q][Side+WordRes+k] = in_x[q][k];
       end
       for (int e = 0; e < WordRes; e++) begin
-        ext[q][Side+e] = held_negate_q[in_ch_i][e] ? -$signed(held_v_q[in_ch_i][e][q])
-            : $signed(held_v_q[in_ch_i][e][q]);
+        ext[q][Side+e] = held_negate_q[in_ch_i][e] ? -$signed(held_v_q[in_ch_i][e][q]) :
+            $signed(held_v_q[in_ch_i][e][q]);
       end
     end
   end
@@ -150,17 +150,17 @@ module ff_sss_cancel #(
   end
 
   // T = x(n - 4) + 2 (x(n - 3) + ... + x(n + 3)) + x(n + 4), one addition per stage
-  pair_t pair_q[2][Ext-1];
-  pair_t ends_q[2][WordRes];
-  val_t last_q[2][WordRes];
-  quad_t inner_q[2][WordRes];
-  quad_t outer_q[2][WordRes];
-  pair_t ends2_q[2][WordRes];
+  pair_t  pair_q [2][  Ext-1];
+  pair_t  ends_q [2][WordRes];
+  val_t   last_q [2][WordRes];
+  quad_t  inner_q[2][WordRes];
+  quad_t  outer_q[2][WordRes];
+  pair_t  ends2_q[2][WordRes];
   seven_t seven_q[2][WordRes];
-  pair_t ends3_q[2][WordRes];
+  pair_t  ends3_q[2][WordRes];
   total_t total_q[2][WordRes];
-  val_t mean_q[2][WordRes];
-  out_t out_q[2][WordRes];
+  val_t   mean_q [2][WordRes];
+  out_t   out_q  [2][WordRes];
 
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < 2; q++) begin

@@ -1,34 +1,34 @@
 module ff_sss_resid #(
-    localparam int unsigned QW       = 16,
-    localparam int unsigned EnergyW  = 40,
-    localparam int unsigned PowerW   = 36
+    localparam int unsigned QW      = 16,
+    localparam int unsigned EnergyW = 40,
+    localparam int unsigned PowerW  = 36
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        main_flush_i,
-    input  logic                        main_start_i,
-    input  logic                        main_load_i,
-    input  logic                        main_enable_i,
-    input  logic [     9:0]             main_nid_i,
-    input  logic                        main_valid_i,
-    input  logic [     1:0]             main_index_i,
-    input  logic [     1:0][QW-1:0]     main_re_i,
-    input  logic [     1:0][QW-1:0]     main_im_i,
-    input  logic                        post_flush_i,
-    input  logic                        post_start_i,
-    input  logic [     9:0]             post_cancel_nid_i,
-    input  logic [     9:0]             post_second_nid_i,
-    input  logic                        post_valid_i,
-    input  logic [     1:0][QW-1:0]     post_re_i,
-    input  logic [     1:0][QW-1:0]     post_im_i,
-    output logic                        out_valid_o,
-    output logic [     1:0][QW-1:0]     out_re_o,
-    output logic [     1:0][QW-1:0]     out_im_o,
-    output logic [EnergyW-1:0]          energy_o,
-    output logic                        post_busy_o,
-    output logic                        post_done_o,
-    output logic [ PowerW-1:0]          post_power_o,
-    output logic [EnergyW-1:0]          post_energy_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       main_flush_i,
+    input  logic                       main_start_i,
+    input  logic                       main_load_i,
+    input  logic                       main_enable_i,
+    input  logic [        9:0]         main_nid_i,
+    input  logic                       main_valid_i,
+    input  logic [        1:0]         main_index_i,
+    input  logic [        1:0][QW-1:0] main_re_i,
+    input  logic [        1:0][QW-1:0] main_im_i,
+    input  logic                       post_flush_i,
+    input  logic                       post_start_i,
+    input  logic [        9:0]         post_cancel_nid_i,
+    input  logic [        9:0]         post_second_nid_i,
+    input  logic                       post_valid_i,
+    input  logic [        1:0][QW-1:0] post_re_i,
+    input  logic [        1:0][QW-1:0] post_im_i,
+    output logic                       out_valid_o,
+    output logic [        1:0][QW-1:0] out_re_o,
+    output logic [        1:0][QW-1:0] out_im_o,
+    output logic [EnergyW-1:0]         energy_o,
+    output logic                       post_busy_o,
+    output logic                       post_done_o,
+    output logic [ PowerW-1:0]         post_power_o,
+    output logic [EnergyW-1:0]         post_energy_o
 );
 
   localparam int unsigned WordRes = 8;
@@ -339,7 +339,7 @@ module ff_sss_resid #(
       end else begin
         if (ser_valid && ser_post) begin
           post_pairs_q <= post_pairs_q + 6'd1;
-          post_last_q  <= post_pairs_q == '1;
+          post_last_q <= post_pairs_q == '1;
           c2_re_q      <= c2_re_q + (ser_negate[0] ? -CorrW'(ser_re[0]) : CorrW'(ser_re[0]))
               + (ser_negate[1] ? -CorrW'(ser_re[1]) : CorrW'(ser_re[1]));
           c2_im_q      <= c2_im_q + (ser_negate[0] ? -CorrW'(ser_im[0]) : CorrW'(ser_im[0]))
@@ -389,8 +389,15 @@ module ff_sss_resid #(
 
   a_store_sweep_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !out_valid_o || (
-      ser_re[0] == r_t'($signed(out_re_o[0])) && ser_im[0] == r_t'($signed(out_im_o[0]))
-      && ser_re[1] == r_t'($signed(out_re_o[1])) && ser_im[1] == r_t'($signed(out_im_o[1]))))
+      ser_re[0] == r_t'($signed(
+      out_re_o[0]
+  )) && ser_im[0] == r_t'($signed(
+      out_im_o[0]
+  )) && ser_re[1] == r_t'($signed(
+      out_re_o[1]
+  )) && ser_im[1] == r_t'($signed(
+      out_im_o[1]
+  ))))
   else $error("cancelled product outside 16 bits");
 
 endmodule
