@@ -50,7 +50,7 @@ def cases(rng):
     # samples later, on three paths 6 samples later, with a kill in the own-SSS sweep, and a
     # cell that is not there
     for snr, kind, delay, kill_at in ((None, "flat", 20, 0), (15.0, "three_path", 6, 0),
-                                      (15.0, "three_path", -12, 700)):
+                                      (15.0, "three_path", -12, 480)):
         strong = int(rng.integers(0, 336)) * 3 + int(rng.integers(0, 3))
         weak = (strong + 3 * int(rng.integers(1, 335))) % 1008
         pair = [{"nid": weak, "ibar": int(rng.integers(0, 8)), "power_db": -3.0, "delay": delay},
