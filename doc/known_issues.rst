@@ -30,7 +30,7 @@ Targets
 
 - Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
-- No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (18 of 20 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. The setting for overlapping cells does not find the weaker of two cells of one N_ID2 3 dB apart. The margins of the reset values are small: review case 3 at 12 samples needs a ratio of 7.4 dB and a DMRS threshold of 1,893 or less, and at 20 samples a ratio of 7.7 dB.
+- No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (18 of 20 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. The setting for overlapping cells does not find the weaker of two cells of one N_ID2 3 dB apart. With the cancellation of the SSS detector the second metric of review case 3 lies 3.1 dB (``top_search_two_cells``), 3.3 dB (``top_search_same_nid2_far``) and 4.6 dB (``top_search_same_nid2_near``) below the best metric, against 7.4 to 9.6 dB on the shared products, and the retries reach DMRS metrics of 4,616, 3,583 and 5,938. These figures come from the model of the rules outside the repository, since the reference model does not have the rules yet.
 
 Design weaknesses
 -----------------
