@@ -30,8 +30,6 @@ module ff_sss #(
   localparam int unsigned SweepGap = 2;
   localparam int unsigned ZW = 34;
   localparam int unsigned QW = 16;
-  localparam int unsigned QMagBits = 14;
-  localparam int unsigned ShiftW = 5;
   localparam int unsigned EnergyW = 40;
   localparam int unsigned PowerW = 33;
   localparam int unsigned SecondPowerW = 36;
@@ -54,8 +52,6 @@ module ff_sss #(
     StDecide
   } state_e;
 
-  typedef logic signed [ZW-1:0] z_t;
-  typedef logic signed [QW-1:0] q_t;
   typedef logic [PowerW-1:0] power_t;
 
   state_e state_q;
@@ -81,12 +77,6 @@ module ff_sss #(
   logic signed [1:0][ZW-1:0] pair_re;
   logic signed [1:0][ZW-1:0] pair_im;
 
-  logic [ZW-2:0] magnitude_q;
-  logic [ShiftW-1:0] shift;
-  logic q_valid_q;
-  logic [1:0] q_index_q;
-  logic [1:0][QW-1:0] q_re_q;
-  logic [1:0][QW-1:0] q_im_q;
   logic r_valid;
   logic [1:0][QW-1:0] r_re;
   logic [1:0][QW-1:0] r_im;
@@ -316,69 +306,6 @@ module ff_sss #(
       .pair_im_o   (pair_im)
   );
 
-  // product shift from the scan sweep
-  function automatic logic [ZW-2:0] magnitude(z_t value);
-    return value[ZW-2:0] ^ {(ZW - 1) {value[ZW-1]}};
-  endfunction
-
-  // the retry with an excluded N_ID1 keeps one bit for the cancellation
-  function automatic logic [ShiftW-1:0] shift_of(logic [ZW-2:0] bits, logic spare);
-    logic [ShiftW-1:0] len;
-    logic [ShiftW-1:0] limit;
-    len = '0;
-    for (int unsigned b = 0; b < ZW - 1; b++) begin
-      if (bits[b]) begin
-        len = ShiftW'(b + 1);
-      end
-    end
-    limit = ShiftW'(QMagBits) - ShiftW'(spare);
-    return (len > limit) ? len - limit : '0;
-  endfunction
-
-  // the shift leaves every value within 15 bits, so the upper bits are sign copies
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic q_t narrow(z_t value, logic [ShiftW-1:0] sh);
-    z_t rounded;
-    if (sh == '0) begin
-      rounded = value;
-    end else begin
-      rounded = (value + (z_t'(1) <<< (sh - ShiftW'(1)))) >>> sh;
-    end
-    return q_t'(rounded);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      magnitude_q <= '0;
-    end else if (start) begin
-      magnitude_q <= '0;
-    end else if (pair_valid && !pair_store) begin
-      magnitude_q <= magnitude_q | magnitude(pair_re[0]) | magnitude(pair_re[1]) |
-          magnitude(pair_im[0]) | magnitude(pair_im[1]);
-    end
-  end
-
-  assign shift = shift_of(magnitude_q, measured);
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < 2; s++) begin
-      q_re_q[s] <= narrow(pair_re[s], shift);
-      q_im_q[s] <= narrow(pair_im[s], shift);
-    end
-    q_index_q <= pair_index;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      q_valid_q <= 1'b0;
-    end else if (start || kill_cand) begin
-      q_valid_q <= 1'b0;
-    end else begin
-      q_valid_q <= pair_valid && pair_store;
-    end
-  end
-
   // cancellation of the excluded cell, and the replay for the second metric
   assign excluded_nid = {cand_q.sync.cand.exclude_nid1, 1'b0} + 10'(cand_q.sync.cand.exclude_nid1)
       + 10'(cand_q.sync.cand.nid2);
@@ -394,10 +321,12 @@ module ff_sss #(
       .main_load_i      (state_q == StGap && gap_q == '0),
       .main_enable_i    (measured),
       .main_nid_i       (excluded_nid),
-      .main_valid_i     (q_valid_q),
-      .main_index_i     (q_index_q),
-      .main_re_i        (q_re_q),
-      .main_im_i        (q_im_q),
+      .main_spare_i     (measured),
+      .pair_valid_i     (pair_valid),
+      .pair_index_i     (pair_index),
+      .pair_store_i     (pair_store),
+      .pair_re_i        (pair_re),
+      .pair_im_i        (pair_im),
       .post_flush_i     (post_flush),
       .post_start_i     (post_start),
       .post_cancel_nid_i({best_nid1, 1'b0} + 10'(best_nid1) + 10'(cand_q.sync.cand.nid2)),
@@ -631,14 +560,6 @@ module ff_sss #(
   a_one_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(time_rebuf_valid && corr_reading))
   else $error("correlator and timing stage read in the same cycle");
-
-  a_q_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !q_valid_q || ($signed(
-      q_re_q[0]
-  ) <= q_t'(1 << QMagBits) && $signed(
-      q_re_q[0]
-  ) >= -q_t'(1 << QMagBits)))
-  else $error("product shift left a value outside 15 bits");
 
   a_ratio_shared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,4 +1,5 @@
 module ff_sss_resid #(
+    localparam int unsigned ZW      = 34,
     localparam int unsigned QW      = 16,
     localparam int unsigned EnergyW = 40,
     localparam int unsigned PowerW  = 36
@@ -10,10 +11,12 @@ module ff_sss_resid #(
     input  logic                       main_load_i,
     input  logic                       main_enable_i,
     input  logic [        9:0]         main_nid_i,
-    input  logic                       main_valid_i,
-    input  logic [        1:0]         main_index_i,
-    input  logic [        1:0][QW-1:0] main_re_i,
-    input  logic [        1:0][QW-1:0] main_im_i,
+    input  logic                       main_spare_i,
+    input  logic                       pair_valid_i,
+    input  logic [        1:0]         pair_index_i,
+    input  logic                       pair_store_i,
+    input  logic [        1:0][ZW-1:0] pair_re_i,
+    input  logic [        1:0][ZW-1:0] pair_im_i,
     input  logic                       post_flush_i,
     input  logic                       post_start_i,
     input  logic [        9:0]         post_cancel_nid_i,
@@ -45,8 +48,84 @@ module ff_sss_resid #(
   localparam int unsigned TagLast = WordRes + 1;
   localparam int unsigned FlushGap = 4;
 
+  localparam int unsigned QMagBits = 14;
+  localparam int unsigned ShiftW = 5;
+
+  typedef logic signed [ZW-1:0] z_t;
+  typedef logic signed [QW-1:0] q_t;
   typedef logic signed [RW-1:0] r_t;
   typedef logic signed [CorrW-1:0] corr_t;
+
+  logic [ZW-2:0] magnitude_q;
+  logic [ShiftW-1:0] shift;
+  logic q_valid_q;
+  logic [1:0] q_index_q;
+  logic [1:0][QW-1:0] q_re_q;
+  logic [1:0][QW-1:0] q_im_q;
+
+  // product shift from the scan sweep
+  function automatic logic [ZW-2:0] magnitude(z_t value);
+    return value[ZW-2:0] ^ {(ZW - 1) {value[ZW-1]}};
+  endfunction
+
+  // the retry with an excluded N_ID1 keeps one bit for the cancellation
+  function automatic logic [ShiftW-1:0] shift_of(logic [ZW-2:0] bits, logic spare);
+    logic [ShiftW-1:0] len;
+    logic [ShiftW-1:0] limit;
+    len = '0;
+    for (int unsigned b = 0; b < ZW - 1; b++) begin
+      if (bits[b]) begin
+        len = ShiftW'(b + 1);
+      end
+    end
+    limit = ShiftW'(QMagBits) - ShiftW'(spare);
+    return (len > limit) ? len - limit : '0;
+  endfunction
+
+  // the shift leaves every value within 15 bits, so the upper bits are sign copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic q_t narrow(z_t value, logic [ShiftW-1:0] sh);
+    z_t rounded;
+    if (sh == '0) begin
+      rounded = value;
+    end else begin
+      rounded = (value + (z_t'(1) <<< (sh - ShiftW'(1)))) >>> sh;
+    end
+    return q_t'(rounded);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      magnitude_q <= '0;
+    end else if (main_start_i) begin
+      magnitude_q <= '0;
+    end else if (pair_valid_i && !pair_store_i) begin
+      magnitude_q <= magnitude_q | magnitude(pair_re_i[0]) | magnitude(pair_re_i[1]) |
+          magnitude(pair_im_i[0]) | magnitude(pair_im_i[1]);
+    end
+  end
+
+  assign shift = shift_of(magnitude_q, main_spare_i);
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < 2; s++) begin
+      q_re_q[s] <= narrow(pair_re_i[s], shift);
+      q_im_q[s] <= narrow(pair_im_i[s], shift);
+    end
+    q_index_q <= pair_index_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_valid_q <= 1'b0;
+    end else if (main_start_i || main_flush_i) begin
+      q_valid_q <= 1'b0;
+    end else begin
+      q_valid_q <= pair_valid_i && pair_store_i;
+    end
+  end
+
 
   // pairs of the store sweep or of the replay, gathered into words of eight subcarriers
   logic pair_valid;
@@ -68,10 +147,10 @@ module ff_sss_resid #(
   // the pipeline below serves whichever sequence entered it last
   assign shared_flush = (main_flush_i && !post_mode_q) || (post_flush_i && post_mode_q);
 
-  assign pair_valid = main_valid_i || post_valid_i;
-  assign pair_index = post_valid_i ? post_index_q : main_index_i;
-  assign pair_re    = post_valid_i ? post_re_i : main_re_i;
-  assign pair_im    = post_valid_i ? post_im_i : main_im_i;
+  assign pair_valid = q_valid_q || post_valid_i;
+  assign pair_index = post_valid_i ? post_index_q : q_index_q;
+  assign pair_re    = post_valid_i ? post_re_i : q_re_q;
+  assign pair_im    = post_valid_i ? post_im_i : q_im_q;
 
   always_comb begin
     word = gather_q;
@@ -131,7 +210,7 @@ module ff_sss_resid #(
       post_mode_q <= 1'b0;
     end else if (post_start_i) begin
       post_mode_q <= 1'b1;
-    end else if (main_valid_i) begin
+    end else if (q_valid_q) begin
       post_mode_q <= 1'b0;
     end
   end
@@ -373,12 +452,20 @@ module ff_sss_resid #(
   assign post_energy_o = post_energy_q;
 
   // assertions
+  a_q_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !q_valid_q || ($signed(
+      q_re_q[0]
+  ) <= q_t'(1 << QMagBits) && $signed(
+      q_re_q[0]
+  ) >= -q_t'(1 << QMagBits)))
+  else $error("product shift left a value outside 15 bits");
+
   a_one_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(main_valid_i && post_valid_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(q_valid_q && post_valid_i))
   else $error("store sweep and replay pairs in the same cycle");
 
   a_no_store_sweep_in_replay :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(main_valid_i && post_mode_q && (
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(q_valid_q && post_mode_q && (
       word_valid_q || cancel_valid || ser_busy_q)))
   else $error("store sweep while the replay is still in the cancellation");
 

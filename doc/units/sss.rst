@@ -247,7 +247,7 @@ The relative error is below 0.4 %. R is a generated table (``ff_sss_recip_pkg``,
 Operation
 ---------
 
-The unit accepts a candidate when its correlator is idle, even while the previous result still waits for ``res_ready_i``. The RE buffer is read in two sweeps of 64 cycles. Each sweep reads, for every group of eight subcarriers, Y and H of antenna 0 and then of antenna 1, one word per cycle (without RX2 the antenna-1 slots stay empty so the schedule is the same). Four complex multipliers form z for two subcarriers of both antennas per cycle. The first sweep only finds B. The second sweep forms q and passes it through ``ff_sss_resid``, which gathers the pairs of a group into a word of eight for the cancellation unit ``ff_sss_cancel``, and splits the cancelled word into pairs again. The cancellation forms c for a word once the next word has arrived, and a zero word follows the last one. Only the retry with an excluded N_ID1 loads a sequence into it, and every other candidate passes with c = 0. Its output is summed into E, written into a 64-entry array of subcarrier pairs in flops, and fed to pass 0 of the correlator directly. Passes 1 to 20 read the array. At the end of each pass the 16 lane sums are copied to a holding register, and a serial stage narrows, squares and ranks one lane per cycle during the next pass. After the last pass the two metrics (three in tracking) go through the ratio unit in turn, and the decision follows.
+The unit accepts a candidate when its correlator is idle, even while the previous result still waits for ``res_ready_i``. The RE buffer is read in two sweeps of 64 cycles. Each sweep reads, for every group of eight subcarriers, Y and H of antenna 0 and then of antenna 1, one word per cycle (without RX2 the antenna-1 slots stay empty so the schedule is the same). Four complex multipliers form z for two subcarriers of both antennas per cycle. The first sweep only finds B. The second sweep forms q in ``ff_sss_resid``, which gathers the pairs of a group into a word of eight for the cancellation unit ``ff_sss_cancel`` and splits the cancelled word into pairs again. The cancellation forms c for a word once the next word has arrived, and a zero word follows the last one. Only the retry with an excluded N_ID1 loads a sequence into it, and every other candidate passes with c = 0. Its output is summed into E, written into a 64-entry array of subcarrier pairs in flops, and fed to pass 0 of the correlator directly. Passes 1 to 20 read the array. At the end of each pass the 16 lane sums are copied to a holding register, and a serial stage narrows, squares and ranks one lane per cycle during the next pass. After the last pass the two metrics (three in tracking) go through the ratio unit in turn, and the decision follows.
 
 For a search candidate without an excluded N_ID1 the array is read once more after the last pass has been ranked, through the cancellation unit with d_1. One accumulator correlates the output with d_2, E_2 is summed on the same squarers as E, and the ratio unit forms m_2. A passing candidate waits in the result register for m_2, as a measured candidate waits for its cell timing. The correlator takes the next candidate at the decision, and the first sweep of that candidate reads only the RE buffer, so the array has been read out before its next products are written.
 
@@ -270,7 +270,7 @@ A kill whose mask names a held slot, the candidate in the correlator, the candid
 Assertions
 ~~~~~~~~~~
 
-The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, that the correlator and the timing stage never read in the same cycle, that a measured candidate is not offered before its cell timing nor a candidate that waits for m_2 before it, that the replay for m_2 and the decision never use the ratio unit in the same cycle, and that the product shift leaves every q within 16 bits. ``ff_sss_resid`` checks that the products of a new candidate never reach the cancellation while the replay is still in it, that a cancelled word never arrives before the previous one has been split into pairs, and that every cancelled product of the correlator stays within 16 bits. ``ff_sss_corr`` checks that no product is stored while the array is replayed. The timing stage checks that every SSS word finds room in its buffer, that no pass starts before the sequence is formed, that d_lo lies within 18 lags ahead of d_pk, and that a span reaches T by d_pk.
+The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, that the correlator and the timing stage never read in the same cycle, that a measured candidate is not offered before its cell timing nor a candidate that waits for m_2 before it, and that the replay for m_2 and the decision never use the ratio unit in the same cycle. ``ff_sss_resid``, which also narrows the products, checks that the product shift leaves every q within 16 bits, that the products of a new candidate never reach the cancellation while the replay is still in it, that a cancelled word never arrives before the previous one has been split into pairs, and that every cancelled product of the correlator stays within 16 bits. ``ff_sss_corr`` checks that no product is stored while the array is replayed. The timing stage checks that every SSS word finds room in its buffer, that no pass starts before the sequence is formed, that d_lo lies within 18 lags ahead of d_pk, and that a span reaches T by d_pk.
 
 Model interface
 ---------------
