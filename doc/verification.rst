@@ -745,6 +745,8 @@ The tests below were run one at a time with their make targets on the RTL in whi
      - passed
      - 16 of 17 cells reported, 29 candidates and 13 dropped; 22 of 25 cells, 46 candidates, 4 failed and 20 dropped (44 candidates and 2 failed before the second metric)
 
+After the SSS and DMRS modules were formatted again and the product shift of the SSS detector moved into ``ff_sss_resid``, ``test-sss``, ``test-sss-min``, ``test-dmrs``, ``test-dmrs-min``, ``top_search_neighbour``, ``top_search_dominance``, ``top_search_stale``, ``top_search_err_record``, ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near`` were run again and passed with the same counts and cycles, and ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` failed with the same records.
+
 Open failures
 ~~~~~~~~~~~~~
 
