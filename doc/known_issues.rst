@@ -38,7 +38,7 @@ Missing checks
 Weaknesses of figure
 --------------------
 
-- CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores. On two cores of a shared machine ``.ci/run`` took 45.3 minutes, against the half hour aimed at, before the ten abort and bus-error tests of the top level were added. Its 84 minutes of CPU time keep it above 42 minutes on two cores, and most of that time goes to test runs, proofs and elaboration.
+- CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores, by default as many jobs as the machine has cores. On a clean clone with an empty HOME, on an eight-core machine shared with layout and synthesis runs at a load of 16 to 21, ``.ci/run`` with ``CI_JOBS=6`` took 42.4 minutes with 129 tests (lint 0.4, elab 4.6, formal 9.2, test 30.6, coverage 0.4 and mutants 11.8 minutes, the steps overlapping), against the half hour aimed at. The last run on two cores took 45.3 minutes, before the ten abort and bus-error tests of the top level and the tests added since were in the suite, and its 84 minutes of CPU time kept it above 42 minutes there.
 - ``make test`` took 20.7 minutes with two jobs on two cores of a shared machine, whose load was 15 to 22 on its eight cores, before the same ten tests were added. That is above the ten minutes aimed at. It used 33.3 minutes of CPU time, 13.5 of them in builds and 18.9 in test runs (8.3 in Icarus), so on two cores it cannot end below about 17 minutes. Before the unit testbenches were built as one C++ file and slow model code at -O0, a run on the same cores at a load of 10 to 13 took 24.5 minutes and 37.3 minutes of CPU time, 18.3 of them in builds.
 - The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).

@@ -59,7 +59,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-On two cores of a shared machine, `.ci/run` took 45 minutes and `make test` 21 minutes (see Known issues).
+`.ci/run` took 42 minutes with six jobs on an eight-core machine shared with layout and synthesis runs, and 45 minutes on two cores before the latest tests were added. `make test` took 21 minutes on two cores (see Known issues).
 
 ## Measured results
 
