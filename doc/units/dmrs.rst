@@ -70,7 +70,7 @@ Notation
 
 y_{l,a}(k) is the resource element of SSB symbol l (1 to 3) at subcarrier k of antenna a (word 128a + 32(l − 1) + k/8, element k mod 8), and G_a(n) the PSS channel estimate (word 128a + 96 + n/8, element n mod 8). v = N_ID mod 4 with N_ID the ``nid`` of the SSS result. bitlen, mb, ``>>``, ratio and cancel are as in the SSS detector section. d(n), n = 0 to 126, is the SSS of N_ID as ±1 (SSS detector section). A_n is the number of antennas (1 or 2). Complex products are exact unless a rounding is given, and roundings apply to I and Q separately.
 
-A *measured* candidate is the retry with an excluded N_ID1: ``nid_known`` clear and ``exclude_valid`` set in the candidate that the SSS result carries. For it, d_0(n) is the SSS of the excluded cell, N_ID 3 × ``exclude_nid1`` + (N_ID mod 3).
+An *own-SSS* candidate is the retry with an excluded N_ID1: ``nid_known`` clear and ``exclude_valid`` set in the candidate that the SSS result carries. Other candidates whose cell timing the SSS detector measures are not own-SSS candidates. For it, d_0(n) is the SSS of the excluded cell, N_ID 3 × ``exclude_nid1`` + (N_ID mod 3).
 
 Normalization
 -------------
@@ -114,13 +114,13 @@ Own SSS and coherent test
 
 The SSS values of the cell at symbol 2 are, per antenna,
 
-  s_a(n) = d(n) × cancel(y_{2,a}(56 + ·), d_0)(n) for a measured candidate, and s_a(n) = d(n) × y_{2,a}(56 + n) otherwise,
+  s_a(n) = d(n) × cancel(y_{2,a}(56 + ·), d_0)(n) for an own-SSS candidate, and s_a(n) = d(n) × y_{2,a}(56 + n) otherwise,
 
 for n = 0 to 126. The cancellation removes the SSS of the excluded cell, so s_a is the cell's own channel plus noise (within [−2^14, 2^14]). A band pilot is one with 57 ≤ k_j ≤ 181, so that n_j = k_j − 56 and both its neighbours lie in the SSS, and its SSS cell is
 
   S_a(j) = s_a(n_j − 1) + s_a(n_j) + s_a(n_j + 1).
 
-A measured candidate also tests the pilots of symbols 1 and 3 coherently against these cells. For l = 1 and 3, with m_1(j) = j and m_3(j) = 84 + j, and every band pilot j,
+An own-SSS candidate also tests the pilots of symbols 1 and 3 coherently against these cells. For l = 1 and 3, with m_1(j) = j and m_3(j) = 84 + j, and every band pilot j,
 
 - V_l(j) = Σ_a y_{l,a}(k_j) × conj(S_a(j)) (at most 32 bits signed per component) and V'_l(j) = (V_l(j) + 2^11) >> 12,
 - F_{l,i} = Σ_j V'_l(j) × conj(r_i(m_l(j))) (at most 26 bits signed) for every hypothesis i,
@@ -130,7 +130,7 @@ The 32 components of F_{1,i} and F_{3,i} are narrowed by one common shift u = ma
 
   P_{F,i} = (Re K_{1,i})² + (Im K_{1,i})² + (Re K_{3,i})² + (Im K_{3,i})², M_{F,i} = ratio(2^(2u) × P_{F,i}, E_F),
 
-which averages about 1.0 for an unrelated sequence. The residual CFO of the weaker cell turns the phase between the symbols, so the two symbols are combined by power. The measured metric of hypothesis i is
+which averages about 1.0 for an unrelated sequence. The residual CFO of the weaker cell turns the phase between the symbols, so the two symbols are combined by power. The combined metric of hypothesis i is
 
   M*_i = min(65,535, max(0, M_i + M_{F,i} − 256)),
 
@@ -167,7 +167,7 @@ and for the edge pilots j = 0 to 11 and 48 to 59, which symbol 2 also carries, C
 SSS and PSS values. For a band pilot (Own SSS and coherent test),
 
 - G_c(j) = G_a(n_j − 1) + G_a(n_j) + G_a(n_j + 1),
-- E(j) = ((G_c × w_0 + 2^13) >> 14) + S_a(j), the sum of six values of about h each, and for a measured candidate E(j) = 2 S_a(j), because the PSS estimate holds the stronger cell's channel as well,
+- E(j) = ((G_c × w_0 + 2^13) >> 14) + S_a(j), the sum of six values of about h each, and for an own-SSS candidate E(j) = 2 S_a(j), because the PSS estimate holds the stronger cell's channel as well,
 - E'(j) = (E × 181 + 64) >> 7, which brings E to the scale of the DMRS values (181/128 is close to √2).
 
 Average. The sum X(j) and its weight K(j) are
@@ -248,7 +248,7 @@ Operation
 
 The unit takes one candidate at a time and accepts the next when the last soft-bit beat of the previous one has been taken. After acceptance it forms the jumped x2 states of the 16 generators, one hypothesis per cycle. It then reads the 104 words per antenna twice: a normalization sweep that finds B, and a pilot sweep. The pilot sweep reads, for each word position of symbols 1 and 3, symbol 1 of antenna 0 and of antenna 1 and then symbol 3 of both, followed by the symbol-2 DMRS words and the SSS and PSS-estimate words. Without RX2 the antenna-1 slots stay in the schedule and read as zero. The pilot sweep feeds the 140 pairs, the eight Corr_i, the eight S_D candidates (one per hypothesis) and S_P. After the decision the CORDIC takes the angle and then w and w_0 in consecutive cycles.
 
-A measured candidate has an own-SSS sweep between the pilot sweep and the decision. The Gold generators are loaded again and stepped past the 14 pilots below the band. The sweep first reads the SSS words of word positions 7 and 8 (subcarriers 56 to 71) of both antennas, and then, for each position p from 7 to 22, the SSS words of position p + 2 of both antennas followed by symbol 1 of both antennas and symbol 3 of both antennas (100 slots, the SSS slots past position 22 read nothing and supply zeros). The cancellation (``ff_sss_cancel``) forms c for a word once the next word of its antenna has arrived, so the cells of position p are complete before its pilots, which wait in a short delay line. The eight F_{1,i} and F_{3,i} and E_F are summed in the sweep, and the cells S_a(j) of the band pilots are kept in flops for the channel sweep. The decision then takes the eight M_i and the eight M_{F,i} through the ratio unit, one per cycle.
+An own-SSS candidate has an own-SSS sweep between the pilot sweep and the decision. The Gold generators are loaded again and stepped past the 14 pilots below the band. The sweep first reads the SSS words of word positions 7 and 8 (subcarriers 56 to 71) of both antennas, and then, for each position p from 7 to 22, the SSS words of position p + 2 of both antennas followed by symbol 1 of both antennas and symbol 3 of both antennas (100 slots, the SSS slots past position 22 read nothing and supply zeros). The cancellation (``ff_sss_cancel``) forms c for a word once the next word of its antenna has arrived, so the cells of position p are complete before its pilots, which wait in a short delay line. The eight F_{1,i} and F_{3,i} and E_F are summed in the sweep, and the cells S_a(j) of the band pilots are kept in flops for the channel sweep. The decision then takes the eight M_i and the eight M_{F,i} through the ratio unit, one per cycle.
 
 The channel sweep reads the 30 word positions in order, 212 slots in all, grouped per position:
 
@@ -267,7 +267,7 @@ The channel sweep reads the 30 word positions in order, 212 slots in all, groupe
 
 The SSS and PSS words are read one position ahead because the cells of the pilots at the word edges use the neighbouring words. At position 22 the four SSS and PSS slots read nothing and supply zeros, which only the cells of pilots outside the band use. One set of eight multipliers rotates the DMRS pilots by w or conj(w) and the PSS cells by w_0. All word kinds leave the rotation pipeline with the same latency, so the sums X of a position are complete one cycle after its last word, before the first word of the next position arrives. The weighting and the smoothing filter then write H into flops, two pilots per antenna and position, and Q_S and Q_N are accumulated in the same sweep. The result is offered when the last pilot has been written. The equalization sweep reads each data word of both antennas, handles one data RE per cycle, and packs the soft values into beats behind a small FIFO, and a word is read only when the FIFO has room for its values. The RE buffer is freed a few cycles after the last read, once its data has arrived, while the soft-bit beats may still wait for ``soft_ready_i``. The soft-bit stream starts only after the result has been taken.
 
-The unit test (``make test-dmrs``) measures 742 cycles from acceptance to the result, 461 cycles to a DMRS-failure end, and 1,318 cycles to the freeing of the buffer, which ends the processing, against the budget of 1,500, for a candidate that is not measured. The own-SSS sweep and the sixteen ratios add 136 cycles to each of these for a measured candidate, which frees its buffer after 1,454 cycles. Backpressure on ``soft_ready_i`` adds to the last figure once the four-beat FIFO is full.
+The unit test (``make test-dmrs``) measures 742 cycles from acceptance to the result, 461 cycles to a DMRS-failure end, and 1,318 cycles to the freeing of the buffer, which ends the processing, against the budget of 1,500, for a candidate that is not an own-SSS candidate. The own-SSS sweep and the sixteen ratios add 136 cycles to each of these for an own-SSS candidate, which frees its buffer after 1,454 cycles. Backpressure on ``soft_ready_i`` adds to the last figure once the four-beat FIFO is full.
 
 Kill
 ~~~~
@@ -277,7 +277,7 @@ A kill whose mask names the held slot discards the candidate within one cycle, i
 Assertions
 ~~~~~~~~~~
 
-The unit checks that ``res_o`` and ``soft_o`` are held until taken, that no soft-bit beat is offered before the result has been taken, that exactly 54 beats follow a result with ``last`` on the final one, that ``in_ready_o`` is low while a candidate is held, that a free pulse names the held buffer, and that the estimate is complete within 31 cycles of the last channel-sweep read. The channel datapath checks that the symbol-3 pilots of an antenna follow its symbol-1 pilots and that the positions reach the smoothing filter in order. The own-SSS datapath checks that the pilots of a position meet the SSS cells of that position and that antenna 1 follows antenna 0, and the detection that no ratio of a measured candidate arrives after its last one.
+The unit checks that ``res_o`` and ``soft_o`` are held until taken, that no soft-bit beat is offered before the result has been taken, that exactly 54 beats follow a result with ``last`` on the final one, that ``in_ready_o`` is low while a candidate is held, that a free pulse names the held buffer, and that the estimate is complete within 31 cycles of the last channel-sweep read. The channel datapath checks that the symbol-3 pilots of an antenna follow its symbol-1 pilots and that the positions reach the smoothing filter in order. The own-SSS datapath checks that the pilots of a position meet the SSS cells of that position and that antenna 1 follows antenna 0, and the detection that no ratio of an own-SSS candidate arrives after its last one.
 
 Structure
 ~~~~~~~~~
@@ -299,7 +299,7 @@ Structure
    * - ``ff_dmrs_pilot``
      - pair correlations, phase drift terms and E_D
    * - ``ff_dmrs_own``
-     - own SSS values with the excluded cell cancelled, their cells, and the coherent test of a measured candidate
+     - own SSS values with the excluded cell cancelled, their cells, and the coherent test of an own-SSS candidate
    * - ``ff_dmrs_detect``
      - allowed hypotheses, the selection of î and the DMRS metric
    * - ``ff_dmrs_drift``
@@ -366,4 +366,4 @@ The bit-accurate model should offer
 - ``re_re``, ``re_im``: int arrays [antennas × 128][8], the RE buffer words (antenna a at word offset 128a),
 - ``nid``: the N_ID of the SSS result, ``lmax``: 4, 8 or 64, ``ssb_index``: the known SSB index for tracking or −1, ``thr``: THR_DMRS, ``antennas``: 1 or 2,
 
-returning the ints ``sigma`` (σ), ``fail``, ``issb``, ``dmrs_metric``, ``phase`` (φ), ``residual_cfo``, ``signal_power``, ``noise_power``, ``power_exp``, the int arrays ``metrics`` [8] of M_i and ``soft`` [864] of the soft values in PBCH order, the int arrays ``h_re`` and ``h_im`` [antennas][60] of H, and the complex int pairs ``w`` and ``w0`` (w_0). A further argument ``exclude_nid1`` (default −1) marks a measured candidate with the excluded N_ID1, and the result then also holds the int arrays ``own_metrics`` [8] of M_{F,i} and ``measured_metrics`` [8] of M*_i, and the int ``own_energy`` (E_F). It uses the CORDIC model for φ, w and w_0. ``dmrs_sequence(nid, issb) -> int array [288]`` returns c(0) to c(287) for the sequence test.
+returning the ints ``sigma`` (σ), ``fail``, ``issb``, ``dmrs_metric``, ``phase`` (φ), ``residual_cfo``, ``signal_power``, ``noise_power``, ``power_exp``, the int arrays ``metrics`` [8] of M_i and ``soft`` [864] of the soft values in PBCH order, the int arrays ``h_re`` and ``h_im`` [antennas][60] of H, and the complex int pairs ``w`` and ``w0`` (w_0). A further argument ``exclude_nid1`` (default −1) marks an own-SSS candidate with the excluded N_ID1, and the result then also holds the int arrays ``own_metrics`` [8] of M_{F,i} and ``measured_metrics`` [8] of M*_i, and the int ``own_energy`` (E_F). It uses the CORDIC model for φ, w and w_0. ``dmrs_sequence(nid, issb) -> int array [288]`` returns c(0) to c(287) for the sequence test.
