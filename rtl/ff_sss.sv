@@ -138,8 +138,17 @@ module ff_sss #(
   logic start;
   logic unused_job;
 
-  // cell timing of the retry with an excluded N_ID1
+  // cell timing of a measured candidate
+  logic retry;
+  logic second_valid;
   logic measured;
+  logic late_measured;
+  logic late_start;
+  logic time_start;
+  ff_pkg::ff_sidx_t fine_lag;
+  ff_pkg::ff_sidx_t half_range;
+  logic fine_edge_q;
+  logic res_edge_q;
   logic res_free;
   logic hand_off;
   logic hold_q;
@@ -152,15 +161,15 @@ module ff_sss #(
   logic [7:0] time_rebuf_addr;
   logic signed [LagW-1:0] time_lag;
 
-  assign unused_job = ^{job_i, thr_i.pss_quality_min, thr_i.dmrs_metric_min, thr_i.fine_half_range,
-      thr_i.fft_advance, thr_i.exp_headroom};
+  assign unused_job = ^{job_i, thr_i.pss_quality_min, thr_i.dmrs_metric_min, thr_i.fft_advance,
+      thr_i.exp_headroom};
   assign tracking = cand_q.sync.cand.nid_known;
   assign kill_cand = state_q != StIdle && kill_i[cand_q.sync.cand.slot];
   assign kill_res = res_valid_q && kill_i[res_q.demod.sync.cand.slot];
   assign kill_hold = hold_q && kill_i[res_q.demod.sync.cand.slot];
   assign accept = in_valid_i && in_ready_o;
   assign start = accept;
-  assign measured = !tracking && cand_q.sync.cand.exclude_valid;
+  assign retry = !tracking && cand_q.sync.cand.exclude_valid;
   assign search_first = !tracking && !cand_q.sync.cand.exclude_valid;
   assign kill_second = second_hold_q && kill_i[res_q.demod.sync.cand.slot];
   assign res_free = (!res_valid_q || res_ready_i) && !hold_q && !second_hold_q;
@@ -319,9 +328,9 @@ module ff_sss #(
       .main_flush_i     (kill_cand),
       .main_start_i     (start),
       .main_load_i      (state_q == StGap && gap_q == '0),
-      .main_enable_i    (measured),
+      .main_enable_i    (retry),
       .main_nid_i       (excluded_nid),
-      .main_spare_i     (measured),
+      .main_spare_i     (retry),
       .pair_valid_i     (pair_valid),
       .pair_index_i     (pair_index),
       .pair_store_i     (pair_store),
@@ -433,6 +442,8 @@ module ff_sss #(
   assign post_now = post_ready_q || post_metric_valid;
   assign post_metric = post_metric_valid ? ratio : post_metric_q;
   assign second_wait = search_first && !post_now;
+  assign late_measured = ratio >= thr_i.sss_metric_min || res_edge_q;
+  assign late_start = second_hold_q && post_metric_valid && !kill_second && late_measured;
 
   // decision
   assign metric = tracking ? metric_q[2] : metric_q[0];
@@ -441,6 +452,29 @@ module ff_sss #(
   assign second_metric = tracking ? metric_q[0] : search_first ? post_metric : metric_q[1];
   assign nid           = tracking ? cand_q.sync.cand.nid
       : {best_nid1, 1'b0} + 10'(best_nid1) + 10'(cand_q.sync.cand.nid2);
+  assign second_valid = second_metric >= thr_i.sss_metric_min;
+
+  // fine lag at an end of the half range
+  assign fine_lag = cand_q.sync.fine_timing - cand_q.sync.cand.coarse_timing;
+  assign half_range = ff_pkg::ff_sidx_t'(thr_i.fine_half_range);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fine_edge_q <= 1'b0;
+      res_edge_q  <= 1'b0;
+    end else begin
+      if (state_q == StScan && read_q == '0) begin
+        fine_edge_q <= fine_lag == half_range || fine_lag == -half_range;
+      end
+      if (hand_off) begin
+        res_edge_q <= fine_edge_q;
+      end
+    end
+  end
+
+  // a search candidate whose m_2 is still to come is measured when m_2 arrives
+  assign measured   = retry || (search_first && !second_wait && (second_valid || fine_edge_q));
+  assign time_start = (hand_off && measured) || late_start;
 
   ff_sss_time #(
       .Cfg(Cfg)
@@ -448,8 +482,8 @@ module ff_sss #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (kill_hold),
-      .start_i      (hand_off && measured),
-      .nid_i        (nid),
+      .start_i      (time_start),
+      .nid_i        (hand_off ? nid : res_q.nid),
       .fraction_i   (thr_i.fine_peak_fraction),
       .block_i      (corr_reading),
       .rebuf_valid_o(time_rebuf_valid),
@@ -469,7 +503,7 @@ module ff_sss #(
       res_q.sss_metric    <= metric;
       res_q.second_nid1   <= second_id;
       res_q.second_metric <= second_metric;
-      res_q.second_valid  <= second_metric >= thr_i.sss_metric_min;
+      res_q.second_valid  <= second_valid;
     end else if (hold_q && time_done) begin
       res_q.demod.sync.fine_timing <= res_q.demod.sync.fine_timing + ff_pkg::ff_sidx_t'(time_lag);
     end else if (second_hold_q && post_metric_valid) begin
@@ -495,7 +529,8 @@ module ff_sss #(
       second_hold_d = 1'b0;
     end else if (second_hold_q && post_metric_valid) begin
       second_hold_d = 1'b0;
-      res_valid_d   = 1'b1;
+      hold_d        = late_measured;
+      res_valid_d   = !late_measured;
     end
     if (hand_off) begin
       res_valid_d   = !measured && !second_wait;
@@ -596,6 +631,10 @@ module ff_sss #(
   a_done_while_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) time_done |-> hold_q)
   else $error("cell timing without a held candidate");
+
+  a_time_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) time_start |-> !time_busy && !hold_q)
+  else $error("timing stage started while busy");
 `endif
 
 endmodule

@@ -21,10 +21,15 @@ CHECK_METRIC, CHECK_SECOND_NID1, CHECK_SECOND_METRIC, CHECK_SECOND_VALID = 1, 2,
 CHECK_ALL = 15
 # timing tolerance of the fine sync section at the reset advance of 4
 EARLY, LATE = 14, 4
+HALF_RANGE = 16
 
 
 def cases(rng):
-    """(cells, snr, channel, exclude_nid1, known_nid, thr, kill_at, candidate nid2)."""
+    """(cells, snr, channel, exclude_nid1, known_nid, thr, kill_at, candidate nid2, options).
+
+    The options set the fine lag (``lag``), the half range (``half``) and a result port that
+    stays stalled until the candidate's second metric is known (``hold``).
+    """
     out = []
     nid = int(rng.integers(0, 1008))
     out.append(([{"nid": nid}], None, "flat", -1, -1, THR, 0, nid % 3))
@@ -71,6 +76,26 @@ def cases(rng):
     pair = [{"nid": strong}, {"nid": weak, "power_db": -3.0, "delay": 6}]
     out.append((pair, None, "flat", -1, -1, THR, 0, 1))
     out.append((pair, 12.0, "three_path", strong // 3, -1, THR, 0, 1))
+    # a lone cell whose fine lag lies at either end of the half range, at a half range of 0, and
+    # next to the end
+    for lag, half in ((-HALF_RANGE, HALF_RANGE), (HALF_RANGE, HALF_RANGE), (0, 0), (1 - HALF_RANGE, HALF_RANGE)):
+        nid = int(rng.integers(0, 1008))
+        out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"lag": lag, "half": half}))
+    # the second metric known before the decision, with the result port stalled: measured by the
+    # fine lag, measured by the second N_ID1, and not measured
+    nid = int(rng.integers(0, 1008))
+    out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 0, nid % 3,
+                {"lag": -HALF_RANGE, "hold": 1}))
+    strong = int(rng.integers(0, 336)) * 3 + 2
+    weak = (strong + 3 * int(rng.integers(1, 335))) % 1008
+    pair = [{"nid": strong}, {"nid": weak, "power_db": -3.0, "delay": 20}]
+    out.append((pair, None, "flat", -1, -1, THR, 0, 2, {"hold": 1}))
+    nid = int(rng.integers(0, 1008))
+    out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"hold": 1}))
+    # a kill in the timing stage of a candidate measured by its fine lag, then one after it
+    nid = int(rng.integers(0, 1008))
+    out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 1700, nid % 3, {"lag": HALF_RANGE}))
+    out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"lag": HALF_RANGE}))
     return out
 
 
@@ -101,9 +126,20 @@ def directed(cells, snr, kind, exclude, known, expect):
     return out, CHECK_METRIC | CHECK_SECOND_NID1 | CHECK_SECOND_VALID
 
 
-def lag_range(cells, snr, kind, expect, nid2, exclude, known):
+def measured_of(expect, exclude, known, lag, half):
+    """Measured candidates, from the model where it has the rule and otherwise from the SSS
+    detector section (Cell timing)."""
+    rule = getattr(sss_model, "sss_measured", None)
+    if rule is not None:
+        return int(rule(exclude, known, expect["second_valid"], lag, half)) if not expect["fail"] else 0
+    if known >= 0 or expect["fail"]:
+        return 0
+    return int(exclude >= 0 or bool(expect["second_valid"]) or lag in (-half, half))
+
+
+def lag_range(cells, snr, kind, expect, nid2, measured):
     """Expected range of the cell timing lag, from the rule of the SSS detector section."""
-    if exclude < 0 or known >= 0 or expect["fail"]:
+    if not measured:
         return 0, 0
     reported = [c for c in cells if c["nid"] == expect["nid"]]
     if not reported:
@@ -129,7 +165,11 @@ def main():
     # the model offers the cancellation once it follows the SSS detector section
     model_cancels = hasattr(sss_model, "sss_cancel")
     left = 0
-    for number, (cells, snr, kind, exclude, known, thr, kill_at, nid2) in enumerate(all_cases):
+    for number, (cells, snr, kind, exclude, known, thr, kill_at, nid2, *extra) in enumerate(all_cases):
+        options = extra[0] if extra else {}
+        half = options.get("half", HALF_RANGE)
+        # inside the half range unless the case sets it
+        lag = options.get("lag", number % (2 * HALF_RANGE - 1) - (HALF_RANGE - 1))
         rx, _ = re_stim.received(rng, cells, snr, 2, kind)
         re, im = re_stim.rebuf_words(rx, nid2, rng=rng)
         expect = sss_model.sss_detect(re, im, nid2, exclude, known, thr, args.antennas)
@@ -145,20 +185,21 @@ def main():
         slot = number % 8
         rebuf = number % 3
         fine_timing = int(rng.integers(0, 1 << 32))
-        measured = int(exclude >= 0 and known < 0 and not expect["fail"])
-        low, high = lag_range(cells, snr, kind, expect, nid2, exclude, known)
+        measured = measured_of(expect, exclude, known, lag, half)
+        low, high = lag_range(cells, snr, kind, expect, nid2, measured)
         if measured and timing is not None:
             low = high = timing(re, im, expect["nid"], FRACTION, args.antennas)["lag"]
         lines.append(" ".join(str(v) for v in (
             slot, rebuf, nid2, int(exclude >= 0), max(exclude, 0), int(known >= 0), max(known, 0),
             thr, kill_at, end, expect["nid"], expect["sss_metric"], expect["second_nid1"],
             expect["second_metric"], expect["second_valid"], fine_timing, FRACTION, measured,
-            low, high, check)))
+            low, high, check, lag, half, options.get("hold", 0))))
         for w in range(256):
             lines.append(" ".join(f"{int(re[w][e])} {int(im[w][e])}" for e in range(8)))
         print(f"case {number}: end {end} nid {expect['nid']} metric {expect['sss_metric']} "
               f"second {expect['second_nid1']} {expect['second_metric']} shift {expect['shift']}"
-              + (f" lag {low} to {high}" if measured else "") + f" check {check}")
+              + (f" lag {low} to {high}" if measured else "") + f" fine lag {lag} of {half}"
+              + f" measured {measured} check {check}")
     if not model_cancels:
         print(f"the model has no cancellation: {left} result fields checked as directed only")
     with open(os.path.join(args.out), "w", encoding="ascii") as handle:

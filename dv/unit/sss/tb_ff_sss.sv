@@ -1,7 +1,7 @@
 module tb_ff_sss;
 
   localparam ff_pkg::ff_cfg_t Cfg = ff_pkg::FfCfgBuild;
-  localparam int unsigned MaxCases = 32;
+  localparam int unsigned MaxCases = 40;
   localparam int unsigned Words = 256;
   localparam int unsigned Budget = 1500;
   localparam int unsigned Watchdog = 200000;
@@ -12,7 +12,8 @@ module tb_ff_sss;
   localparam int unsigned CheckSecondNid1 = 2;
   localparam int unsigned CheckSecondMetric = 4;
   localparam int unsigned CheckSecondValid = 8;
-  localparam int unsigned Fields = 21;
+  localparam int unsigned Fields = 24;
+  localparam int unsigned HoldCycles = 1700;
 
   typedef struct packed {
     int slot;
@@ -36,6 +37,9 @@ module tb_ff_sss;
     int lag_low;
     int lag_high;
     int check;
+    int fine_lag;
+    int half_range;
+    int hold;
   } case_t;
 
   logic clk;
@@ -71,6 +75,9 @@ module tb_ff_sss;
   int corr_end_cycle[MaxCases];
   int worst_cycles;
   int worst_timing;
+  int worst_first;
+  int worst_stage;
+  int stage_start;
   int worst_second;
   int lag;
   logic in_ready_prev = 1'b1;
@@ -79,6 +86,9 @@ module tb_ff_sss;
   logic stall;
   logic res_valid_prev = 1'b0;
   logic running;
+  int hold_until;
+  int holds;
+  int early_second;
 
   ff_sss #(
       .Cfg(Cfg)
@@ -151,7 +161,7 @@ module tb_ff_sss;
     for (int c = 0; c < num_cases; c++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           field[0],
           field[1],
           field[2],
@@ -172,7 +182,10 @@ module tb_ff_sss;
           field[17],
           field[18],
           field[19],
-          field[20]
+          field[20],
+          field[21],
+          field[22],
+          field[23]
       );
       cases[c] = {
         field[0],
@@ -195,7 +208,10 @@ module tb_ff_sss;
         field[17],
         field[18],
         field[19],
-        field[20]
+        field[20],
+        field[21],
+        field[22],
+        field[23]
       };
       if (n != Fields) begin
         $display("TEST FAILED malformed case %0d", c);
@@ -219,8 +235,14 @@ module tb_ff_sss;
     checked = 0;
     worst_cycles = 0;
     worst_timing = 0;
+    worst_first = 0;
+    worst_stage = 0;
+    stage_start = 0;
     worst_second = 0;
     accepted = 0;
+    hold_until = 0;
+    holds = 0;
+    early_second = 0;
     running = 1'b1;
     rst_n = 1'b0;
     in_valid = 1'b0;
@@ -240,8 +262,8 @@ module tb_ff_sss;
       // the buffer of this case is free once the case three back has ended
       drv = cases[c];
       wait (checked >= c - 2);
-      // the threshold is a level, so it changes only between candidates
-      if (16'(drv.thr) != thr.sss_metric_min) begin
+      // the thresholds are levels, so they change only between candidates
+      if (16'(drv.thr) != thr.sss_metric_min || 6'(drv.half_range) != thr.fine_half_range) begin
         wait (checked == c);
       end
       @(negedge clk);
@@ -250,6 +272,7 @@ module tb_ff_sss;
       end
       thr.sss_metric_min = 16'(drv.thr);
       thr.fine_peak_fraction = 8'(drv.fraction);
+      thr.fine_half_range = 6'(drv.half_range);
       in_data = '0;
       in_data.rebuf = ff_pkg::ff_rebuf_t'(drv.rebuf);
       in_data.sync.cand.slot = ff_pkg::ff_slot_t'(drv.slot);
@@ -261,12 +284,18 @@ module tb_ff_sss;
       in_data.sync.cand.nid = 10'(drv.nid);
       in_data.pss_metric = 16'(c);
       in_data.sync.fine_timing = ff_pkg::ff_sidx_t'(drv.fine_timing);
+      in_data.sync.cand.coarse_timing = ff_pkg::ff_sidx_t'(drv.fine_timing - drv.fine_lag);
       in_valid = 1'b1;
       while (!in_ready) @(negedge clk);
       @(negedge clk);
       accept_cycle[c] = cycle;
       accepted = c + 1;
       in_valid = 1'b0;
+      // the result port stalls until this candidate's second metric is known
+      if (drv.hold != 0) begin
+        hold_until = cycle + HoldCycles;
+        holds++;
+      end
       if (drv.kill_at != 0) begin
         repeat (drv.kill_at / 2) @(negedge clk);
         // a kill of another slot must be ignored
@@ -286,7 +315,19 @@ module tb_ff_sss;
     stall <= ($urandom % 4) == 0;
   end
 
-  assign res_ready = !stall;
+  assign res_ready = !stall && cycle >= hold_until;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.hand_off && dut.post_now && dut.search_first) begin
+      early_second++;
+    end
+    if (rst_n && dut.time_start) begin
+      stage_start = cycle;
+    end
+    if (rst_n && dut.time_done && cycle - stage_start > worst_stage) begin
+      worst_stage = cycle - stage_start;
+    end
+  end
 
   // the correlator ends a candidate when it is ready for the next one
   always @(posedge clk) begin
@@ -294,7 +335,7 @@ module tb_ff_sss;
     if (rst_n && running && in_ready && !in_ready_prev && accepted > 0) begin
       corr_end_cycle[accepted-1] = cycle;
       outcome = cycle - accept_cycle[accepted-1];
-      if (outcome > worst_cycles) worst_cycles = outcome;
+      if (outcome > worst_cycles && cases[accepted-1].hold == 0) worst_cycles = outcome;
     end
   end
 
@@ -373,6 +414,7 @@ module tb_ff_sss;
       if (res_valid && !res_valid_prev && checked < num_cases && chk.measured != 0) begin
         outcome = cycle - corr_end_cycle[checked];
         if (outcome > worst_timing) worst_timing = outcome;
+        if (outcome > worst_first && chk.exclude_valid == 0) worst_first = outcome;
       end
       if (res_valid && !res_valid_prev && checked < num_cases && chk.measured == 0
           && chk.nid_known == 0) begin
@@ -392,11 +434,22 @@ module tb_ff_sss;
     running = 1'b0;
     if (!idle) fail("not idle at the end");
     $display("worst cycles from acceptance to the correlator's end: %0d", worst_cycles);
-    $display("worst cycles of the timing stage: %0d", worst_timing);
+    $display("worst cycles of the timing stage: %0d", worst_stage);
+    $display("worst cycles from the correlator's end to a measured result: %0d", worst_timing);
+    $display(
+        "worst cycles from the correlator's end to a measured result without an exclusion: %0d",
+        worst_first);
     $display("worst cycles from the correlator's end to a result with a second metric: %0d",
              worst_second);
     if (worst_cycles > Budget) fail("cycle budget of the correlator exceeded");
-    if (worst_timing > Budget) fail("cycle budget of the timing stage exceeded");
+    if (worst_stage > Budget) fail("cycle budget of the timing stage exceeded");
+    if (early_second < holds) begin
+      fail($sformatf(
+           "%0d of %0d stalled candidates had their second metric at the decision",
+           early_second,
+           holds
+           ));
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
