@@ -76,26 +76,28 @@ def cases(rng):
     pair = [{"nid": strong}, {"nid": weak, "power_db": -3.0, "delay": 6}]
     out.append((pair, None, "flat", -1, -1, THR, 0, 1))
     out.append((pair, 12.0, "three_path", strong // 3, -1, THR, 0, 1))
-    # a lone cell whose fine lag lies at either end of the half range, at a half range of 0, and
-    # next to the end
-    for lag, half in ((-HALF_RANGE, HALF_RANGE), (HALF_RANGE, HALF_RANGE), (0, 0), (1 - HALF_RANGE, HALF_RANGE)):
+    # a lone cell away from the fine timing, whose fine lag lies at either end of the half range, at
+    # a half range of 0, and next to the end
+    for lag, half, delay in ((-HALF_RANGE, HALF_RANGE, -8), (HALF_RANGE, HALF_RANGE, 5), (0, 0, 3),
+                             (1 - HALF_RANGE, HALF_RANGE, -5)):
         nid = int(rng.integers(0, 1008))
-        out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"lag": lag, "half": half}))
+        out.append(([{"nid": nid, "delay": delay}], 10.0, "three_path", -1, -1, THR, 0, nid % 3,
+                    {"lag": lag, "half": half}))
     # the second metric known before the decision, with the result port stalled: measured by the
     # fine lag, measured by the second N_ID1, and not measured
     nid = int(rng.integers(0, 1008))
-    out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 0, nid % 3,
+    out.append(([{"nid": nid, "delay": -6}], 10.0, "three_path", -1, -1, THR, 0, nid % 3,
                 {"lag": -HALF_RANGE, "hold": 1}))
     strong = int(rng.integers(0, 336)) * 3 + 2
     weak = (strong + 3 * int(rng.integers(1, 335))) % 1008
-    pair = [{"nid": strong}, {"nid": weak, "power_db": -3.0, "delay": 20}]
+    pair = [{"nid": strong, "delay": 3}, {"nid": weak, "power_db": -3.0, "delay": 20}]
     out.append((pair, None, "flat", -1, -1, THR, 0, 2, {"hold": 1}))
     nid = int(rng.integers(0, 1008))
-    out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"hold": 1}))
+    out.append(([{"nid": nid, "delay": 7}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"hold": 1}))
     # a kill in the timing stage of a candidate measured by its fine lag, then one after it
     nid = int(rng.integers(0, 1008))
-    out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 1700, nid % 3, {"lag": HALF_RANGE}))
-    out.append(([{"nid": nid}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"lag": HALF_RANGE}))
+    out.append(([{"nid": nid, "delay": 4}], 10.0, "three_path", -1, -1, THR, 1700, nid % 3, {"lag": HALF_RANGE}))
+    out.append(([{"nid": nid, "delay": 4}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"lag": HALF_RANGE}))
     return out
 
 

@@ -72,6 +72,7 @@ module tb_ff_sss;
   int cycle = 0;
   int checked;
   int accept_cycle[MaxCases];
+  logic held[MaxCases];
   int corr_end_cycle[MaxCases];
   int worst_cycles;
   int worst_timing;
@@ -289,6 +290,7 @@ module tb_ff_sss;
       while (!in_ready) @(negedge clk);
       @(negedge clk);
       accept_cycle[c] = cycle;
+      held[c] = drv.hold != 0;
       accepted = c + 1;
       in_valid = 1'b0;
       // the result port stalls until this candidate's second metric is known
@@ -335,7 +337,7 @@ module tb_ff_sss;
     if (rst_n && running && in_ready && !in_ready_prev && accepted > 0) begin
       corr_end_cycle[accepted-1] = cycle;
       outcome = cycle - accept_cycle[accepted-1];
-      if (outcome > worst_cycles && cases[accepted-1].hold == 0) worst_cycles = outcome;
+      if (outcome > worst_cycles && !held[accepted-1]) worst_cycles = outcome;
     end
   end
 
