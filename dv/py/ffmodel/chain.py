@@ -75,8 +75,11 @@ def process(x_re, x_im, exps, first, cand, settings):
         out["end"] = END_IDENTITY_FAIL
         return out
 
-    # the retry with an excluded N_ID1 reports the timing of the cell's own SSS
-    measured = not cand.nid_known and cand.exclude_nid1 >= 0
+    # cell timing from the reported cell's own SSS
+    own_sss = not cand.nid_known and cand.exclude_nid1 >= 0
+    measured = sss.sss_measured(cand.exclude_nid1, cand.nid if cand.nid_known else -1, ident["second_valid"],
+                                sss.fine_lag(sync["fine_timing"], cand.coarse_timing), settings.half_range)
+    out["measured"] = measured
     if measured:
         timing = sss.sss_timing(dem["rebuf_re"], dem["rebuf_im"], ident["nid"], settings.peak_fraction,
                                 settings.antennas)
@@ -86,7 +89,7 @@ def process(x_re, x_im, exps, first, cand, settings):
     det = dmrs.dmrs_detect(dem["rebuf_re"], dem["rebuf_im"], ident["nid"], settings.lmax,
                            cand.ssb_index if cand.ssb_index_known else -1,
                            settings.dmrs_metric_min, settings.antennas,
-                           cand.exclude_nid1 if measured else -1)
+                           cand.exclude_nid1 if own_sss else -1)
     out["dmrs"] = det
     out["end"] = END_DMRS_FAIL if det["fail"] else END_REPORTED
     return out
@@ -119,14 +122,18 @@ def process_float(x, first, cand, settings):
     if ident["sss_metric"] < settings.sss_metric_min:
         out["end"] = END_IDENTITY_FAIL
         return out
-    measured = not cand.nid_known and cand.exclude_nid1 >= 0
+    own_sss = not cand.nid_known and cand.exclude_nid1 >= 0
+    second_valid = "second_metric" in ident and ident["second_metric"] >= settings.sss_metric_min
+    measured = sss.sss_measured(cand.exclude_nid1, cand.nid if cand.nid_known else -1, second_valid,
+                                sync["fine_timing"] - cand.coarse_timing, settings.half_range)
+    out["measured"] = measured
     if measured:
         timing = sss.sss_timing_float(res[:, 2, 56:183], ident["nid"], settings.peak_fraction)
         out["cell_timing"] = timing
         out["sync"] = dict(sync, fine_timing=sync["fine_timing"] + timing["lag"])
     det = dmrs.dmrs_detect_float(res, dem["pss_estimate"], ident["nid"], settings.lmax,
                                  cand.ssb_index if cand.ssb_index_known else -1,
-                                 cand.exclude_nid1 if measured else -1)
+                                 cand.exclude_nid1 if own_sss else -1)
     out["dmrs"] = det
     out["end"] = END_DMRS_FAIL if det["dmrs_metric"] < settings.dmrs_metric_min else END_REPORTED
     # an RE is 16 times the 256-point DFT, and 0 dB is a sample power of 2^30

@@ -153,7 +153,7 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas, exclude_nid1=
     """Bit-accurate DMRS detection, channel estimate, equalization and soft bits of one candidate."""
     nid = int(nid)
     v = nid % 4
-    measured = exclude_nid1 is not None and int(exclude_nid1) >= 0
+    own_sss = exclude_nid1 is not None and int(exclude_nid1) >= 0
     re_re = as_int(re_re)
     re_im = as_int(re_im)
 
@@ -196,12 +196,12 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas, exclude_nid1=
     power = (corr_re >> t)**2 + (corr_im >> t)**2
     metrics = np.array([ratio(int(p) << (2 * t), energy_d) for p in power], dtype=np.int64)
 
-    # SSS cells of the band pilots, with the excluded cell's SSS removed for a measured candidate
+    # SSS cells of the band pilots, with the excluded cell's SSS removed for an own-SSS candidate
     k_pilot = v + 4 * np.arange(PILOTS)
     d_sss = sss(nid)
     y2_re = y_re[:, 1, SSS_FIRST:SSS_FIRST + PSS_LEN]
     y2_im = y_im[:, 1, SSS_FIRST:SSS_FIRST + PSS_LEN]
-    if measured:
+    if own_sss:
         excluded = sss(3 * int(exclude_nid1) + nid % 3)
         own_re, own_im = cancel(y2_re, y2_im, excluded)
     else:
@@ -214,7 +214,7 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas, exclude_nid1=
     # decision
     allowed = allowed_hypotheses(ssb_index, lmax)
     extra = {}
-    if measured:
+    if own_sss:
         own_metrics, own_energy = own_sss_test(y_re, y_im, k_pilot[band], band, sc_re, sc_im, seq_re, seq_im)
         combined = np.clip(metrics + own_metrics - 256, 0, METRIC_MAX)
         issb = max(allowed, key=lambda i: (int(combined[i]), -i))
@@ -264,7 +264,7 @@ def dmrs_detect(re_re, re_im, nid, lmax, ssb_index, thr, antennas, exclude_nid1=
     x_im[:, EDGE_PILOTS] += c_im
 
     # PSS estimate and SSS on the band pilots and their neighbours
-    if measured:
+    if own_sss:
         # the PSS estimate also holds the stronger cell's channel
         e_re = 2 * sc_re
         e_im = 2 * sc_im
@@ -380,19 +380,19 @@ def dmrs_detect_float(res, h_pss, nid, lmax=8, ssb_index=-1, exclude_nid1=-1):
     metrics = 256.0 * np.abs(corr) ** 2 / max(np.sum(np.abs(d) ** 2), 1e-300)
 
     # SSS cells of the band pilots
-    measured = exclude_nid1 >= 0
+    own_sss = exclude_nid1 >= 0
     k_pilot = v + 4 * np.arange(PILOTS)
     d_sss = sss(nid)
     y2 = res[:, 2, SSS_FIRST:SSS_FIRST + PSS_LEN]
-    own = cancel_float(y2, sss(3 * exclude_nid1 + int(nid) % 3)) if measured else y2
+    own = cancel_float(y2, sss(3 * exclude_nid1 + int(nid) % 3)) if own_sss else y2
     band = band_pilots(v)
     cells = (k_pilot[band] - SSS_FIRST)[:, None] + np.arange(-1, 2)[None, :]
     s_cell = (d_sss[cells] * own[:, cells]).sum(axis=-1)
 
-    # decision, with the coherent test of a measured candidate
+    # decision, with the coherent test of an own-SSS candidate
     allowed = allowed_hypotheses(ssb_index, lmax)
     out = {}
-    if measured:
+    if own_sss:
         own_power = np.zeros(8)
         own_energy = 0.0
         for symbol, first in ((1, 0), (3, OWN_SYMBOL3_FIRST)):
@@ -423,7 +423,7 @@ def dmrs_detect_float(res, h_pss, nid, lmax=8, ssb_index=-1, exclude_nid1=-1):
     b = res[:, 3, k_pilot] * np.conj(r3) * np.conj(w)
     x = a + b
     x[:, EDGE_PILOTS] += res[:, 2, k_pilot[EDGE_PILOTS]] * np.conj(r[issb, edge_sequence_index(EDGE_PILOTS)])
-    if measured:
+    if own_sss:
         e = 2.0 * s_cell
     else:
         e = h_pss[:, cells].sum(axis=-1) * w0 + s_cell

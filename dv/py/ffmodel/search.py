@@ -60,14 +60,18 @@ class Timing:
     record: int
     drain: int
     edge: bool
+    second_metric: int = 0
+    cell_timing: int = 0
 
 
+# a passing search candidate waits up to 80 cycles for m_2, and a measured one then up to the
+# 1,500-cycle budget of the SSS detector's timing stage
 FAST = Timing("earliest", block_latency=700, fine_sync=900, demod=600, sss=1400, dmrs=900, record=300,
-              drain=0, edge=False)
+              drain=0, edge=False, second_metric=0, cell_timing=900)
 SLOW = Timing("latest", block_latency=2600, fine_sync=1500, demod=1500, sss=1500, dmrs=1500, record=3000,
-              drain=3000, edge=True)
+              drain=3000, edge=True, second_metric=80, cell_timing=1500)
 MIDDLE = Timing("middle", block_latency=1300, fine_sync=1200, demod=1000, sss=1450, dmrs=1200, record=1000,
-                drain=1000, edge=False)
+                drain=1000, edge=False, second_metric=40, cell_timing=1150)
 
 
 def dominance_ratio(dominance):
@@ -363,7 +367,7 @@ class Simulation:
         self.slots = [None] * SLOTS
         self.events = []
         self.sequence = 0
-        self.stage_free = {"fine": 0, "demod": 0, "sss": 0, "dmrs": 0, "record": 0}
+        self.stage_free = {"fine": 0, "demod": 0, "sss": 0, "sss_time": 0, "sss_out": 0, "dmrs": 0, "record": 0}
         self.table = []
         self.claims = {}
         self.reported = 0
@@ -644,6 +648,15 @@ class Simulation:
         if out["end"] == END_IDENTITY_FAIL:
             self.push(sss_end, "end", (candidate, cand.END_IDENTITY))
             return
+
+        # m_2 and the timing stage, with results leaving in acceptance order
+        if candidate.exclude_nid1 < 0:
+            sss_end += self.cycles(self.timing.second_metric)
+        if out.get("measured"):
+            sss_end = max(sss_end, free["sss_time"]) + self.cycles(self.timing.cell_timing)
+            free["sss_time"] = sss_end
+        sss_end = max(sss_end, free["sss_out"])
+        free["sss_out"] = sss_end
         self.push(sss_end, "sss", candidate)
 
     def sss_exit(self, now, candidate):

@@ -221,7 +221,7 @@ def sss_detect_float(y, h, nid2, exclude_nid1=-1, known_nid=-1):
             "second_nid1": second, "second_metric": second_metric}
 
 
-# cell timing of the retry with an excluded N_ID1
+# cell timing of a measured candidate
 TIMING_LAG_LOW = -67
 TIMING_LAG_HIGH = 64
 TIMING_SPAN = 4
@@ -229,6 +229,21 @@ TIMING_RANGE = 64
 TIMING_WIDTH = 11
 CP_SAMPLES = 18
 TWIDDLES = np.array([(7, 0), (5, 5), (0, 7), (-5, 5), (-7, 0), (-5, -5), (0, -7), (5, -5)], dtype=np.int64)
+
+
+def sss_measured(exclude_nid1, known_nid, second_valid, fine_lag, half_range):
+    """1 when a passing candidate reports the cell timing of its own SSS in place of its fine timing."""
+    if known_nid is not None and int(known_nid) >= 0:
+        return 0
+    retry = exclude_nid1 is not None and int(exclude_nid1) >= 0
+    edge = abs(int(fine_lag)) == int(half_range)
+    return int(retry or bool(second_valid) or edge)
+
+
+def fine_lag(fine_timing, coarse_timing):
+    """d_f = t_f - c modulo 2^32, read as a signed 32-bit value."""
+    lag = (int(fine_timing) - int(coarse_timing)) & 0xFFFF_FFFF
+    return lag - (1 << 32) if lag >> 31 else lag
 
 
 def timing_profile_lags():

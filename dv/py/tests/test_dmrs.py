@@ -216,7 +216,7 @@ def spec_coherent(words, nid, cells, antennas):
 
 
 def spec_estimate(words, nid, issb, cells, antennas):
-    """H of a measured candidate with w = w_0 = 2^14, where the rotations leave every value as it is."""
+    """H of an own-SSS candidate with w = w_0 = 2^14, where the rotations leave every value as it is."""
     v = nid % 4
     r = spec_pilots(nid, issb)
     out = np.zeros((antennas, 60), dtype=complex)
@@ -253,7 +253,7 @@ def spec_estimate(words, nid, issb, cells, antennas):
     return out
 
 
-class MeasuredCandidateTest(unittest.TestCase):
+class OwnSssCandidateTest(unittest.TestCase):
     def test_coherent_test(self):
         # the weaker of two cells of one N_ID2, with the stronger cell's N_ID1 excluded
         rng = np.random.default_rng(75)
@@ -301,7 +301,7 @@ class MeasuredCandidateTest(unittest.TestCase):
             want = spec_estimate(words, nid, ibar, spec_cells(words, nid, exclude, antennas), antennas)
             self.assertTrue(np.array_equal(estimate(out), want), (nid, ibar))
 
-    def test_unmeasured_candidate_unchanged(self):
+    def test_other_candidate_unchanged(self):
         rng = np.random.default_rng(78)
         res, _ = same_nid2_pair(rng, 231, 42, 6)
         words_re, words_im = synth.rebuf_words(res, 0)
@@ -309,7 +309,7 @@ class MeasuredCandidateTest(unittest.TestCase):
         self.assertNotIn("own_metrics", out)
         self.assertEqual(out["dmrs_metric"], int(out["metrics"][out["issb"]]))
 
-    def test_float_measured(self):
+    def test_float_own_sss(self):
         rng = np.random.default_rng(79)
         for delay in (0, 20):
             res, _ = same_nid2_pair(rng, 231, 42, delay, snr_db=None)

@@ -5,10 +5,12 @@ import unittest
 
 import numpy as np
 
+import synth
 from ffmodel import block, cand, chain, search, sss
 from ffwave.__main__ import main as ffwave_main
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+CASES = os.path.join(HERE, "..", "..", "tests", "cases")
 WORK = os.environ.get("FFMODEL_WORK", os.path.join(HERE, "..", "..", "..", "build", "model", "work"))
 
 WAVE = {"scs_khz": 15, "decimation": 0, "antennas": 2, "samples": 84000, "frame_start": 3000,
@@ -35,6 +37,28 @@ def run_case(name, jobs, wave=None, registers=None, seed=7):
     with open(os.path.join(folder, "truth.json"), encoding="utf-8") as handle:
         truth = json.load(handle)
     return block.BlockModel(program, folder), truth
+
+
+def run_case_file(name):
+    """A case file of the top-level tests at its own settings."""
+    with open(os.path.join(CASES, name + ".json"), encoding="utf-8") as handle:
+        case = json.load(handle)
+    folder = os.path.abspath(os.path.join(WORK, "search", name))
+    os.makedirs(folder, exist_ok=True)
+    path = os.path.join(folder, "case.json")
+    with open(path, "w", encoding="utf-8") as handle:
+        json.dump(case, handle)
+    if ffwave_main([path, "--out", folder]) != 0:
+        raise RuntimeError("ffwave failed")
+    with open(os.path.join(folder, "program.json"), encoding="utf-8") as handle:
+        program = json.load(handle)
+    with open(os.path.join(folder, "truth.json"), encoding="utf-8") as handle:
+        truth = json.load(handle)
+    return block.BlockModel(program, folder), truth
+
+
+def within_tolerance(timing, first_path, advance=ADVANCE):
+    return first_path - 18 + advance <= timing <= first_path + advance
 
 
 def decode(expected):
@@ -144,6 +168,124 @@ class SearchJobTest(unittest.TestCase):
             first_path = [s["pss_start"] for s in truth["ssbs"] if s["nid"] == cell["nid"]]
             self.assertTrue(any(p - 18 + ADVANCE <= cell["timing"] <= p + ADVANCE for p in first_path), cell)
         self.check_counts(completions[0])
+
+    def check_own_first_path(self, cells, truth):
+        for cell in cells:
+            paths = [s["pss_start"] for s in truth["ssbs"] if s["nid"] == cell["nid"]]
+            self.assertTrue(any(within_tolerance(cell["timing"], p) for p in paths), (cell, paths))
+
+    def test_shared_entry_weak_first(self):
+        # the weaker cell's SSS wins the first candidate, whose fine timing lies on the other cell's paths
+        model, truth = run_case_file("search_same_nid2_weak_first_30k")
+        expected = model.run()
+        cells, completions = decode(expected)
+        self.assertEqual([c["nid"] for c in cells], [42])
+        self.check_own_first_path(cells, truth)
+        first = [out for _, _, out in expected.candidates if out["end"] == chain.END_REPORTED][0]
+        self.assertEqual(first["sss"]["second_valid"], 1)
+        self.assertEqual(first["measured"], 1)
+        self.check_counts(completions[0])
+
+    def test_shared_entry_half_range(self):
+        # the coarse timing lies at the weaker cell, and fine sync stops at the low end of its range
+        model, truth = run_case_file("search_same_nid2_half_range_30k")
+        expected = model.run()
+        cells, completions = decode(expected)
+        self.assertEqual([c["nid"] for c in cells], [231])
+        self.check_own_first_path(cells, truth)
+        first = [out for _, _, out in expected.candidates if out["end"] == chain.END_REPORTED][0]
+        self.assertEqual(first["measured"], 1)
+        self.check_counts(completions[0])
+
+
+def two_cells(first_gain, second_gain, second_delay, seed, snr_db=25.0):
+    """N_ID 231 at 1,024 and N_ID 42 of the same N_ID2 second_delay samples later, two antennas."""
+    rng = np.random.default_rng(seed)
+    x = 0
+    for nid, gain, start in ((231, first_gain, 1024), (42, second_gain, 1024 + second_delay)):
+        gains = gain * np.exp(2j * np.pi * rng.uniform(size=2))
+        x = x + synth.stream(nid, 0, rng.integers(0, 2, 864), 2, gains, cfo_sc=0.05, pss_start=start)
+    noise = 200.0**2 * 10 ** (-snr_db / 10)
+    return x + np.sqrt(noise / 2) * (rng.standard_normal(x.shape) + 1j * rng.standard_normal(x.shape))
+
+
+class MeasuredTest(unittest.TestCase):
+    def test_rule(self):
+        # exclude_nid1, known_nid, second_valid, fine lag, half range
+        cases = [((5, -1, 0, 3, 16), 1), ((-1, -1, 1, 3, 16), 1), ((-1, -1, 0, -16, 16), 1),
+                 ((-1, -1, 0, 16, 16), 1), ((-1, -1, 0, 15, 16), 0), ((-1, -1, 0, -15, 16), 0),
+                 ((-1, -1, 0, 0, 0), 1), ((-1, -1, 0, 63, 63), 1), ((-1, 42, 1, 16, 16), 0),
+                 ((-1, 42, 0, 0, 0), 0), ((7, 42, 1, 0, 0), 0)]
+        for arguments, measured in cases:
+            self.assertEqual(sss.sss_measured(*arguments), measured, arguments)
+
+    def test_fine_lag_wraps(self):
+        self.assertEqual(sss.fine_lag(0x0000_0008, 0xFFFF_FFF8), 16)
+        self.assertEqual(sss.fine_lag(0xFFFF_FFF5, 0x0000_0005), -16)
+        self.assertEqual(sss.fine_lag(1000, 1000), 0)
+
+    def run_both(self, x, cand_fields, **fields):
+        settings = chain.Settings(antennas=2, **fields)
+        candidate = chain.Candidate(**cand_fields)
+        x_re, x_im, exps = synth.quantize(x, 2)
+        return chain.process(x_re, x_im, exps, 0, candidate, settings), chain.process_float(x, 0, candidate, settings)
+
+    def test_later_cell_reported_from_own_sss(self):
+        # the later cell is 1.6 dB stronger: fine sync takes the earlier cell's path 15 samples ahead,
+        # and the SSS detector reports the later cell with the earlier one's N_ID1 passing second
+        for out in self.run_both(two_cells(200.0, 240.0, 15, seed=1), {"coarse_timing": 1039, "nid2": 0}):
+            self.assertEqual(out["end"], chain.END_REPORTED)
+            self.assertEqual(out["sss"]["nid"], 42)
+            self.assertEqual(out["measured"], 1)
+            self.assertEqual(out["sync"]["fine_timing"] - out["cell_timing"]["lag"], 1024)
+            self.assertTrue(within_tolerance(out["sync"]["fine_timing"], 1039), out["sync"]["fine_timing"])
+            # only the retry is an own-SSS candidate of the DMRS detector
+            self.assertNotIn("measured_metrics", out["dmrs"])
+        fixed, _ = self.run_both(two_cells(200.0, 240.0, 15, seed=1), {"coarse_timing": 1039, "nid2": 0})
+        self.assertEqual(fixed["sss"]["second_valid"], 1)
+
+    def test_earlier_cell_outside_range(self):
+        # the earlier, stronger cell lies 21 samples ahead of the coarse timing, outside the half range
+        for out in self.run_both(two_cells(200.0, 140.0, 21, seed=2), {"coarse_timing": 1045, "nid2": 0}):
+            self.assertEqual(out["sss"]["nid"], 231)
+            self.assertEqual(out["measured"], 1)
+            self.assertTrue(within_tolerance(out["sync"]["fine_timing"], 1024), out["sync"]["fine_timing"])
+
+    def test_lone_cell_at_range_end(self):
+        rng = np.random.default_rng(3)
+        x = synth.stream(231, 0, rng.integers(0, 2, 864), 2, 200.0 * np.ones(2), cfo_sc=0.05)
+        # 22 samples late, so the span rule stops at -H with the path 6 samples before it
+        for out in self.run_both(x, {"coarse_timing": 1046, "nid2": 0}, pss_quality_min=0):
+            self.assertEqual(out["end"], chain.END_REPORTED)
+            self.assertEqual(out["sync"]["fine_timing"] - out["cell_timing"]["lag"], 1030)
+            self.assertEqual(out["measured"], 1)
+            self.assertTrue(within_tolerance(out["sync"]["fine_timing"], 1024), out["sync"]["fine_timing"])
+        fixed, _ = self.run_both(x, {"coarse_timing": 1046, "nid2": 0}, pss_quality_min=0)
+        self.assertEqual(fixed["sss"]["second_valid"], 0)
+        # inside the range the lone cell keeps its fine timing
+        for out in self.run_both(x, {"coarse_timing": 1028, "nid2": 0}):
+            self.assertEqual(out["measured"], 0)
+            self.assertNotIn("cell_timing", out)
+            self.assertEqual(out["sync"]["fine_timing"], 1024)
+        # with a half range of 0 every passing search candidate is measured
+        for out in self.run_both(x, {"coarse_timing": 1024, "nid2": 0}, half_range=0):
+            self.assertEqual(out["measured"], 1)
+            self.assertTrue(within_tolerance(out["sync"]["fine_timing"], 1024), out["sync"]["fine_timing"])
+
+    def test_tracking_keeps_fine_timing(self):
+        x = two_cells(200.0, 240.0, 15, seed=1)
+        for out in self.run_both(x, {"coarse_timing": 1039, "nid2": 0, "nid_known": True, "nid": 42}):
+            self.assertEqual(out["measured"], 0)
+            self.assertEqual(out["sync"]["fine_timing"], 1024)
+
+    def test_retry_is_own_sss(self):
+        x = two_cells(240.0, 170.0, 20, seed=4)
+        for out in self.run_both(x, {"coarse_timing": 1024, "nid2": 0, "exclude_nid1": 77}):
+            self.assertEqual(out["sss"]["nid"], 42)
+            self.assertEqual(out["measured"], 1)
+            self.assertIn("measured_metrics", out["dmrs"])
+            self.assertTrue(within_tolerance(out["sync"]["fine_timing"], 1044), out["sync"]["fine_timing"])
+
 
 class PieceTest(unittest.TestCase):
     def test_cell_timing_of_own_sss(self):
