@@ -687,7 +687,7 @@ The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the run
      - passed
      - as in the runs above: 16 of 17 cells reported, 12 after period 0, 29 candidates and 13 dropped; 22 of 25 cells, 18 after period 0, 44 candidates, 20 dropped and 2 retired
 
-After the changes of the sequencer, register file, DMA, capture ring and measurement engine that ``top_search_min_30k`` meets, a part of these tests was run again on the merged RTL: ``top_regs``, the twelve search tests of ``make test`` but ``top_search_err_completion``, ``top_track_15k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_two_cells``, ``top_search_hold``, ``top_search_queue_15k``, ``test-sss``, ``test-csr`` and ``test-model-search`` passed with the same counts, and with worst latencies of 10,141 cycles in ``top_latency_30k`` and 8,849 in ``top_search_queue_15k``, a few cycles from the runs in the table. ``top_search_same_nid2_near`` failed as before. ``top_search_same_nid2_far`` stopped on ``a_no_open_on_waiting_read``, which then applied also in the cycle after a waiting read was withdrawn. The assertion now applies only while the read is still presented, and ``top_search_min_30k`` passes with it.
+After the changes of the sequencer, register file, DMA, capture ring and measurement engine that ``top_search_min_30k`` meets, a part of these tests was run again on the merged RTL: ``top_regs``, the twelve search tests of ``make test`` but ``top_search_err_completion``, ``top_track_15k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_two_cells``, ``top_search_hold``, ``top_search_queue_15k``, ``test-sss``, ``test-csr`` and ``test-model-search`` passed with the same counts, and with worst latencies of 10,141 cycles in ``top_latency_30k`` and 8,849 in ``top_search_queue_15k``, a few cycles from the runs in the table. ``top_search_same_nid2_near`` failed as before. ``top_search_same_nid2_far`` stopped on ``a_no_open_on_waiting_read``. Its wait flag was a net of a generate block, which Verilator 5.052 samples too late in the antecedent of an implication. With the flags formed at module scope the assertion holds in its full form, and ``top_search_min_30k`` passes with it.
 
 Open failures
 ~~~~~~~~~~~~~

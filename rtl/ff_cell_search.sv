@@ -757,17 +757,16 @@ module ff_cell_search #(
 `ifndef __ICARUS__
   // A read request held at the ring still reads its window, so the sequencer
   // must not open a new window on that slot. The ring's proof assumes this.
-  // A kill withdraws a waiting request, after which its slot may be opened
-  // again at once, so the rule holds while the request is still presented.
+  // The wait flags are formed at module scope, because Verilator samples a net
+  // of a generate block too late in the antecedent of an implication.
+  logic [1:0] ring_read_waiting;
+
+  assign ring_read_waiting = ring_req_valid & ~ring_req_ready;
+
   for (genvar port = 0; port < 2; port++) begin : g_read_wait
-    logic waiting;
-
-    assign waiting = ring_req_valid[port] && !ring_req_ready[port];
-
     a_no_open_on_waiting_read :
     assert property (@(posedge clk_i) disable iff (!rst_n)
-        waiting |=> !(win_open_valid && ring_req_valid[port] &&
-            (win_open.slot == ring_req[port].slot)))
+        ring_read_waiting[port] |=> !(win_open_valid && (win_open.slot == ring_req[port].slot)))
     else $error("window opened on the slot of a waiting ring read");
 
     // The same rule for every request, which every window open puts to the test
@@ -777,10 +776,10 @@ module ff_cell_search #(
     else $error("window opened on the slot of a ring read");
 
     c_read_waits :
-    cover property (@(posedge clk_i) disable iff (!rst_n) waiting);
+    cover property (@(posedge clk_i) disable iff (!rst_n) ring_read_waiting[port]);
 
     c_open_while_read_waits :
-    cover property (@(posedge clk_i) disable iff (!rst_n) waiting ##1 win_open_valid);
+    cover property (@(posedge clk_i) disable iff (!rst_n) ring_read_waiting[port] ##1 win_open_valid);
   end
 `endif
 
