@@ -24,7 +24,7 @@ Missing checks
 - ``make pnr`` has not run to the end, and no entry has passed its layout with the current constraints at the time of writing. Each entry was started as the machine allowed, at most two layouts at a time while the whole-block synthesis ran.
 - Six large units have no layout, because the part that holds the unit's worst path is past 40,000 cells with the smallest parameters it takes (``make synth-pnr-ENTRY``): the FFT engine's twiddle multipliers of the third stage (``ff_fft_twiddle``, 43,813 cells), the PSS search's lag power stage (``ff_pss_lag``, 45,346 cells with one antenna), fine sync's correlator (``ff_fine_sync_corr``, 57,566 cells with one antenna), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 61,149 of its 62,460 cells. Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
 - The sequencer, the ingress, the candidate manager and the SSS detector are laid out only by the submodule that holds their worst path (``seq_track``, ``ingress_nco``, ``cand_lag``, ``sss_prod``). Their other submodules and their own top levels have no layout.
-- Verilator 5.052 samples a net declared inside a generate loop too late when it forms the antecedent of ``|=>``, so the held-input checks of the FFT input buffer fired on correct handshakes while such a net carried their stall condition. A small testbench showed the same with two clients, and the same net declared at module scope was sampled correctly. The input buffer therefore forms its stall flags at module scope, and so does the check of ``ff_cell_search`` that no window opens on the slot of a waiting ring read, which fired on correct traffic in ``top_search_min_30k`` while its wait flag was a generate-block net. An assertion whose antecedent is a net of a generate block may still pass or fail wrongly elsewhere, because no audit of the RTL for that form has been made.
+- Verilator 5.052 samples a net declared inside a generate loop too late when it forms the antecedent of ``|=>``, so the held-input checks of the FFT input buffer fired on correct handshakes while such a net carried their stall condition. A small testbench showed the same with two clients, and the same net declared at module scope was sampled correctly. The input buffer therefore forms its stall flags at module scope, and so does the check of ``ff_cell_search`` that no window opens on the slot of a waiting ring read, which fired on correct traffic in ``top_search_min_30k`` while its wait flag was a generate-block net. A search of every RTL file for properties inside a generate block whose antecedent names a net declared in that block, run with a short script outside the make targets, found no other case. Antecedents that index module-scope nets by a genvar were not shown to be safe in general.
 - ``make power`` takes its activity from RTL simulation, carried over to the netlist by register name, and OpenSTA propagates it through the combinational cells as if their inputs were independent, without glitches. The netlist is that of synthesis, with no wires and no clock tree, so switching power counts pin capacitance only and there is no clock tree power. The mapping takes a register cell to hold the inverse of its register only when the reset of a register reset to one reaches the ``RESETN`` pin of the cell, or that of a register reset to zero reaches ``SETN``, as read from the pin names. The high time of any other cell that holds the inverse would be taken the wrong way round, which moves the propagated activity and the state-dependent leakage but not the toggle count of the register.
 - ``make gate-top`` and ``make top_track_240k_gate`` do not simulate the platform cell models as module instances, because neither simulator has the memory for 1.8 million of them. ``make gate-top`` inlines the function part of each platform model and leaves out its timing checks, and ``make top_track_240k_gate`` runs two-state models written from the Liberty functions.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
