@@ -6,14 +6,12 @@ Each line names a failing test, a missed or unmeasured target, a missing check o
 Failing tests
 -------------
 
-- ``top_search_same_nid2_weak_first`` (``make test``, review case 3 on one draw of the three-path channel, first paths 20 samples apart, one period, at the reset values) fails. In this draw the weaker cell, N_ID 42, has slightly more energy on the SSS subcarriers than N_ID 231 (−1.87 against −1.95 dB over both antennas), so it wins the first candidate of the shared entry with an SSS metric of 10,140. The entry's coarse timing lies at the first path of N_ID 42, and fine sync stops at the low end of its half range, where the span of four lags reaches the threshold on the first paths of N_ID 231. The record gives N_ID 42 at TIMING 7,053, 15 samples ahead of its first path at 7,068 and one sample outside the timing tolerance. The block and the model agree on every record, because only the retry with an excluded N_ID1 takes the cell timing (interface specification, Records of search jobs).
-- ``top_search_same_nid2_half_range`` (``make test``, the same pair on another draw of the channel, one period, at the reset values) fails. The coarse timing of the shared entry lies at the first path of the weaker cell, 21 samples after the first path of N_ID 231, which is then outside the FINE_SYNC half range of 16. Fine sync stops at the low end of the range, and the record gives N_ID 231, which wins the SSS detector, at TIMING 7,053, 5 samples after its first path at 7,048 and one sample outside the timing tolerance. The block and the model agree on every record.
+``dv/known_failures.txt`` lists no test.
 
 Cases that can give wrong data or a hang
 ----------------------------------------
 
-- Only the retry takes the cell timing. When the weaker cell's SSS beats the stronger one's in the first candidate of a shared entry, that candidate reports the weaker cell at a fine timing set by the stronger cell's PSS, and the retry reports the stronger cell. ``top_search_same_nid2_weak_first`` shows the first candidate.
-- The fine timing of a shared entry is searched only within the FINE_SYNC half range of the entry's coarse timing, which can lie at the later of two cells of one N_ID2. The earlier cell's first path then lies outside the range, and its record is late (``top_search_same_nid2_half_range``). In 449 model runs of the geometry of ``top_search_same_nid2_far`` over one period, each with its own draw of the channel and the noise (seeds 1 to 449, run outside the make targets), the first record was outside the timing tolerance of its own first path in 43: N_ID 231 at 5 samples after it in 34 runs and at 12 samples after it (its path at 12 samples) in 4, and N_ID 42 at 15 samples ahead of it in 5.
+- A search candidate takes the cell timing of the SSS detector only when it is the retry with an excluded N_ID1, its SECOND_VALID is set, or its fine lag lies at an end of the FINE_SYNC half range (microarchitecture specification, SSS detector, Cell timing). When the other cell of a shared entry has a second metric below THR_SSS and fine sync stops inside its range on that cell's paths, the record keeps a fine timing that can lie outside the tolerance of the reported cell. No test builds such a case. In 449 model runs of the geometry of ``top_search_same_nid2_far`` over one period, each with its own draw of the channel and the noise (seeds 1 to 449 of ``dv/py/tests/sweep_same_nid2.py``, run outside the make targets), none of the 452 records lay outside the timing tolerance of its own first path.
 
 Missing checks
 --------------
@@ -51,8 +49,9 @@ Weaknesses of figure
 - The SSS detector chooses the second N_ID1 on the products weighted by the shared PSS channel estimate and forms only its metric after the cancellation, so the weaker of two cells of one N_ID2 is retried only when it ranks second there. In trials of the rules outside the make targets, with random three-path channels, 20 dB SNR and a 3 dB pair, it ranked second in about half to 90% of the trials, depending on the offsets in timing and frequency between the cells, while a full search after the cancellation would have found it in 97 to 100%. That search would take another 21 passes of the correlator and does not fit the budget of 1,500 cycles.
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
 - The retry with an excluded N_ID1 is demodulated at the fine timing and CFO of the shared peak, which the stronger cell dominates. Its SSS and DMRS metrics are measured with the stronger cell's SSS cancelled, and the DMRS detector takes the weaker cell's channel from its own SSS, so N_ID 42 of ``top_search_same_nid2_far`` reaches an SSS metric of 5,834 and a DMRS metric of 3,583 (2,264 and 1,362 before), above the reset thresholds. A weaker cell at another frequency keeps its intercarrier interference, and the residual CFO of its record, whose range is about ±0.23 subcarrier, wraps when the two cells lie further apart (0.35 subcarrier in ``top_search_same_nid2_far``). Its PBCH also shares its resource elements with the stronger cell's, 3 dB above it, and in model probes of such a pair without noise, run outside the make targets, 20 to 30% of its soft bits had the wrong sign. Demodulating the retry at the cell timing and at a frequency of the cell's own would need the sequencer and the demodulator.
+- A lone cell whose second metric passes THR_SSS on noise is measured as well, and its record takes the cell timing. In model runs of a lone cell on the three-path channel over one period, outside the make targets, none of 150 records at 20 dB and 7 of 134 at 0 dB were measured. Three of those 7 moved by one sample, from one sample ahead of the first path to the path, and every record stayed within the timing tolerance.
 - The cell timing searches 64 SSB-rate samples on either side of the fine timing. Two cells of one entry lie within one bin of 64 samples unless SEARCH_MERGE is above 64, which merges peaks of different bins that lie farther apart.
 - In model probes of ``top_search_two_cells`` run outside the make targets, both cells were reported with the three-path channel in place of the single path (6 and 20 samples apart). With the single path 40 samples apart the weaker cell was not reported. It ranked second in the first candidate, but its second metric (1,537) stayed below THR_SSS, so no retry was made. These probes were not run on the RTL.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
-- The SSS detector takes 1,467 cycles per candidate in ``test-sss``, 33 cycles inside its budget of 1,500. A passing search candidate without an excluded N_ID1 then waits up to 80 cycles more for its second metric. The timing stage takes up to 1,145 cycles for the retry with an excluded N_ID1, inside its own budget of 1,500, and delays that retry's record, and records queued behind it, by up to that much. The DMRS detector frees the buffer of that retry after 1,454 cycles in ``test-dmrs``, 46 cycles inside its budget.
+- The SSS detector takes 1,467 cycles per candidate in ``test-sss``, 33 cycles inside its budget of 1,500. A passing search candidate without an excluded N_ID1 then waits up to 80 cycles more for its second metric. The timing stage takes up to 1,145 cycles, inside its own budget of 1,500, and a measured candidate's result leaves up to 1,150 cycles after the correlator's end, which delays its record, and records queued behind it, by up to that much. The DMRS detector frees the buffer of that retry after 1,454 cycles in ``test-dmrs``, 46 cycles inside its budget.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
