@@ -6,7 +6,7 @@ Each line names a missing feature, a failing test, a missed or unmeasured target
 Failing tests
 -------------
 
-No test is listed as a known failure.
+- ``gate-ring`` fails on the netlist of the current capture ring (``make synth-pnr-ring``, 36,755 cells): ``win_complete_o[0]`` is unknown in the first cycle after reset. The window bounds of ``ff_ring_windows`` (``first_q``, ``last_q``, ``span_q``) are not reset, and in the netlist the completion of slot 0 is not masked by its open flag where a gate-level simulation can see it, so the unknown bound of the closed slot reaches the output. With any known value in those bounds the same test passes, and it passed on the ring before its expiry change. Resetting the window bounds would remove it.
 
 Checks outside CI
 -----------------

@@ -643,7 +643,7 @@ Gate-level simulation
      - netlist of ``make synth-fft`` with the frame buffers in register-file macros, passed with ``GATE_NETLIST``, pass (the netlist with flop frame buffers passed too)
    * - ``ff_ring``
      - one window of 1,400 samples, eight words read back, every control output known
-     - synthesis of ``make pnr-ring``, pass
+     - synthesis of ``make pnr-ring`` on the ring before its expiry change, pass. Netlist of ``make synth-pnr-ring`` on the current sources, fail (known issue, the completion of slot 0 unknown in the first cycle after reset)
    * - ``ff_dma``
      - two descriptor fetches from a memory model that returns zero words, every control output known
      - netlist of ``make synth-dma`` (the whole-block run), passed with ``GATE_NETLIST``, pass
@@ -661,7 +661,7 @@ Gate-level simulation
      - netlist of ``make synth-pnr-cand_lag`` (15,610 cells), passed with ``GATE_NETLIST``, pass
    * - ``ff_sss_prod``
      - 16 groups of four words, every control output known, four pairs per group in order with their tags
-     - RTL only
+     - netlist of ``make synth-pnr-sss_prod`` (37,370 cells), passed with ``GATE_NETLIST``, pass
 
 Not run
 -------
@@ -669,4 +669,4 @@ Not run
 - ``make synth`` from start to end on the current sources. It ran on the sources before the last changes of four units, whose netlists were made again one by one (see Whole block).
 - Synthesis of the reduced build.
 - ``make pnr`` from start to end. No entry has passed its layout with the current constraints at the time of writing. The entries were run one by one as the machine allowed, and those not yet finished are listed in Known issues.
-- The gate-level tests of the stream interface, the RE buffer, the register file and the capture ring on netlists of the current sources. Their results above are from earlier layout runs.
+- The gate-level tests of the stream interface, the RE buffer and the register file on netlists of the current sources. Their results above are from earlier layout runs.
