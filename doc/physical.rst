@@ -480,52 +480,65 @@ A submodule laid out alone keeps the parameters its unit passes it, which are it
 
 .. list-table:: Layout entries (``PNR_ENTRIES``)
    :header-rows: 1
-   :widths: 15 17 30 38
+   :widths: 14 15 27 32 12
 
    * - Entry
      - Unit
      - Module and parameters
      - Worst setup path of the unit held by the entry
+     - Cells after synthesis
    * - ``stream_in``
      - stream interface
      - ``ff_stream_in``
      - whole unit
+     - 844
    * - ``dma``
      - result DMA
      - ``ff_dma``
      - whole unit
+     - 16,335
    * - ``csr``
      - register file
      - ``ff_csr``
      - whole unit
+     - 12,951
    * - ``cordic``
      - CORDIC
      - ``ff_cordic``
      - whole unit
+     - 17,929
    * - ``rebuf``
      - RE buffer
      - ``ff_rebuf``
      - whole unit
+     - 4,567
    * - ``ring``
      - capture ring
      - ``ff_ring``
      - whole unit
+     - 36,755
    * - ``seq_track``
      - sequencer
      - ``ff_seq_track`` (``g_track.u_track``)
      - ``timebase_i`` to ``time_low_q`` of the tracking engine
+     - 18,808
    * - ``ingress_nco``
      - ingress
      - ``ff_ingress_nco`` (``u_nco``), ``NumAnt`` 2
      - NCO step of the job to ``phase_low_q``
+     - 20,271
    * - ``cand_lag``
      - candidate manager
      - ``ff_cand_lag`` (``u_lag``)
      - ``period_i`` to ``block_phase_o``
+     - 15,610
    * - ``sss_prod``
      - SSS detector
      - ``ff_sss_prod`` (``u_prod``), ``TagW`` 1
      - ``cur_pair_q`` to ``prod_q``
+     - 37,370
+
+The cells after synthesis are those of ``make synth-pnr-ENTRY`` on the current sources, except for the first five entries, whose figures come from ``make synth-UNIT`` (see Units).
 
 No large unit comes below 40,000 cells through its own parameters. Four were synthesized with the options that keep every kind of path and remove the most, with ``make synth-pnr-UNIT`` and ``PNR_PARAMS.UNIT`` given on the command line:
 
