@@ -538,7 +538,7 @@ A submodule laid out alone keeps the parameters its unit passes it, which are it
      - ``cur_pair_q`` to ``prod_q``
      - 37,370
 
-The cells after synthesis are those of ``make synth-pnr-ENTRY`` on the current sources, except for the first five entries, whose figures come from ``make synth-UNIT`` (see Units).
+The cells after synthesis are those of ``make synth-pnr-ENTRY`` on the current sources.
 
 No large unit comes below 40,000 cells through its own parameters. Four were synthesized with the options that keep every kind of path and remove the most, with ``make synth-pnr-UNIT`` and ``PNR_PARAMS.UNIT`` given on the command line:
 
@@ -644,13 +644,13 @@ Gate-level simulation
      - Netlist and result
    * - ``ff_stream_in``
      - 200 cycles of input beats with a gap every third cycle, every control output known, the beat count and the timebase
-     - synthesis of ``make pnr-stream_in``, pass
+     - netlist of ``make synth-pnr-stream_in``, passed with ``GATE_NETLIST``, pass
    * - ``ff_rebuf``
      - 16 words written to each of the three buffers and read back on both read ports, every read compared
-     - synthesis of ``make pnr-rebuf``, pass
+     - netlist of ``make synth-pnr-rebuf``, passed with ``GATE_NETLIST``, pass
    * - ``ff_csr``
      - reads of ID and of JOB_BASE_LO after a write, with the status inputs at zero, every control output known
-     - synthesis of ``make pnr-csr``, pass
+     - netlist of ``make synth-pnr-csr``, passed with ``GATE_NETLIST``, pass
    * - ``ff_fft``
      - three frames of unknown samples, every control output known for 600 cycles, every beat out
      - netlist of ``make synth-fft`` with the frame buffers in register-file macros, passed with ``GATE_NETLIST``, pass (the netlist with flop frame buffers passed too)
@@ -659,10 +659,10 @@ Gate-level simulation
      - synthesis of ``make pnr-ring`` on the ring before its expiry change, pass. Netlist of ``make synth-pnr-ring`` on the current sources, fail (known issue, the completion of slot 0 unknown in the first cycle after reset)
    * - ``ff_dma``
      - two descriptor fetches from a memory model that returns zero words, every control output known
-     - netlist of ``make synth-dma`` (the whole-block run), passed with ``GATE_NETLIST``, pass
+     - netlist of ``make synth-pnr-dma``, passed with ``GATE_NETLIST``, pass
    * - ``ff_cordic``
      - rotations and vectoring with unknown data, every control output known
-     - netlist of ``make synth-cordic`` (17,929 cells, +1,463.2 ps), passed with ``GATE_NETLIST``, pass
+     - netlist of ``make synth-pnr-cordic``, passed with ``GATE_NETLIST``, pass
    * - ``ff_seq_track``
      - a tracking job of one cell and one period, the window request, its answer and the candidate end, every control output known and the SSB table index known from the job start
      - netlist of ``make synth-pnr-seq_track`` (18,808 cells), passed with ``GATE_NETLIST``, pass
@@ -682,4 +682,3 @@ Not run
 - ``make synth`` from start to end on the current sources. It ran on the sources before the last changes of four units, whose netlists were made again one by one (see Whole block).
 - Synthesis of the reduced build.
 - ``make pnr`` from start to end. No entry has passed its layout with the current constraints at the time of writing. The entries were run one by one as the machine allowed, and those not yet finished are listed in Known issues.
-- The gate-level tests of the stream interface, the RE buffer and the register file on netlists of the current sources. Their results above are from earlier layout runs.
