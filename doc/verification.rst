@@ -29,7 +29,7 @@ The AXI memory checks the manager side of the protocol: INCR bursts of 16-byte b
 
 Every test prints exactly one final line, ``TEST PASSED`` or ``TEST FAILED`` with the first error, and ends with ``$finish``. The watchdog fails a test that runs past its cycle limit.
 
-The Verilator builds also take every ``dv/tb/ff_tb_bind_*.sv``, which binds assertions into the block. A case that moves the timebase needs the hierarchical name of the block's sample counter below ``ff_tb_top``, given to make as ``TB_TIMEBASE_PATH``. The testbench forces the counter to the offset for one cycle before ENABLE and reads it back through TIMEBASE_LO and TIMEBASE_HI. Without the name such a test fails.
+The Verilator builds also take every ``dv/tb/ff_tb_bind_*.sv``, which binds assertions into the block. A case that moves the timebase needs the hierarchical name of the block's sample counter below ``ff_tb_top``, given to make as ``TB_TIMEBASE_PATH``. The testbench forces the counter to the offset for one cycle before ENABLE and reads it back through TIMEBASE_LO and TIMEBASE_HI. A case may also move the timebase forward between two jobs. Firmware then posts the jobs before the jump, waits for their completions, for STATUS.IDLE and for every clock-gate enable to fall, holds the stream for a few cycles, adds the jump to the counter in the same way and posts the remaining jobs. To the block this is a stop of the stream, with the ingress idle, as long as the jump. Without the name such a test fails.
 
 Waveforms
 ---------
@@ -76,6 +76,10 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
      - register writes by name, made after the ring set-up
    * - ``timebase_offset``
      - value of the block's timebase when the stream starts (0), in input samples
+   * - ``timebase_jumps``
+     - forward moves of the timebase between jobs, each as ``before_job`` (the number of the first job after it) and ``by`` (input samples)
+   * - ``segments``
+     - further ``wave`` objects whose streams follow that of ``wave``, at its input rate and with its antennas
    * - ``events``
      - stream samples at which a test acts, each named (``at``, ``hold``) and given as ``cell``, ``ssb_index`` (0), ``occurrence`` (0) and ``after``, input samples after that SSB's PSS useful-part start
    * - ``jobs``
@@ -115,7 +119,9 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
    * - ``type``
      - ``tracking``, ``initial``, ``neighbour``, or ``raw`` for a descriptor given only by ``words``
    * - ``job_id``, ``num_periods``, ``retry``, ``cells_wanted``, ``exp_floor``, ``start``
-     - common descriptor fields; SCS, DEC_STAGES, LMAX, PERIOD, NCO_STEP and SYMBOL_PHASE come from ``wave``
+     - common descriptor fields; SCS, DEC_STAGES, LMAX, PERIOD, NCO_STEP and SYMBOL_PHASE come from ``wave``. CELLS_WANTED is 32 in search jobs and 0 in tracking jobs unless given
+   * - ``segment``
+     - the segment of the stream (0 for ``wave``) whose numerology and cells the job uses
    * - ``cells``
      - tracking cells: ``cell`` (index into ``wave.cells``), ``ssb_index``, ``timing_error`` (input samples), ``cfo_error_sc``; HALF_FRAME is the first burst half-frame whose SSB starts at or after input sample ``lead`` (0)
    * - ``raster_count``, ``raster_step_hz``, ``raster_point``
@@ -155,7 +161,9 @@ Generated files
 
 The ring index of an SSB's last sample is the capture-ring index that the last SSB-rate sample of the SSB receives after the ingress delay. SSB-rate sample n represents input sample n × 2^D − G(D), with the group delay G(D) of the ingress specification, so the index is the PSS start plus G(D), divided by 2^D and rounded to the nearest sample, plus 1,077.
 
-``program.txt`` also carries the timebase offset, the events, and per expected cell its job, N_ID, PSS start modulo the burst period and earliest timing. When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged.
+``program.txt`` also carries the timebase offset, the events, and per expected cell its job, N_ID, PSS start modulo the burst period and earliest timing. When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged. A timebase jump moves the descriptors of the jobs after it in the same way, and ``program.txt`` gives each jump as a ``jump`` line. ``program.json`` lists the jumps in ``timebase_jumps``, because the measurement table ages by the block's own timebase.
+
+A segment is generated like ``wave`` with the case seed plus 7,919 times its number, and its SSBs are listed in ``truth.json`` and ``ssbs.txt`` at their place in the whole stream, with cell numbers counted on from those of the earlier segments. The SSB table is that of ``wave``, so the HALF_FRAME of a tracking cell in a later segment is set to put HALF_FRAME + 2^D × SSB_TABLE on the cell's PSS, which need not be a half-frame start.
 
 ``program.json`` holds ``build`` (the three options as booleans), ``antennas``, ``beats`` (the beat file, relative to the program), ``registers`` (pairs of register offset and value, written in order after reset), ``jobs`` (per job its ``ring_index`` and its 32 descriptor ``words``), and ``events`` (the stream sample of each named event of the case, as in ``program.txt``). After the registers, firmware writes the descriptors, sets JOB_PI past the last job and sets CTRL.ENABLE. The stream starts after ENABLE, so the timebase of the first beat is 0. Every job's first tracked occurrence lies far enough ahead that its first period is period 0.
 
@@ -200,7 +208,7 @@ Records of search jobs are also checked by rule. Every cell record must match a 
 Tests
 -----
 
-Every top-level test runs with assertions on and from random initial state (``--x-initial unique --x-assign unique`` at build, ``+verilator+rand+reset+2`` at run). The stream always carries the input rate of the case, 256 × SCS × 2^D samples per second, which is one beat every 192 / 2^D, 96 / 2^D, 24 / 2^D and 12 / 2^D cycles at 15, 30, 120 and 240 kHz. An SSB-rate sample therefore takes 96, 48, 12 and 6 cycles whatever D is, so most cases use D = 0 to keep the beat files short, and the control tests use 240 kHz, the fastest numerology. Only the latency tests run at the full input rate of 245.76 Msps.
+Every top-level test runs with assertions on and from random initial state (``--x-initial unique --x-assign unique`` at build, ``+verilator+rand+reset+2`` at run). Every hard reset of every test checks ``tready``, ``pready`` and ``irq_o`` low in reset and ``tready`` and ``pready`` low for the two cycles after it, and then reads ID with PSEL high in the first cycle after those two, in which ``tready`` must be high. The stream always carries the input rate of the case, 256 × SCS × 2^D samples per second, which is one beat every 192 / 2^D, 96 / 2^D, 24 / 2^D and 12 / 2^D cycles at 15, 30, 120 and 240 kHz. An SSB-rate sample therefore takes 96, 48, 12 and 6 cycles whatever D is, so most cases use D = 0 to keep the beat files short, and the control tests use 240 kHz, the fastest numerology. Only the latency tests run at the full input rate of 245.76 Msps.
 
 .. list-table::
    :header-rows: 1
@@ -229,10 +237,13 @@ Every top-level test runs with assertions on and from random initial state (``--
      - three jobs of four candidates whose windows complete within 6 SSB-rate samples of each other, with the SSB ending at positions 32, 128 and 224 of a capture-ring block after the ingress delay; every record against the model and its latency against 20,000 cycles
    * - ``top_reset_mid_job``
      - default
-     - hard reset after the first cell record with a job active and the next prefetched and the stream running; ``tready`` and ``pready`` low in reset and for two cycles after, no AXI valid; a write in the first cycle after that; reset values, timebase restarted; both jobs rerun to the model's records
+     - hard reset after the first cell record with a job active and the next prefetched and the stream running; ``tready`` and ``pready`` low in reset and for two cycles after, no AXI valid; a write in the first cycle after that instead of the read of ID; reset values, timebase restarted; after a further reset with the block idle, both jobs rerun to the model's records
    * - ``top_reset_min``
      - reduced
      - the same reset after the second completion of six rejected jobs, then firmware resumes behind the last completion it read, and every job completes exactly once
+   * - ``top_reset_alone``, ``top_reset_alone_min``
+     - default, reduced
+     - a reset with nothing else going on, after the ring and threshold registers, SSB_TABLE, IRQ_ENABLE and CG_OVERRIDE were written, ENABLE was set on an empty job ring (JOB_EMPTY and ``irq_o`` high) and 2,000 samples were streamed: once held over one clock edge and once released before the next edge, each followed by the read of ID in its first cycle, every reset value of ``top_regs`` and a timebase of zero, and then JOB_EMPTY raised again on the empty ring
    * - ``top_abort_in_flight``
      - default
      - ABORT 1,500 cycles after the first tracked SSB with a second window pending: status aborted, ABORTED at least one, earlier records against the model, the prefetched job runs afterwards, and a second ABORT with no job is discarded
@@ -259,7 +270,10 @@ Every top-level test runs with assertions on and from random initial state (``--
      - SLVERR on the second cell record write, or DECERR on one soft-bit burst of the first: that record never becomes visible, the completion takes its entry with status bus error, its candidate counts as aborted, CNT_BUS_ERROR is one
    * - ``top_err_completion``
      - default
-     - SLVERR on a completion write: FATAL in STATUS and IRQ_STATUS with ``irq_o``, no further fetch or write, RES_PI and JOB_CI unchanged, until a hard reset clears it
+     - SLVERR on the completion write of a malformed job with a second one prefetched: from its first read STATUS holds FATAL with ACTIVE, PREFETCHED, RESULT_WAIT and JOB_ID 0, and IDLE reads 1 within 20,000 cycles with no AXI transaction open and every clock-gate enable low; FATAL in IRQ_STATUS with ``irq_o``, no further fetch or write, RES_PI and JOB_CI unchanged, no JOB_EMPTY when firmware then empties the job ring, until a hard reset clears it
+   * - ``top_track_err_completion``
+     - default
+     - SLVERR on the completion of the first of two tracking jobs at 240 kHz (two entries, then one) after its two cell records, with the second job prefetched (checked in the read log): the STATUS checks of ``top_err_completion``, the cell records and the final registers against the model run with ``--bus-error record:2`` (STATUS 0x14), no fetch or write for 5,000 cycles, then after a hard reset both jobs run again from the start of the stream to the records of the model's run without the error, the second descriptor read again
    * - ``top_track_abort_early``, ``top_track_abort_window``, ``top_track_abort_in_flight``
      - default
      - ABORT in a tracking job of three entries of one cell at 240 kHz (SSB indices 0, 1 and 4), 1,200 input samples before the first SSB, 400 samples after the second SSB (the first candidate in the units and the second window open) and 1,600 samples after it (the first record visible, the second candidate in the units, the third window not yet requested): status aborted with CREATED 0, 2 and 2 and ABORTED 0, 2 and 1, the completion, the visible record and the next job of two entries against the model run with ``--abort at``, and every clock-gate enable low at the end
@@ -281,7 +295,7 @@ A test that expects records from the model fails when the model has not run or w
 Search tests
 ~~~~~~~~~~~~
 
-The search tests run initial and neighbour jobs with the period of 5 ms, the shortest, and one period of dwell unless stated. An initial job needs its whole period (1.84 million cycles), and a second raster point starts two periods after the first, because a point is set up only after the previous one has drained. The Verilator testbench runs at 40,000 to 70,000 cycles per second, so every search test whose dwell covers whole periods runs in ``make top-long``, and ``make test`` keeps the neighbour, abort, enable and wrap tests, whose streams end shortly after their windows. ``top_gating_240k`` spans one whole period, but at 240 kHz that takes under 30 seconds, so it stays in ``make test``. Most cases set SEARCH_DOMINANCE to 5 dB. With the reset value of 10 dB, the correlation of the PSS with the SSS and PBCH symbols of a cell at 15 dB SNR leaves about 20 peaks per SSB within 10 dB of the PSS peak, each is dispatched and fails, and the model finds the outcome dependent on cycle timing.
+The search tests run initial and neighbour jobs with the period of 5 ms, the shortest, and one period of dwell unless stated. An initial job needs its whole period (1.84 million cycles), and a second raster point starts two periods after the first, because a point is set up only after the previous one has drained. The Verilator testbench runs at 40,000 to 70,000 cycles per second, so every search test whose dwell covers whole periods runs in ``make top-long``, and ``make test`` keeps the neighbour, abort, enable and wrap tests, whose streams end shortly after their windows. ``top_gating_240k`` spans one whole period, but at 240 kHz that takes under 30 seconds, so it stays in ``make test``. The cases run at the reset values of the thresholds and the search registers unless a row gives a setting and its reason. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of a clean cell at 20 dB SNR still leave some peaks within 8 dB of its PSS peak, and each of them is dispatched and fails (18 of the 20 candidates of ``top_search_dominance``). Where several strong cells overlap within about one SSB, the model finds the outcome of such a case dependent on cycle timing at 8 dB, so those cases take firmware's setting for overlapping cells, SEARCH_DOMINANCE 5 dB (interface specification, Search settings).
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +320,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_stale``
      - default
      - test
-     - review case R2 in a neighbour job at 120 kHz: four separate cells, then seven cells whose PSS lie within 210 SSB-rate samples of one search block, the N_ID2 2 cell (N_ID 500) first. Firmware leaves a result ring of two entries full until 4,500 input samples after N_ID 500. One record fills the ring and the next three candidates wait behind it in the demodulator and the detectors, so the seven requests meet five free slots. The manager queues the requests of a block by N_ID2, so the request of N_ID 500 waits behind six whose windows start in the same block as its own or later. No held window is older, so no slot frees before its first block is overwritten, and its open must be answered stale. Every peak is dispatched once, so the block must create exactly one candidate fewer than the model's run without the hold, report the model's four records, and end every other candidate as failed or dropped, with CNT_OVERRUN equal to DROPPED. THR_PSS_QUALITY is 0, so that fine sync frees no slot early. A refusal would also create no candidate, but no refusal rule applies to this window, whose first block lies after the warm-up of the running ingress
+     - review case R2 in a neighbour job at 120 kHz: four separate cells, then seven cells whose PSS lie within 210 SSB-rate samples of one search block, the N_ID2 2 cell (N_ID 500) first. Firmware leaves a result ring of two entries full until 4,500 input samples after N_ID 500. One record fills the ring and the next three candidates wait behind it in the demodulator and the detectors, so the seven requests meet five free slots. The manager queues the requests of a block by N_ID2, so the request of N_ID 500 waits behind six whose windows start in the same block as its own or later. No held window is older, so no slot frees before its first block is overwritten, and its open must be answered stale. Every peak is dispatched once, so the block must create exactly one candidate fewer than the model's run without the hold, report the model's four records, and end every other candidate as failed or dropped, with CNT_OVERRUN equal to DROPPED. THR_PSS_QUALITY is 0, so that fine sync frees no slot early, and SEARCH_DOMINANCE is 5 dB, the setting for overlapping cells, because at 8 dB the model finds the outcome dependent on cycle timing. A refusal would also create no candidate, but no refusal rule applies to this window, whose first block lies after the warm-up of the running ingress
    * - ``top_search_neighbour``
      - default
      - test
@@ -314,7 +328,11 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_two_cells``
      - default
      - top-long
-     - review case 3: two N_ID2 0 cells 12 SSB-rate samples apart, the second 3 dB weaker, over two periods of a neighbour job at 30 kHz; one entry, the first cell reported in period 0 and the second by the retry with the first N_ID1 excluded in period 1; THR_SSS 0x0800, THR_DMRS 0x0700 and SEARCH_DOMINANCE 8 dB, because the weaker cell's SSS metric lies 7.4 dB below the stronger one's and its DMRS metric is 1,890 when both share the PSS channel estimate
+     - review case 3: two N_ID2 0 cells 12 SSB-rate samples apart, the second 3 dB weaker, with no channel, over two periods of a neighbour job at 30 kHz; one entry, the first cell reported in period 0 and the second by the retry with the first N_ID1 excluded in period 1, each record against the model and within the fine-sync timing tolerance of its own first path. The weaker cell's SSS metric lies 7.4 dB below the stronger one's and its DMRS metric is 1,893, both on the shared PSS channel estimate, so the case passes the reset ratio of 8 dB and THR_DMRS 0x0700 by a small margin
+   * - ``top_search_same_nid2_far``, ``top_search_same_nid2_near``
+     - default
+     - top-long
+     - review case 3 at the reset values on the three-path channel: N_ID 231 at +0.15 subcarrier and N_ID 42 3 dB weaker at −0.2 subcarrier, with their first paths 20 and 6 SSB-rate samples apart, over two periods of a neighbour job at 30 kHz and 20 dB SNR. Both cells must be reported, the weaker one from period 1, with no duplicate record, the count identity held, every record against the model, and each record within the fine-sync timing tolerance of its own first path (``top_search_timing``)
    * - ``top_search_dominance``
      - default
      - test
@@ -322,7 +340,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_hold``
      - default
      - top-long
-     - review cases 5 and R4 over three periods of a neighbour job at 120 kHz: 16 beams of N_ID 300, then N_ID 303 6 dB stronger, so that its list is full when it arrives. Firmware leaves a result ring of two entries full until 600 input samples before the first SSB of period 1. The cells are those of the model's run without the hold, in which every cell is reported in period 0 by one candidate. Every record must be one of them and none may be reported twice. At most one cell of the full list may go unreported, which the replacement rule allows, and none whose SSB starts within 2,048 SSB-rate samples before N_ID 303. Such a cell's candidate is still in flight when the peak of N_ID 303 arrives, and in the model the last beam holds the weakest entry of the list (case R4). More cells must be reported after period 0 than can have lacked an entry there (case 5). CNT_OVERRUN must equal DROPPED
+     - review cases 5 and R4 over three periods of a neighbour job at 120 kHz: 16 beams of N_ID 300, then N_ID 303 6 dB stronger, so that its list is full when it arrives. Firmware leaves a result ring of two entries full until 600 input samples before the first SSB of period 1. The cells are those of the model's run without the hold, in which every cell is reported in period 0 by one candidate. Every record must be one of them and none may be reported twice. At most one cell of the full list may go unreported, which the replacement rule allows, and none whose SSB starts within 2,048 SSB-rate samples before N_ID 303. Such a cell's candidate is still in flight when the peak of N_ID 303 arrives, and in the model the last beam holds the weakest entry of the list (case R4). More cells must be reported after period 0 than can have lacked an entry there (case 5). CNT_OVERRUN must equal DROPPED. SEARCH_DOMINANCE is 5 dB, the setting for overlapping SSBs, because at 8 dB the SSS and PBCH symbols of the back-to-back beams take list entries and slots, and the model without the hold then creates 63 candidates and reports 14 of the 17 cells
    * - ``top_search_hold_restart``
      - default
      - top-long
@@ -330,11 +348,15 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_queue_15k``, ``_30k``, ``_120k``, ``_240k``
      - default
      - top-long
-     - four cells (N_ID 300, 100, 200 and 402) in a neighbour job at 20 dB SNR, their PSS 12, 31, 50 and 200 SSB-rate samples apart at 15, 30, 120 and 240 kHz, so that the four windows complete within 4,500 cycles, with THR_SSS 0x0800 and THR_DMRS 0x0700. Every record and the completion are checked against the model and the latency of each record against 20,000 cycles. At least four candidates must be created, the windows of all four SSBs must be complete before the first record is visible, and every reported candidate must have been in flight with a complete window together with the others (up to four). A window counts as complete 16 samples after its last ring index. Because the SSBs overlap, the model reports 3, 2, 2 and 4 of the cells at 15, 30, 120 and 240 kHz and ends the other candidates of the 14, 4, 34 and 15 created as failures
+     - four cells (N_ID 300, 100, 200 and 402) in a neighbour job at 20 dB SNR, their PSS 12, 31, 50 and 200 SSB-rate samples apart at 15, 30, 120 and 240 kHz, so that the four windows complete within 4,500 cycles. At 120 and 240 kHz they take SEARCH_DOMINANCE 5 dB, firmware's setting for overlapping cells, because at 8 dB the model finds their outcome dependent on cycle timing. Every record and the completion are checked against the model and the latency of each record against 20,000 cycles. At least four candidates must be created, the windows of all four SSBs must be complete before the first record is visible, and every reported candidate must have been in flight with a complete window together with the others (up to four). A window counts as complete 16 samples after its last ring index. Because the SSBs overlap, the model reports 3, 2, 2 and 4 of the cells at 15, 30, 120 and 240 kHz and ends the other candidates of the 48, 36, 34 and 15 created as failures
    * - ``top_malformed_window``
      - default
      - test
      - five neighbour jobs that the interface specification rejects, then one that runs at 240 kHz: WINDOW_LENGTH zero, WINDOW_OFFSET + WINDOW_LENGTH one past the 5 ms period, the sum carried past 24 bits (an offset of 0xFF_FFFF with a length of 1, and an offset of 1 with a length of 0xFF_FFFF), and a sum one past a 160 ms period. The testbench derives each status from the descriptor by the rule of the specification, and every completion (malformed, no candidate) and the last job's record are checked against the model, with JOB_REJECTED raised
+   * - ``top_malformed_cells_wanted``
+     - default
+     - test
+     - two initial jobs with CELLS_WANTED 0 and 33 and three neighbour jobs with 0, 33 and 255, then a neighbour job at 240 kHz with CELLS_WANTED 1 that ends early after its one cell, and a tracking job with CELLS_WANTED 255, which tracking jobs ignore. The testbench derives the malformed statuses from the descriptors, and every completion and both cell records are checked against the model, with JOB_REJECTED raised. The other search tests set CELLS_WANTED 32, the largest value, because they count every candidate of the job
    * - ``top_search_abort``
      - default
      - test
@@ -346,15 +368,15 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_err_record``, ``top_search_err_soft``
      - default
      - test
-     - the two neighbour jobs of ``top_search_abort`` with SLVERR on the write of the first cell record, or DECERR on its first soft-bit burst: the completion takes entry 0 with status bus error and CREATED and ABORTED of one, BUS_ERROR and CNT_BUS_ERROR of one, and the next job reports its cell, each record and the final registers against the model run with ``--bus-error``
+     - the two neighbour jobs of ``top_search_abort`` with SLVERR on the write of the first cell record, or DECERR on its first soft-bit burst: the completion takes entry 0 with status bus error, CREATED 2, FAILED 1 and ABORTED 1, BUS_ERROR and CNT_BUS_ERROR of one, and the next job reports its cell, each record and the final registers against the model run with ``--bus-error``
    * - ``top_search_err_younger``
      - default
      - test
-     - a neighbour job at 240 kHz and 20 dB SNR with N_ID 555 and, 1,100 input samples later and at the same time, N_ID 301 and 302, SEARCH_DOMINANCE 3 dB, and every memory response 875 to 1,000 cycles after its request. SLVERR on the second cell record, while the third record has issued soft-bit writes before the error returned (checked in the write log): the first record visible, the completion in entry 1 with status bus error, CREATED 3, REPORTED 1 and ABORTED 2, and the next job's cell in entry 2 after the killed record's soft bits, all against the model
+     - a neighbour job at 240 kHz and 20 dB SNR with N_ID 555 and, 1,100 input samples later and at the same time, N_ID 301 and 302, SEARCH_DOMINANCE 3 dB so that the cells' own three candidates are the only ones (at 5 dB a peak on an SSS symbol is dispatched too and the model finds the outcome dependent on cycle timing), and every memory response 875 to 1,000 cycles after its request. SLVERR on the second cell record, while the third record has issued soft-bit writes before the error returned (checked in the write log): the first record visible, the completion in entry 1 with status bus error, CREATED 3, REPORTED 1 and ABORTED 2, and the next job's cell in entry 2 after the killed record's soft bits, all against the model
    * - ``top_search_err_completion``
      - default
      - test
-     - SLVERR on the completion of the first job of ``top_search_err_record``: its cell record visible as the model says, FATAL, no fetch or write for 5,000 cycles, RES_PI and JOB_CI held. After a hard reset both jobs run again from the start of the stream to the records of the model's run without the error
+     - SLVERR on the completion of the first job of ``top_search_err_record``, with the second job prefetched: its cell record visible as the model says, the STATUS checks of ``top_err_completion``, STATUS 0x14 and the final registers against the model, no fetch or write for 5,000 cycles, RES_PI and JOB_CI held. After a hard reset both jobs run again from the start of the stream to the records of the model's run without the error, the second descriptor read again
    * - ``top_search_err_descriptor``
      - default
      - test
@@ -367,6 +389,14 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - the timebase forced to 2^32 − 16,384 before the stream, so that the 32-bit SSB-rate index wraps inside the window of a tracking job at 240 kHz and inside the timing window of a neighbour job at 30 kHz; every record against the model with TIMING moved by the offset
+   * - ``top_ring_stop``
+     - default
+     - test
+     - a tracking job of N_ID 640 at 240 kHz, then, with the ingress idle, the timebase moved forward by 2^32 − 16,384 input samples and a tracking job of N_ID 77, whose SSB lies 16,384 samples after that of N_ID 640 in the stream. The ring's input then stops for less than a ring length short of 2^32 input samples, counting the stream between the two ingress runs, and the second window lies on exactly the 32-bit SSB-rate indices of the first, whose samples the ring still holds. Both records against the model with TIMING moved by the jump
+   * - ``top_meas_key_age``
+     - default
+     - test
+     - four tracking jobs of N_ID 321, SSB index 0, on a stream of four segments at 61.44 Msps: 240 kHz with D = 0, then three at 120 kHz with D = 1, the last after a timebase jump of 2^31 input samples (2^30 SSB-rate samples). MEAS_COUNT must read 1, 1, 2 and 1, because the second numerology starts its own average, the third job continues it, and the jump leaves it too old. Every record against the model, whose table is keyed and aged in the same way
    * - ``top_gating_240k``
      - default
      - test
@@ -434,14 +464,14 @@ Cover points
    * - abort in flight and with no job; ENABLE cleared with a prefetched job
      - ``top_abort_in_flight``, ``top_enable_clear``
    * - hard reset with a job active and one prefetched, access in the first cycle after it
-     - ``top_reset_mid_job``, ``top_reset_min``
+     - ``top_reset_mid_job``, ``top_reset_min``, and the lone resets of ``top_reset_alone``
    * - each of the ten interrupt causes
      - all tests together, from the causes each test reports at its end
 
 Not covered yet
 ---------------
 
-Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. In ``top_search_hold`` the weakest entry, the last beam, is in flight when the stronger peak arrives. Review case R2 needs a queued dispatch whose window is older than every held window, because each drop of a held window frees a slot for the oldest queued dispatch. ``top_search_stale`` builds one from the order in which the manager queues the requests of one search block. A stale answer is not visible at the ports apart from the candidate that is not created, which a refusal would also leave out.
+Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. In ``top_search_hold`` the weakest entry, the last beam, is in flight when the stronger peak arrives. Review case R2 needs a queued dispatch whose window is older than every held window, because each drop of a held window frees a slot for the oldest queued dispatch. ``top_search_stale`` builds one from the order in which the manager queues the requests of one search block. A stale answer is not visible at the ports apart from the candidate that is not created, which a refusal would also leave out. A failed completion write kills every candidate, but at the ports none can be in flight then, because a job writes its completion only after all its candidates have ended and the next job starts only when JOB_CI advances. The ring's rule that a slot skipped by gaps never serves a block 2^24 blocks later needs 2^20 laps of the ring, which only the ring's own testbench reaches (phase gap laps). The duplicate check of a search job that reports more than 32 cells, up to CELLS_WANTED + 7, is not exercised at the top level, where the most cells reported by one job is 22.
 
 Runs
 ----
@@ -453,6 +483,8 @@ The runs below were made with ``make top-tests`` and ``make top-long`` with two 
 ``top_search_hold_restart`` and ``top_search_stale`` were added later and run on their own with their make targets, on the RTL in which fine sync's check of a held candidate exempts a killed slot. Neither ``make top-tests`` nor ``make top-long`` was run again as a whole then.
 
 The wall time of a test includes the waveform generator and the model. For the long tests it is the simulation alone.
+
+The tests of the stopped engine, CELLS_WANTED, the lone resets, the ring stop and the measurement key were added later and run with ``make top-tests`` and two jobs, on the RTL with the changes of the sequencer, register file, DMA, capture ring and measurement engine that they check. Every other test of ``make top-tests`` ran again with them, because every test now reads ID after each reset and every search case sets CELLS_WANTED. All passed except ``top_search_err_completion``, which is listed with the known issues, and each new test took under 10 s. On the RTL before those changes the new and changed checks failed as follows: ``top_err_completion`` with IDLE never set, ``top_track_err_completion`` and ``top_search_err_completion`` with STATUS 0x0000_0006, ``top_malformed_cells_wanted`` with the job of CELLS_WANTED 0 run, ``top_regs`` and ``top_reset_alone`` on the old BUILD version, ``top_ring_stop`` with the second window served the samples of N_ID 640 (an identity failure), and ``top_meas_key_age`` with MEAS_COUNT 2 in the second job. Every search test of ``make top-long`` was then run through its own make target with two jobs. All passed except ``top_search_min_30k``, which is listed with the known issues. ``top_drift_240k``, ``top_power`` and ``top_power_240k`` were not run again.
 
 .. list-table:: ``make top-tests``
    :header-rows: 1
@@ -606,6 +638,57 @@ The wall time of a test includes the waveform generator and the model. For the l
 
 The latencies of ``top_search_15k`` to ``top_search_240k`` are not those of four queued candidates. Those of ``top_search_queue_15k`` to ``top_search_queue_240k`` are (see Latency). In an earlier run of the same tests on a sequencer that was changed since, every search job of the default build that had created a candidate never completed, and the first record of ``top_search_two_cells`` differed from the model by one sample of TIMING. Neither shows on the RTL of the runs above.
 
+Runs at the reset search settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the runs above (interface specification, Search settings), and the search cases dropped their own register settings except where the table of search tests gives one. The tests below were then run one at a time with their make targets, on the RTL in which the SSS detector measures the cell timing of the retry with an excluded N_ID1 and the capture ring expires after a long stop, with assertions on and from random initial state. Neither ``make top-tests`` nor ``make top-long`` was run as a whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Tests
+     - Result
+     - Measured
+   * - the top-level Verilator tests of ``make test`` in the default build (41 tests)
+     - passed
+     - ``top_search_dominance`` 20 candidates, 2 reported and 18 failed; ``top_search_err_record`` and ``top_search_err_soft`` CREATED 2, FAILED 1 and ABORTED 1; worst tracking latencies 11,595, 10,147, 9,045 and 8,905 cycles; ``top_gating_240k`` 0.71%
+   * - ``test-csr``, ``test-csr-icarus``, ``test-csr-icarus-min``, ``test-regs-header``, ``test-sss``, and ``test-model-search``, ``-search_control``, ``-block``, ``-detect`` and ``-float``
+     - passed
+     - ``test-sss`` takes the expected cell timing of every measured case from the model's ``sss_timing``
+   * - ``top_search_two_cells``
+     - passed
+     - 49 candidates, 2 reported and 47 failed; both records against the model, each one sample ahead of its own first path
+   * - ``top_search_same_nid2_far``
+     - failed (known issue)
+     - 45 candidates, 1 reported, 42 failed and 2 duplicates, as the model says; N_ID 42 not reported
+   * - ``top_search_same_nid2_near``
+     - failed (known issue)
+     - 3 candidates, 1 reported and 2 failed, as the model says; N_ID 42 not reported
+   * - ``top_regs_min``, ``top_unsupported_min``, ``top_reset_min``, ``top_regs_iverilog`` and ``top_search_iverilog``
+     - passed
+     -
+   * - ``top_search_min_30k``
+     - passed
+     - 102 candidates, 2 reported and 100 failed, as the model says
+   * - ``top_search_queue_15k`` to ``top_search_queue_240k``
+     - passed
+     - 48, 36, 34 and 15 candidates created, 3, 2, 2 and 4 reported together, worst latencies 8,850, 5,242, 5,508 and 12,206 cycles
+   * - ``top_search_noise``
+     - passed
+     - completion with no candidate
+   * - ``top_search_15k`` to ``top_search_240k``
+     - passed
+     - both cells of each, worst latencies 6,832, 5,596, 4,896 and 5,130 cycles
+   * - ``top_drift_240k``, ``top_power``, ``top_power_240k``
+     - passed
+     - 8 records against the model; enables active in 2.21% and 0.17%
+   * - ``top_search_hold``, ``top_search_hold_restart``
+     - passed
+     - as in the runs above: 16 of 17 cells reported, 12 after period 0, 29 candidates and 13 dropped; 22 of 25 cells, 18 after period 0, 44 candidates, 20 dropped and 2 retired
+
+After the changes of the sequencer, register file, DMA, capture ring and measurement engine that ``top_search_min_30k`` meets, a part of these tests was run again on the merged RTL: ``top_regs``, the twelve search tests of ``make test`` but ``top_search_err_completion``, ``top_track_15k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_two_cells``, ``top_search_hold``, ``top_search_queue_15k``, ``test-sss``, ``test-csr`` and ``test-model-search`` passed with the same counts, and with worst latencies of 10,141 cycles in ``top_latency_30k`` and 8,849 in ``top_search_queue_15k``, a few cycles from the runs in the table. ``top_search_same_nid2_near`` failed as before. ``top_search_same_nid2_far`` stopped on ``a_no_open_on_waiting_read``, which then applied also in the cycle after a waiting read was withdrawn. The assertion now applies only while the read is still presented, and ``top_search_min_30k`` passes with it.
+
 Open failures
 ~~~~~~~~~~~~~
 
@@ -700,13 +783,13 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
    * - Lines
      - Kind
      - Reason
-   * - ``ff_dmrs_sss.sv`` 34 to 54
+   * - ``ff_dmrs_sss.sv`` 23 to 29
      - elaboration
      - the state tables of the two m-sequences are localparams
    * - ``ff_fft_twiddle.sv`` 32 to 44
      - elaboration
      - ``lane_factor`` sets a localparam of each lane
-   * - ``ff_demod_read.sv`` 153
+   * - ``ff_demod_read.sv`` 177
      - unreachable
      - a request fires only in the three request states that the case lists
    * - ``ff_dmrs_ctrl.sv`` 96, ``ff_meas.sv`` 435, ``ff_seq_track.sv`` 303, ``ff_seq_grid.sv`` 202
@@ -783,14 +866,14 @@ Of the 74 missed lines and 82 missed arms, 44 lines and 39 arms belong to arms t
    * - File
      - Lines
      - What would reach them
-   * - ``ff_fine_sync.sv``
-     - 562 to 565
+   * - ``ff_fine_sync_freq.sv``
+     - 130 to 133
      - a candidate whose coarse CFO lies near the 20-bit limit, which only the PSS search or a unit case can issue, because a tracking descriptor holds 16 bits
    * - ``ff_fine_sync.sv``
-     - 624 to 629
+     - 353 to 358
      - a fine-sync unit case with an all-zero window, and one whose correlation peak reaches the window energy
-   * - ``ff_fine_sync.sv``, ``ff_demod.sv``
-     - 280, 322
+   * - ``ff_fine_sync_read.sv``, ``ff_demod_read.sv``
+     - 219, 241
      - a beat after the last one requested, which the ring never sends, so no test reaches these default arms
    * - ``ff_demod_metric.sv``
      - 136 to 141

@@ -20,6 +20,7 @@ rtl/ff_regs_pkg.sv
 rtl/ff_ring_pkg.sv
 rtl/ff_seq_pkg.sv
 rtl/ff_sss_recip_pkg.sv
+rtl/ff_sss_seq_pkg.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv
@@ -66,11 +67,14 @@ rtl/ff_dmrs_sequences.sv
 rtl/ff_dmrs_detect.sv
 rtl/ff_dmrs_drift.sv
 rtl/ff_dmrs_ctrl.sv
+rtl/ff_exponent_align.sv
+rtl/ff_exponent_probe.sv
 rtl/ff_fft.sv
 rtl/ff_fft_butterfly.sv
 rtl/ff_fft_commutator.sv
 rtl/ff_fft_in.sv
 rtl/ff_fft_out.sv
+rtl/ff_fft_reorder.sv
 rtl/ff_fft_stage.sv
 rtl/ff_fft_twiddle.sv
 rtl/ff_fifo.sv
@@ -96,6 +100,7 @@ rtl/ff_pss_result.sv
 rtl/ff_pss_search.sv
 rtl/ff_ram_1p.sv
 rtl/ff_ram_1r1w.sv
+rtl/ff_ram_readout.sv
 rtl/ff_rebuf.sv
 rtl/ff_reset_sync.sv
 rtl/ff_ring.sv
@@ -107,6 +112,7 @@ rtl/ff_seq_dup.sv
 rtl/ff_seq_gate.sv
 rtl/ff_seq_grid.sv
 rtl/ff_seq_job.sv
+rtl/ff_seq_reach.sv
 rtl/ff_seq_search.sv
 rtl/ff_seq_slots.sv
 rtl/ff_seq_track.sv
@@ -116,5 +122,8 @@ rtl/ff_sss_corr.sv
 rtl/ff_sss_prod.sv
 rtl/ff_sss_ratio.sv
 rtl/ff_sss_seq.sv
+rtl/ff_sss_lanes.sv
+rtl/ff_sss_span.sv
+rtl/ff_sss_time.sv
 rtl/ff_stream_in.sv
 rtl/ff_cell_search.sv

@@ -4,6 +4,7 @@ module ff_dma_build (
     // the assertions sample the reset, no flop takes it as data
     input  logic                     rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input  logic                     awake_i,
     input  ff_pkg::ff_job_par_t      job_i,
     input  ff_pkg::ff_time_t         timebase_i,
     input  ff_pkg::ff_slot_mask_t    kill_i,
@@ -21,19 +22,6 @@ module ff_dma_build (
   import ff_pkg::*;
   import ff_dma_pkg::*;
 
-  // no transfer is accepted while in reset
-  logic awake_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      awake_q <= 1'b0;
-    end else begin
-      awake_q <= 1'b1;
-    end
-  end
-
-  localparam int unsigned HighW = TimebaseW - SampleIndexW;
-
   typedef enum logic [2:0] {
     StepIdle,
     StepCompare,
@@ -50,8 +38,8 @@ module ff_dma_build (
   logic [2:0] dec_q;
   logic [15:0] delay_q;
   logic borrow_q;
-  logic sign_q;
-  logic [HighW-1:0] high_q;
+  ff_index_side_t side_q;
+  ff_time_high_t high_q;
 
   ff_sync_res_t sync;
   ff_sss_res_t sss;
@@ -69,7 +57,7 @@ module ff_dma_build (
   assign meas = meas_i.meas;
   assign point = slot_points_i[sync.cand.slot];
 
-  assign meas_ready_o = awake_q && (step_q == StepIdle);
+  assign meas_ready_o = awake_i && (step_q == StepIdle);
   assign meas_take = meas_valid_i && meas_ready_o;
   assign keep = !discard_i && !kill_i[sync.cand.slot];
   assign killed = (step_q != StepIdle) && kill_i[cell_q.slot];
@@ -112,11 +100,9 @@ module ff_dma_build (
   // The fine timing is an SSB-rate index modulo 2^32. It is placed at the 48-bit index nearest
   // to the current one, then scaled to input samples and moved back by the ingress delay, one
   // add per step.
-  logic [SampleIndexW:0] compare;
   logic [SampleIndexW:0] low;
   ff_time_t scaled;
 
-  assign compare = {1'b0, fine_q} - {1'b0, reference_q[SampleIndexW-1:0]};
   assign scaled = cell_q.timing << dec_q;
   assign low = {1'b0, scaled[SampleIndexW-1:0]} - (SampleIndexW + 1)'(delay_q);
 
@@ -157,13 +143,10 @@ module ff_dma_build (
         end
       end
       StepCompare: begin
-        borrow_q <= compare[SampleIndexW];
-        sign_q   <= compare[SampleIndexW-1];
+        side_q <= index_side(fine_q, reference_q[SampleIndexW-1:0]);
       end
       StepExtend: begin
-        cell_q.timing <= {
-          reference_q[TimebaseW-1:SampleIndexW] + HighW'(borrow_q) - HighW'(sign_q), fine_q
-        };
+        cell_q.timing <= {index_high(reference_q[TimebaseW-1:SampleIndexW], side_q), fine_q};
       end
       StepLow: begin
         cell_q.timing[SampleIndexW-1:0] <= low[SampleIndexW-1:0];
@@ -171,7 +154,7 @@ module ff_dma_build (
         borrow_q <= low[SampleIndexW];
       end
       StepHigh: begin
-        cell_q.timing[TimebaseW-1:SampleIndexW] <= high_q - HighW'(borrow_q);
+        cell_q.timing[TimebaseW-1:SampleIndexW] <= high_q - ff_time_high_t'(borrow_q);
       end
       default: ;
     endcase
@@ -193,27 +176,26 @@ module ff_dma_build (
   assign cell_kill  = kill_i[cell_q.slot];
   assign meas_stall = meas_valid_i && !meas_ready_o;
 
-  a_cell_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      cell_stall
-  ) || cell_valid_o || cell_kill);
-
-  a_meas_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      meas_stall
-  ) || meas_valid_i || $past(
-      |kill_i
-  ) || (|kill_i));
-
   a_point_tracking :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(meas_take && sync.cand.tracking) || (point == '0))
   else $error("tracking record with a nonzero raster point");
 
-  a_step_forward :
+  // Icarus 13 cannot parse an implication and checks no concurrent assertion
+`ifndef __ICARUS__
+  a_cell_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_stall |=> cell_valid_o || cell_kill);
+
+  a_meas_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   step_q == StepIdle || step_q == StepDone || step_q != $past(
-      step_q
-  ));
+      meas_stall && (kill_i == '0) |=> meas_valid_i || (kill_i != '0));
+
+  logic stepping;
+
+  assign stepping = (step_q != StepIdle) && (step_q != StepDone);
+
+  a_step_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stepping |-> $changed(step_q));
+`endif
 
 endmodule

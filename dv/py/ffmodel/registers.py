@@ -14,13 +14,15 @@ REGISTERS = {
     "SEARCH_DOMINANCE": 0x09C, "SEARCH_MERGE": 0x0A0,
 }
 SSB_TABLE = 0x100
+# major version in the upper byte, minor in the lower
+VERSION = 0x0100
 NAMES = {offset: name for name, offset in REGISTERS.items()}
 
 RESET = {
     "ID": 0x4646_4353, "JOB_SIZE": 2, "RES_SIZE": 2,
-    "THR_PSS_QUALITY": 0x0800, "THR_SSS": 0x0B00, "THR_DMRS": 0x0800,
+    "THR_PSS_QUALITY": 0x0800, "THR_SSS": 0x0800, "THR_DMRS": 0x0700,
     "FINE_SYNC": 0x0004_1080, "INGRESS": 0x1, "SEARCH_CFAR": 0x0C00,
-    "SEARCH_DISPATCH": 0x1000, "SEARCH_DOMINANCE": 0x0A, "SEARCH_MERGE": 0x0F,
+    "SEARCH_DISPATCH": 0x1000, "SEARCH_DOMINANCE": 0x08, "SEARCH_MERGE": 0x0F,
 }
 
 # writable bits of the read-write registers
@@ -47,7 +49,7 @@ class RegisterFile:
         self.table_length = 64 if build["fr2"] else 8
         self.values = {name: RESET.get(name, 0) for name in REGISTERS}
         self.values["BUILD"] = (int(build["rx2"]) | int(build["fr2"]) << 1 | int(build["track"]) << 2
-                                | self.table_length << 8 | 0x0001 << 16)
+                                | self.table_length << 8 | VERSION << 16)
         self.ssb_table = [0] * 64
         self.errors = []
 

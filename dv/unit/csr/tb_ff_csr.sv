@@ -6,10 +6,10 @@ module tb_ff_csr;
 
 `ifdef FF_BUILD_MIN
   localparam int unsigned TableLen = 8;
-  localparam logic [31:0] BuildExpected = 32'h0001_0800;
+  localparam logic [31:0] BuildExpected = 32'h0100_0800;
 `else
   localparam int unsigned TableLen = 64;
-  localparam logic [31:0] BuildExpected = 32'h0001_4007;
+  localparam logic [31:0] BuildExpected = 32'h0100_4007;
 `endif
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -142,13 +142,13 @@ module tb_ff_csr;
     add(12'h070, "TIMEBASE_LO", 32'h0, AccRo, 32'h0, 0);
     add(12'h074, "TIMEBASE_HI", 32'h0, AccRo, 32'h0, 0);
     add(12'h080, "THR_PSS_QUALITY", 32'h0800, AccRw, 32'h0000_FFFF, 0);
-    add(12'h084, "THR_SSS", 32'h0B00, AccRw, 32'h0000_FFFF, 0);
-    add(12'h088, "THR_DMRS", 32'h0800, AccRw, 32'h0000_FFFF, 0);
+    add(12'h084, "THR_SSS", 32'h0800, AccRw, 32'h0000_FFFF, 0);
+    add(12'h088, "THR_DMRS", 32'h0700, AccRw, 32'h0000_FFFF, 0);
     add(12'h08C, "FINE_SYNC", 32'h0004_1080, AccRw, 32'h001F_3FFF, 0);
     add(12'h090, "INGRESS", 32'h1, AccRw, 32'h0000_0007, 0);
     add(12'h094, "SEARCH_CFAR", 32'h0C00, AccRw, 32'h0000_FFFF, 0);
     add(12'h098, "SEARCH_DISPATCH", 32'h1000, AccRw, 32'h0000_FFFF, 0);
-    add(12'h09C, "SEARCH_DOMINANCE", 32'h000A, AccRw, 32'h0000_00FF, 0);
+    add(12'h09C, "SEARCH_DOMINANCE", 32'h0008, AccRw, 32'h0000_00FF, 0);
     add(12'h0A0, "SEARCH_MERGE", 32'h000F, AccRw, 32'h0000_00FF, 0);
     for (int i = 0; i < TableLen; i++) begin
       add(12'h100 + 12'(4 * i), $sformatf("SSB_TABLE[%0d]", i), 32'h0, AccRw, 32'h000F_FFFF, 0);
@@ -488,9 +488,9 @@ module tb_ff_csr;
     expect_reg(12'h05C, 32'd1, "CNT_BUS_ERROR cleared with a same-cycle error");
 
     // the counters do not wrap
-    force dut.overrun_q = 32'hFFFF_FFF0;
+    force dut.g_counter[2].count_q = 32'hFFFF_FFF0;
     @(negedge clk);
-    release dut.overrun_q;
+    release dut.g_counter[2].count_q;
     event_stat = stat;
     event_stat.overrun_count = 4'd15;
     pulse(event_stat, 2);
@@ -743,7 +743,7 @@ module tb_ff_csr;
     check(!apb_rsp.pready && !irq, "outputs active in reset");
     rst_n = 1'b1;
     apb(1'b0, 12'h084, 32'h0, 4'h0, rdata, error);
-    check(!error && rdata == 32'h0B00, "access in the first cycle after a mid-traffic reset");
+    check(!error && rdata == 32'h0800, "access in the first cycle after a mid-traffic reset");
     expect_reg(12'h080, 32'h0800, "THR_PSS_QUALITY reset mid-traffic");
     expect_reg(12'h044, 32'h0, "IRQ_ENABLE reset mid-traffic");
   endtask

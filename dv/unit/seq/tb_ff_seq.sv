@@ -451,6 +451,8 @@ module tb_ff_seq;
   longint first_start;
   int point_index;
   int job_reported;
+  int search_reports;
+  logic ended_early;
   int job_retired;
   int outcomes_seen;
   int refusals_seen;
@@ -1173,7 +1175,14 @@ module tb_ff_seq;
         end
         ended[s] = 1'b1;
         case (e.code)
-          EndReported: seen_reported++;
+          EndReported: begin
+            seen_reported++;
+            // the search ends early with the record of the last wanted cell
+            if (search_valid) begin
+              search_reports++;
+              if (search_reports >= int'(search_job.cells_wanted)) ended_early = 1'b1;
+            end
+          end
           EndDropped: seen_dropped++;
           EndAborted: seen_aborted++;
           default: seen_failed++;
@@ -1257,6 +1266,10 @@ module tb_ff_seq;
       if (active && !active_q) begin
         starting = head_job();
         search_valid = 1'b0;
+        // the ring expires on a change of D and completes nothing before the new samples
+        if (int'(starting.dec) != cur_dec) begin
+          write_index = 0;
+        end
         if (expected_head == expected_tail) begin
           fail("job started without an expected job");
         end else if (starting.tracking) begin
@@ -1343,18 +1356,11 @@ module tb_ff_seq;
     wake[GateDmrs] = stage_valid_q[UnitSss] && stage_done_q[UnitSss];
   end
 
-  always @(negedge clk) begin
-    if ((cycle > 889818) && (cycle < 889830)) begin
-      $display("DBG %0d t %0d cv %0d ovq %0d cri %0d oe %0d of %0d slot %0d kill %h endnow %h term %0d live %h stv %0d stvq %0d",
-        cycle, $time, cand_valid, dut.u_slots.out_valid_q, dut.u_slots.cand_ready_i, dut.u_slots.out_ended,
-        dut.u_slots.out_free, cand.slot, kill, dut.u_slots.end_now, dut.terminate, dut.u_slots.live_q,
-        stage_valid[UnitFine], stage_valid_q[UnitFine]);
-    end
-  end
-
   // gate and status checks
-  logic ingress_run_prev;
+  logic ingress_busy_prev;
+  logic [2:0] dec_prev;
   logic [31:0] nco_prev;
+  ff_bexp_t exp_floor_prev;
   int active_cycles;
   int total_cycles;
 
@@ -1378,11 +1384,15 @@ module tb_ff_seq;
         fail("candidate manager gated while it is given an input");
       end
       if (dispatch_valid && dispatch_ready && !gate_en[GateCand]) fail("dispatch taken while gated");
-      if (ingress_run && ingress_run_prev && (job.nco_step != nco_prev)) begin
-        fail("NCO step changed while the ingress runs");
+      // the samples of a run must reach the ring under the parameters they were taken with
+      if (ingress_busy_prev && ((job.dec_stages != dec_prev) || (job.nco_step != nco_prev) ||
+                                (job.exp_floor != exp_floor_prev))) begin
+        fail("job parameters changed while the ingress ran or drained");
       end
-      ingress_run_prev <= ingress_run;
+      ingress_busy_prev <= ingress_run || !unit_idle[GateIngress];
+      dec_prev <= job.dec_stages;
       nco_prev <= job.nco_step;
+      exp_floor_prev <= job.exp_floor;
       if ((kill != '0) && !(gate_en[GateFineSync] && gate_en[GateDemod] && gate_en[GateSss] &&
                             gate_en[GateDmrs])) begin
         fail("kill presented to a gated candidate unit");
@@ -1411,6 +1421,7 @@ module tb_ff_seq;
     stage[1][9:8]   = 2'd1;
     stage[1][12:10] = j.period_code[2:0];
     stage[1][31:24] = j.num_periods[7:0];
+    stage[3][31:24] = j.cells_wanted[7:0];
     if (j.tracking) begin
       stage[6][3:0] = j.num_cells[3:0];
       for (int c = 0; c < 8; c++) begin
@@ -1425,7 +1436,6 @@ module tb_ff_seq;
     end else begin
       stage[2]        = j.nco_step;
       stage[3][15:0]  = j.symbol_phase[15:0];
-      stage[3][31:24] = j.cells_wanted[7:0];
       stage[4]        = j.start[31:0];
       stage[5][15:0]  = j.start[47:32];
       if (j.kind == 2) begin

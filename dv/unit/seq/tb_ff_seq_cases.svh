@@ -77,11 +77,12 @@ task automatic case_rejects();
   if (empty_events != 1) fail("no JOB_EMPTY event when enabled with an empty ring");
   posted = 0;
   expect_rejected = 0;
-  for (int n = 0; n < 20; n++) begin
+  for (int n = 0; n < 22; n++) begin
     j = tracking_job(16'h100 + n, 1, 1, 0, 0);
     j.tracking = 1'b0;
     j.kind = 1;
     j.status = JobMalformed;
+    j.cells_wanted = 32;
     stage_desc(j);
     case (n)
       0: begin
@@ -157,7 +158,17 @@ task automatic case_rejects();
         stage[6] = 32'd100;
         stage[7] = 32'h0100_0010;
       end
-      18: j.status = JobBusError;
+      18: begin
+        // a search job must want 1 to 32 cells
+        stage[3][31:24] = 8'd0;
+      end
+      19: begin
+        stage[0][3:0] = 4'd2;
+        stage[3][31:24] = 8'd33;
+        stage[6] = 32'd100;
+        stage[7] = 32'd800;
+      end
+      20: j.status = JobBusError;
       default: begin
         j.status = JobBusError;
         j.job_id = 0;
@@ -167,7 +178,7 @@ task automatic case_rejects();
     if ((j.status == JobMalformed) || (j.status == JobUnsupported)) begin
       expect_rejected++;
     end
-    post(j, n >= 18, n == 18);
+    post(j, n >= 20, n == 20);
     posted++;
     // firmware keeps one entry free
     if (posted % 3 == 0) begin
@@ -243,6 +254,8 @@ task automatic case_track_eight();
   ctrl.cg_override = cg_override;
   enable_block();
   j = near_job(16'h300, 8, 3, 0);
+  // tracking jobs ignore CELLS_WANTED
+  j.cells_wanted = 255;
   row_code = '{PlanReport, PlanReport, PlanReport, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
   row_offset = '{3, -2, 40, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
   plan_set(0);
@@ -306,6 +319,43 @@ task automatic case_abort_flight();
   wait_completions(1, 20000);
   wait_idle(2000);
   if (last_counts[4] < 3) fail("fewer than three candidates aborted");
+endtask
+
+// A job aborted while its window captures completes within a few cycles,
+// while the ingress still drains. The prefetched job behind it has another
+// D, NCO step and exponent floor, which must wait until the ingress is idle.
+task automatic case_abort_job_change();
+  job_t a;
+  job_t b;
+  int waited;
+  start_phase("abort before a job of another decimation", 32'h0d1f_0001);
+  cmpl_ready_pct = 100;
+  cmpl_latency = 0;
+  enable_block();
+  a = near_job(16'h700, 1, 1, 0);
+  post_job(a);
+  b = near_job(16'h701, 1, 1, 2);
+  stage_desc(b);
+  stage[2] = 32'h0400_0123;
+  stage[3][19:16] = 4'd3;
+  post(b, 1'b0, 1'b0);
+  waited = 0;
+  while (!(ingress_run && prefetched) && (waited < 20000)) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!ingress_run) fail("the first window never started the ingress");
+  wait_cycles(60);
+  if (!ingress_run || !slot_live[0]) fail("the first window is not capturing at the abort");
+  abort_status = JobAborted;
+  terminate_expected = 1'b1;
+  abort_at = rel_cycle + 2;
+  wait_completions(1, 2000);
+  terminate_expected = 1'b0;
+  if (last_counts[4] != 1) fail("the capturing candidate was not aborted");
+  wait_completions(2, 60000);
+  wait_idle(2000);
+  if (last_counts[1] != 1) fail("the job after the abort did not report its cell");
 endtask
 
 // abort around the completion decision of a one-period job
@@ -520,6 +570,7 @@ task automatic case_fatal();
   job_t j;
   ff_ring_index_t ci;
   int fetches;
+  int empty;
   start_phase("completion write failure", 32'hfa7a_0001);
   enable_block();
   j = quick_job(16'h700);
@@ -533,11 +584,20 @@ task automatic case_fatal();
   ci = ctrl.job_ci;
   fetches = fetch_count;
   if (!fatal || (fatal_events != 1)) fail("FATAL not reported");
+  // the job behind the failed one was prefetched and is dropped
+  if (active || prefetched || !idle || (active_job_id != '0)) begin
+    fail($sformatf("STATUS after FATAL: active %0b prefetched %0b idle %0b job %0h", active,
+                   prefetched, idle, active_job_id));
+  end
+  empty = empty_events;
+  ctrl.job_pi = ctrl.job_ci;
   for (int n = 0; n < 1500; n++) begin
     @(posedge clk);
     if (cmpl_valid || fetch_valid || job_ci_advance) fail("engine ran after FATAL");
+    if (!idle || (kill != '0)) fail("not idle after FATAL");
   end
   if ((ctrl.job_ci != ci) || (fetch_count != fetches) || !fatal) fail("FATAL state left");
+  if (empty_events != empty) fail("JOB_EMPTY raised after FATAL");
 endtask
 
 // a cell record write fails while other candidates are in flight
@@ -605,6 +665,7 @@ function automatic job_t search_base(input int id, input int kind, input int per
   j.symbol_phase = 32'h1234;
   j.raster_nco = 32'hfedc_ba98;
   j.raster_phase = 32'h0f0f;
+  j.cells_wanted = 32;
   return j;
 endfunction
 
@@ -841,6 +902,8 @@ initial begin
         case_track_eight();
         set_defaults();
         case_abort_flight();
+        set_defaults();
+        case_abort_job_change();
         set_defaults();
         case_record_error();
       end

@@ -55,6 +55,9 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make synth` | synthesis of the whole block with the OpenROAD flow on ASAP7, built from one run per unit, a run of the top with its units as black boxes and one timing run of the linked netlists at the slow corner (`make -j2 synth`) |
 | `make sta` | the timing run of the linked netlists alone |
 | `make synth-units` | the same for every unit of the top level, each in its own run (`make -j2 -k synth-units`) |
+| `make power` | power per unit with OpenSTA on the netlists of `make synth`, with register activity from RTL simulation of an initial search and of a tracking period (`make -j2 power`) |
+| `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
+| `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
 On two cores of a shared machine, `.ci/run` took 45 minutes and `make test` 21 minutes (see Known issues).
 
@@ -66,8 +69,8 @@ On two cores of a shared machine, `.ci/run` took 45 minutes and `make test` 21 m
 | the same at 30 kHz | 20,000 cycles | 10,141 cycles | `make latency` |
 | the same at 120 kHz | 20,000 cycles | 9,045 cycles | `make latency` |
 | the same at 240 kHz | 20,000 cycles | 8,905 cycles | `make latency` |
-| record latency in initial search, two cells, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 6,832 / 5,594 / 4,902 / 5,124 cycles | `make top-long` |
-| record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 6,248 / 4,906 / 5,502 / 12,196 cycles | `make top-long` |
+| record latency in initial search, two cells, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 6,832 / 5,596 / 4,896 / 5,130 cycles | `make top-long` |
+| record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 8,849 / 5,242 / 5,508 / 12,206 cycles | `make top-long` |
 | tracking datapath enables, one SSB per 20 ms, two periods, 15 kHz | 3% of cycles | 2.21% | `make top-long` |
 | the same at 240 kHz | 3% of cycles | 0.17% | `make top-long` |
 | quantization loss at 90% detection and 1% false alarm per window, two antennas, 2,000 streams per point from the input stream | 0.5 dB | 0.01 dB, with SEARCH_CFAR and SEARCH_DISPATCH at 0x0380 | `make perf-quant` |
@@ -83,7 +86,7 @@ On two cores of a shared machine, `.ci/run` took 45 minutes and `make test` 21 m
 | cells and area of the whole block | — | 1,802,342 cells, 255,036 µm² (23,417 µm² of macros) | `make sta` |
 | layout of each entry of `make pnr` (units below 40,000 cells whole, the worst-path submodule of a larger unit) with extracted parasitics at the slow and fast corners | every net routed, 0 router DRC violations, setup and hold slack of 0 ps or more | no entry finished with the current constraints at the time of writing; the FFT engine, the PSS search, fine sync, the demodulator, the DMRS detector and the measurement unit have no entry below 40,000 cells (see Known issues) | `make pnr-ENTRY` |
 
-The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. `make synth` ran from start to end on a clean clone in 2 hours 41 minutes with three jobs and met the clock (+305.0 ps). The sequencer, fine sync, the PSS search and the FFT engine changed after that run, so their netlists were made again by `make synth-UNIT` and the whole block was timed again by `make sta` with the other netlists of that run, which gives the figures above. The whole block is past 40,000 cells, so `make pnr` lays it out entry by entry from one configuration and constraint file, each large unit by the submodule that holds its worst path, and the physical design document lists the entries and their parameters.
+The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. `make synth` ran from start to end on a clean clone in 2 hours 41 minutes with three jobs and met the clock (+305.0 ps). The sequencer, fine sync, the PSS search and the FFT engine changed after that run, so their netlists were made again by `make synth-UNIT` and the whole block was timed again by `make sta` with the other netlists of that run, which gives the figures above. The synthesis and timing figures, the tracking latencies of `make latency`, the power-enable figures and the `perf-quant`, `perf-earliest` and `perf-rtl-exact` figures come from the sources before the last changes of the sequencer, the capture ring, the measurement engine and the SSS and DMRS detectors, and have not been measured again on the current sources. The search latencies of `make top-long` and the `perf-detect` figures were measured again with the current reset search settings. The whole block is past 40,000 cells, so `make pnr` lays it out entry by entry from one configuration and constraint file, each large unit by the submodule that holds its worst path, and the physical design document lists the entries and their parameters.
 
 ## Known issues
 
