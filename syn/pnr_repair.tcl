@@ -1,13 +1,17 @@
 # hold repair budget
-# The port minimum delays count from the ideal clock edge, while every flop of a
-# unit sees the whole insertion delay of its own tree, so each short input path
-# needs several hold buffers. The resizer stops at 20 % of the instance count by
-# default, which a small unit such as the stream interface passes, so the cap is
-# lifted here. Only the cts and global-route repairs read this file.
+# The port delays count from the virtual neighbour clock, while every flop of a
+# unit sees the insertion delay of its own tree, so the short paths at the ports
+# need hold buffers by the hundred. The resizer stops at 20 % of the instance
+# count by default, which a small unit such as the stream interface passes, so
+# the cap is lifted here. Only the cts and global-route repairs read this file.
+#
+# Both repairs fix hold to 25 ps rather than 0. The global-route repair of the
+# stream interface left no violation, and the same outputs came out of detailed
+# routing 11 ps short at the fast corner.
 rename repair_timing_helper repair_timing_helper_flow
 
 proc repair_timing_helper {args} {
-  repair_timing_helper_flow {*}$args -max_buffer_percent 100
+  repair_timing_helper_flow {*}$args -max_buffer_percent 100 -hold_margin 25
 }
 
 # legalization range
