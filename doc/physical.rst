@@ -486,52 +486,65 @@ A submodule laid out alone keeps the parameters its unit passes it, which are it
 
 .. list-table:: Layout entries (``PNR_ENTRIES``)
    :header-rows: 1
-   :widths: 15 17 30 38
+   :widths: 14 15 27 32 12
 
    * - Entry
      - Unit
      - Module and parameters
      - Worst setup path of the unit held by the entry
+     - Cells after synthesis
    * - ``stream_in``
      - stream interface
      - ``ff_stream_in``
      - whole unit
+     - 844
    * - ``dma``
      - result DMA
      - ``ff_dma``
      - whole unit
+     - 16,335
    * - ``csr``
      - register file
      - ``ff_csr``
      - whole unit
+     - 12,951
    * - ``cordic``
      - CORDIC
      - ``ff_cordic``
      - whole unit
+     - 17,929
    * - ``rebuf``
      - RE buffer
      - ``ff_rebuf``
      - whole unit
+     - 4,567
    * - ``ring``
      - capture ring
      - ``ff_ring``
      - whole unit
+     - 36,755
    * - ``seq_track``
      - sequencer
      - ``ff_seq_track`` (``g_track.u_track``)
      - ``timebase_i`` to ``time_low_q`` of the tracking engine
+     - 18,808
    * - ``ingress_nco``
      - ingress
      - ``ff_ingress_nco`` (``u_nco``), ``NumAnt`` 2
      - NCO step of the job to ``phase_low_q``
+     - 20,271
    * - ``cand_lag``
      - candidate manager
      - ``ff_cand_lag`` (``u_lag``)
      - ``period_i`` to ``block_phase_o``
+     - 15,610
    * - ``sss_prod``
      - SSS detector
      - ``ff_sss_prod`` (``u_prod``), ``TagW`` 1
      - ``cur_pair_q`` to ``prod_q``
+     - 37,370
+
+The cells after synthesis are those of ``make synth-pnr-ENTRY`` on the current sources.
 
 No large unit comes below 40,000 cells through its own parameters. Four were synthesized with the options that keep every kind of path and remove the most, with ``make synth-pnr-UNIT`` and ``PNR_PARAMS.UNIT`` given on the command line:
 
@@ -637,25 +650,25 @@ Gate-level simulation
      - Netlist and result
    * - ``ff_stream_in``
      - 200 cycles of input beats with a gap every third cycle, every control output known, the beat count and the timebase
-     - synthesis of ``make pnr-stream_in``, pass
+     - netlist of ``make synth-pnr-stream_in``, passed with ``GATE_NETLIST``, pass
    * - ``ff_rebuf``
      - 16 words written to each of the three buffers and read back on both read ports, every read compared
-     - synthesis of ``make pnr-rebuf``, pass
+     - netlist of ``make synth-pnr-rebuf``, passed with ``GATE_NETLIST``, pass
    * - ``ff_csr``
      - reads of ID and of JOB_BASE_LO after a write, with the status inputs at zero, every control output known
-     - synthesis of ``make pnr-csr``, pass
+     - netlist of ``make synth-pnr-csr``, passed with ``GATE_NETLIST``, pass
    * - ``ff_fft``
      - three frames of unknown samples, every control output known for 600 cycles, every beat out
      - netlist of ``make synth-fft`` with the frame buffers in register-file macros, passed with ``GATE_NETLIST``, pass (the netlist with flop frame buffers passed too)
    * - ``ff_ring``
      - one window of 1,400 samples, eight words read back, every control output known
-     - synthesis of ``make pnr-ring``, pass
+     - synthesis of ``make pnr-ring`` on the ring before its expiry change, pass. Netlist of ``make synth-pnr-ring`` on the current sources, fail (known issue, the completion of slot 0 unknown in the first cycle after reset)
    * - ``ff_dma``
      - two descriptor fetches from a memory model that returns zero words, every control output known
-     - netlist of ``make synth-dma`` (the whole-block run), passed with ``GATE_NETLIST``, pass
+     - netlist of ``make synth-pnr-dma``, passed with ``GATE_NETLIST``, pass
    * - ``ff_cordic``
      - rotations and vectoring with unknown data, every control output known
-     - netlist of ``make synth-cordic`` (17,929 cells, +1,463.2 ps), passed with ``GATE_NETLIST``, pass
+     - netlist of ``make synth-pnr-cordic``, passed with ``GATE_NETLIST``, pass
    * - ``ff_seq_track``
      - a tracking job of one cell and one period, the window request, its answer and the candidate end, every control output known and the SSB table index known from the job start
      - netlist of ``make synth-pnr-seq_track`` (18,808 cells), passed with ``GATE_NETLIST``, pass
@@ -667,7 +680,7 @@ Gate-level simulation
      - netlist of ``make synth-pnr-cand_lag`` (15,610 cells), passed with ``GATE_NETLIST``, pass
    * - ``ff_sss_prod``
      - 16 groups of four words, every control output known, four pairs per group in order with their tags
-     - RTL only
+     - netlist of ``make synth-pnr-sss_prod`` (37,370 cells), passed with ``GATE_NETLIST``, pass
 
 Whole block at gate level
 -------------------------
@@ -728,4 +741,3 @@ Not run
 - Synthesis of the reduced build.
 - ``make power``, ``make gate-top`` and ``make top_track_240k_gate`` on the netlists of a whole ``make synth``. Their scripts were tried on the netlists of the result DMA, the RE buffer, the stream interface and the FFT engine while the synthesis of the current sources was running.
 - ``make pnr`` from start to end. No entry has passed its layout with the current constraints at the time of writing. The entries were run one by one as the machine allowed, and those not yet finished are listed in Known issues.
-- The gate-level tests of the stream interface, the RE buffer, the register file and the capture ring on netlists of the current sources. Their results above are from earlier layout runs.
