@@ -24,7 +24,7 @@ $(GATE_TOP)/inline.stamp: scripts/inline_cells.py $(wildcard $(GATE_TOP_NETLISTS
 # an explicit rule, so that gate-UNIT does not take it for a unit named top
 gate-top: $(GATE_TOP)/inline.stamp
 	@$(IVERILOG) -g2012 -s tb_gate_top -o $(GATE_TOP)/tb.vvp \
-	  $(PKG_SRCS) $(GATE_CELLS) $(GATE_MACROS) $(sort $(wildcard $(GATE_TOP)/netlist/*.v)) dv/gate/tb_gate_top.sv \
+	  $(GATE_PKGS) $(GATE_CELLS) $(GATE_MACROS) $(sort $(wildcard $(GATE_TOP)/netlist/*.v)) dv/gate/tb_gate_top.sv \
 	  > $(GATE_TOP)/iverilog.log 2>&1 \
 	  || { grep -v 'Timing checks are not supported' $(GATE_TOP)/iverilog.log | tail -n 20; \
 	    echo "FAIL $@ (build)"; exit 1; }
@@ -58,11 +58,11 @@ $(GATE_TB)/inline.stamp: $(GATE_TB)/cells.v scripts/inline_cells.py $(wildcard $
 # Built in parallel, the top can link while the library of a unit is still
 # being archived. Then the libraries are archived again from their objects and
 # the top is linked once more.
-$(GATE_TB)/build.stamp: $(GATE_TB)/inline.stamp $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(PKG_SRCS) $(GATE_MACROS)
+$(GATE_TB)/build.stamp: $(GATE_TB)/inline.stamp $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(GATE_PKGS) $(GATE_MACROS)
 	@rm -f $(@D)/Vff_tb_top
 	@echo "$@: building the testbench on the whole-block netlist"
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(GATE_TB_FLAGS) $(GATE_TB)/hier.vlt \
-	  $(PKG_SRCS) $(GATE_MACROS) $(sort $(wildcard $(GATE_TB)/netlist/*.v)) $(TB_SRCS) \
+	  $(GATE_PKGS) $(GATE_MACROS) $(sort $(wildcard $(GATE_TB)/netlist/*.v)) $(TB_SRCS) \
 	  --top-module ff_tb_top -Mdir $(@D)/obj -o ../Vff_tb_top >$(@D)/build.log 2>&1 || true
 	@if [ ! -x $(@D)/Vff_tb_top ]; then \
 	  for dir in $(@D)/obj/Vff_*/; do \
