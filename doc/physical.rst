@@ -694,7 +694,7 @@ Scenarios
      - Case and test
      - Window
    * - search
-     - ``search_30k``, ``top_latency``
+     - ``search_two_cells_30k``, ``top_search_timing``
      - from the first datapath enable after reset to the end of the test, which passes after both cells are reported and the job completes
    * - tracking period
      - ``power_15k``, ``top_power``

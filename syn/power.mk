@@ -55,8 +55,9 @@ endef
 # An initial search at 30 kHz that reports two cells. The window opens with the
 # first datapath enable and ends with the test, which must pass.
 $(POWER_BUILD)/search/sim.log: $(POWER_TB)/build.stamp
-	$(call POWER_WAVE,search,search_30k)
-	$(call POWER_RUN,search,search_30k,$(POWER_BUILD)/search/wave,top_latency,+max_cycles=8000000 +saif_window=job)
+	$(call POWER_WAVE,search,search_two_cells_30k)
+	$(call POWER_RUN,search,search_two_cells_30k,$(POWER_BUILD)/search/wave,top_search_timing,\
+	  +max_cycles=4000000 +saif_window=job)
 	@grep -q '^TEST PASSED' $(POWER_BUILD)/search/sim.log || { echo "power: the search test did not pass"; exit 1; }
 
 # Tracking at 15 kHz with one SSB. The window is the first period that the
@@ -111,7 +112,7 @@ $(POWER_BUILD)/records.stamp: $(foreach scenario,$(POWER_SCENARIOS),$(POWER_BUIL
 power: $(POWER_BUILD)/records.stamp
 	@$(PYTHON) scripts/power_report.py --out $(POWER_BUILD)/report.txt \
 	  --corner "typical, $$(for lib in $(POWER_CELL_LIBS) $(POWER_MACRO_LIBS); do basename $$lib; done | tr '\n' ' ')" \
-	  --scenario search "initial search at 30 kHz (search_30k), from the first datapath enable to the end of the test" \
+	  --scenario search "initial search at 30 kHz (search_two_cells_30k), from the first datapath enable to the end of the test" \
 	    $(POWER_BUILD)/search/summary.txt $(POWER_BUILD)/search/records.txt $(POWER_BUILD)/search/sim.log \
 	  --scenario period "tracking at 15 kHz, one SSB (power_15k), one whole 20 ms period" \
 	    $(POWER_BUILD)/period/summary.txt $(POWER_BUILD)/period/records.txt $(POWER_BUILD)/period/sim.log \
