@@ -9,6 +9,7 @@ Failing tests
 - ``top_search_min_30k`` (``make top-long``) fails. In the reduced build the assertion ``a_no_open_on_waiting_read`` of ``ff_cell_search`` fires in cycle 1,255,371 of the initial search over two raster points, because a window is opened on the slot of a ring read that is still waiting. The test passed on the RTL before that assertion was added, when its job had CELLS_WANTED 0.
 - ``top_search_same_nid2_far`` (review case 3, first paths 20 samples apart, at the reset values). The retry with N_ID1 77 excluded finds N_ID 42 with an SSS metric of 2,264 and the model gives it a timing one sample ahead of its first path. The DMRS detector of that retry still works on the FFT windows and the PSS channel estimate of the shared peak, which the stronger cell dominates, so the weaker cell's DMRS metric is 1,362 against THR_DMRS 0x0700 (1,792) and its candidate ends as a DMRS failure. Candidates that the search cases create on a strong cell's own SSS and PBCH symbols reach DMRS metrics of up to 1,777, and up to 1,195 among those that pass THR_SSS, so a threshold low enough for the weaker cell would leave them a margin of about 0.5 dB. The reset THR_DMRS is kept at 0x0700 for that reason. On the RTL that asserts that no window opens on the slot of a waiting ring read, the test stops earlier, about 406,400 cycles in, on ``a_no_open_on_waiting_read`` of ``ff_cell_search`` (slot 1), as ``top_search_min_30k`` does.
 - ``top_search_same_nid2_near`` (review case 3, first paths 6 samples apart, at the reset values). On the shared PSS channel estimate the weaker cell's SSS metric is 1,764 in the first candidate, 9.6 dB below the stronger cell's and below THR_SSS (2,048), so SECOND_VALID is clear and no retry is taken. With THR_SSS at 0x0600 and a ratio of 10 dB the retry is taken, but an unrelated N_ID1 (metric 1,562) then beats the weaker cell's (1,435).
+- ``top_search_30k`` (``make top-long``) fails on the current RTL. Both records arrive with the expected latencies (5,582 and 5,598 cycles), and then the assertion ``a_job_stable`` of ``ff_ingress`` fires about 3,745,800 cycles in, because the job parameters change while the ingress still runs or drains. The search scenario of ``make power`` therefore runs ``search_two_cells_30k``, which passes.
 
 Cases that can give wrong data or a hang
 ----------------------------------------
