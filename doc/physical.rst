@@ -711,13 +711,13 @@ The RTL testbench is built with SAIF tracing (Verilator ``--trace-saif --trace-u
 ``scripts/power_saif.py`` carries the RTL activity over to pins of the netlist:
 
 - A register cell is named after its register by Yosys (``u_corr/part1_re_q[2][31]$_DFF_P_``), and its output pin takes the toggle count and high time of that RTL bit. A ``QN`` output takes the inverted high time. Two naming rules differ between the tools. Verilator numbers the bits of every vector from zero, where the netlist keeps the declared low bit (``addr_q[39:7]``), which the script reads from the elaborated design of each synthesis run (``1_1_yosys_canonicalize.rtlil``). An unpacked array reaches the netlist either word by word through the memory mapping of ``syn/canonicalize.tcl`` (``name[word][bit]``) or as one vector with the first element in the high bits (``name[bit]``).
-- The output of each clock gate takes the activity of the gated clock of the RTL wrapper (``clk_o`` of ``ff_clock_gate``), so a unit whose gate is closed has neither clock nor data activity, and its power is its leakage.
+- The output of each clock gate takes the activity of the gated clock of the RTL wrapper (``clk_o`` of ``ff_clock_gate``). A unit whose gate is closed then has neither clock nor data activity, and its power is its leakage.
 - The read data pins of each macro take the activity of the ports of its simulation model.
 - The input ports of the block take the activity of the ports of ``u_dut``.
 
 OpenSTA cannot read a SAIF name that holds ``/``, so the script writes one ``INSTANCE`` per leaf cell. The names of the flattened units hold no ``/``. The count of pins that ``read_saif`` reports must equal the count written, or the report fails. Every other net gets its activity from OpenSTA's propagation through the cell functions, which treats the inputs of a cell as independent and does not model glitches.
 
-The typical Liberty files are read (``TC_NLDM_LIB_FILES`` of the platform, RVT standard cells at TT, 0.7 V, 25 °C) with the Liberty files of the macros, which have one corner only. The netlist is that of synthesis: it has no wires and no clock tree, so switching power covers pin capacitance only, and clock power is the internal power of the clock pins of flops, clock gates and macros on an ideal clock. The requirements set no power budget beyond the 3 % of cycles with a datapath enable in tracking, so none is checked.
+The typical Liberty files are read (``TC_NLDM_LIB_FILES`` of the platform, RVT standard cells at TT, 0.7 V, 25 °C) with the Liberty files of the macros, which have one corner only. The netlist is that of synthesis, which has no wires and no clock tree. Switching power therefore covers pin capacitance only, and clock power is the internal power of the clock pins of flops, clock gates and macros on an ideal clock. The requirements set no power budget beyond the 3 % of cycles with a datapath enable in tracking, so none is checked.
 
 The report is written to ``build/power/report.txt``. Per scenario it gives the window, the cycles with a datapath enable, the registers matched by name, the share of nets with simulated activity, the activity of every clock gate output, and internal, switching and leakage power per unit, per cell group and in total.
 
