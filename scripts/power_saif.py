@@ -306,14 +306,18 @@ def resolve(source, shapes):
     if len(indices) == depth + (1 if element_width else 0):
         element = tuple(indices[:depth])
         return entries.get((element, indices[depth] if element_width else None))
-    if len(indices) == 1:
-        position = indices[0] - low
-        word_width = max(element_width, 1)
-        ordinal = len(elements) - 1 - position // word_width
-        if not 0 <= ordinal < len(elements):
-            return None
-        return entries.get((elements[ordinal], position % word_width if element_width else None))
-    return None
+    if not indices or len(indices) > depth:
+        return None
+    # the leading indices name words, and the last one counts bits across the
+    # remaining dimensions, the first element in the high bits
+    lead = tuple(indices[:-1])
+    group = [element for element in elements if element[:len(lead)] == lead]
+    position = indices[-1] - (low if not lead else 0)
+    word_width = max(element_width, 1)
+    ordinal = len(group) - 1 - position // word_width
+    if not 0 <= ordinal < len(group):
+        return None
+    return entries.get((group[ordinal], position % word_width if element_width else None))
 
 
 def read_window(log_path):
