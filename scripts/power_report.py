@@ -219,13 +219,72 @@ def scenario_section(name, title, summary, records, log):
     return lines, total
 
 
+COMPARE_DRIVERS = re.compile(r"^drivers (\d+)$")
+COMPARE_MAPPED = re.compile(r"^mapped (\d+) same (\d+) high_time_differs (\d+)$")
+COMPARE_STEP = re.compile(r"^toggles_differ (-?\d+) (\d+)$")
+
+
+def check_section(compare_path, mapped_path, gate_path):
+    """The check of one unit: mapped pins against the gate-level run, and power with either activity."""
+    lines = read_lines(compare_path)
+    if not lines or lines[-1] != "end":
+        raise ReportError(f"{compare_path}: no end line")
+    drivers = mapped = None
+    steps = []
+    for line in lines[:-1]:
+        if match := COMPARE_DRIVERS.match(line):
+            drivers = int(match.group(1))
+        elif match := COMPARE_MAPPED.match(line):
+            mapped = [int(value) for value in match.groups()]
+        elif match := COMPARE_STEP.match(line):
+            steps.append((int(match.group(1)), int(match.group(2))))
+        else:
+            raise ReportError(f"{compare_path}: unparsed line: {line}")
+    if drivers is None or mapped is None:
+        raise ReportError(f"{compare_path}: incomplete comparison")
+    records = {"mapped": parse_records(mapped_path), "gate": parse_records(gate_path)}
+    if records["gate"]["saif_pins"] != drivers:
+        raise ReportError(f"OpenSTA found {records['gate']['saif_pins']} of the {drivers} driver pins of the gate-level run")
+    if records["mapped"]["saif_pins"] != mapped[0]:
+        raise ReportError(f"OpenSTA found {records['mapped']['saif_pins']} of the {mapped[0]} mapped pins")
+
+    out = [f"== {records['gate']['top']}: RTL activity carried over against a gate-level run", ""]
+    out.append(f"pins with activity from the RTL: {mapped[0]}, equal to the gate-level run in toggles and high time: "
+               f"{mapped[1]}, in toggles only: {mapped[2]}")
+    for step, count in steps:
+        out.append(f"  {count} pins toggle {step:+d} times in the gate-level run")
+    out.append(f"driver pins annotated from the gate-level run: {drivers}")
+    out.append("")
+    out.append(f"{'group':<16}{'RTL mW':>10}{'gate mW':>10}{'ratio':>8}")
+    for group in GROUPS:
+        first = records["mapped"]["design"][group]["total"]
+        second = records["gate"]["design"][group]["total"]
+        ratio = f"{first / second:8.2f}" if second else f"{'-':>8}"
+        out.append(f"{group.lower():<16}{milliwatts(first)}{milliwatts(second)}{ratio}")
+    out.append("")
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--corner", required=True, help="the Liberty corner read, as text for the report")
-    parser.add_argument("--scenario", nargs=5, action="append", required=True,
+    parser.add_argument("--corner", help="the Liberty corner read, as text for the report")
+    parser.add_argument("--scenario", nargs=5, action="append", default=[],
                         metavar=("NAME", "TITLE", "SUMMARY", "RECORDS", "LOG"))
+    parser.add_argument("--check", nargs=3, metavar=("COMPARE", "MAPPED_RECORDS", "GATE_RECORDS"))
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+
+    if args.check:
+        try:
+            lines = check_section(*args.check)
+        except ReportError as err:
+            print(f"power_report: {err}", file=sys.stderr)
+            return 1
+        Path(args.out).write_text("\n".join(lines) + "\n")
+        print("\n".join(lines))
+        return 0
+    if not args.scenario or not args.corner:
+        parser.error("--scenario and --corner are needed without --check")
 
     lines = [f"Liberty: {args.corner}", ""]
     totals = []

@@ -118,3 +118,61 @@ power: $(POWER_BUILD)/records.stamp
 	    $(POWER_BUILD)/period/summary.txt $(POWER_BUILD)/period/records.txt $(POWER_BUILD)/period/sim.log \
 	  --scenario burst "the same period from its first to its last datapath enable" \
 	    $(POWER_BUILD)/burst/summary.txt $(POWER_BUILD)/burst/records.txt $(POWER_BUILD)/burst/sim.log
+
+# A check of the mapping and of OpenSTA's propagation on one unit. The SSS
+# detector runs from the same random inputs as RTL and as its netlist with the
+# Liberty models of the gate-level build, both from zero state, and the
+# activity carried over from the RTL is set against the simulated activity of
+# every net. The random inputs break the unit's input assertions, so the RTL is
+# built without assertions.
+POWER_CHECK := $(POWER_BUILD)/check
+POWER_CHECK_NETLIST = $(SYN_BUILD)/ff_sss/results/asap7/ff_sss/base/1_2_yosys.v
+POWER_CHECK_ARGS := +verilator+rand+reset+0 +cycles=40000
+POWER_CHECK_FLAGS := --binary --timing --no-assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 $(POWER_TRACE_FLAGS) --top-module tb_power_sss
+
+.PHONY: power-check
+
+$(POWER_CHECK)/rtl/build.stamp: $(TB_DEPS) dv/power/tb_power_sss.sv
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(VERILATOR) $(POWER_CHECK_FLAGS) -f $(RTL_DIR)/ff_cell_search.f dv/power/tb_power_sss.sv \
+	  -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 \
+	  || { tail -n 20 $(@D)/build.log; echo "$@: the RTL check did not build"; exit 1; }
+	@touch $@
+
+$(POWER_CHECK)/gate/build.stamp: $(GATE_TB)/cells.v scripts/inline_cells.py dv/power/tb_power_sss.sv \
+  $(wildcard $(POWER_CHECK_NETLIST))
+	@test -f $(POWER_CHECK_NETLIST) || { echo "$@: no netlist $(POWER_CHECK_NETLIST), run make synth-sss"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(PYTHON) scripts/inline_cells.py --model $(GATE_TB)/cells.v --out-dir $(@D)/netlist $(POWER_CHECK_NETLIST) \
+	  > $(@D)/inline.log 2>&1 || { tail -n 20 $(@D)/inline.log; exit 1; }
+	@$(VERILATOR) $(POWER_CHECK_FLAGS) $(GATE_PKGS) $(GATE_MACROS) $(@D)/netlist/*.v dv/power/tb_power_sss.sv \
+	  -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 \
+	  || { tail -n 20 $(@D)/build.log; echo "$@: the netlist check did not build"; exit 1; }
+	@touch $@
+
+$(POWER_CHECK)/%/sim.log: $(POWER_CHECK)/%/build.stamp
+	@echo "power-check: simulating the $*"
+	@cd $(@D) && ./Vtb $(POWER_CHECK_ARGS) > sim.tmp 2>&1 \
+	  || { tail -n 20 sim.tmp; echo "power-check: the $* simulation failed"; exit 1; }
+	@grep -q '^SAIF window ' $(@D)/sim.tmp || { echo "power-check: no SAIF window in the $* run"; exit 1; }
+	@mv $(@D)/sim.tmp $@
+
+power-check: $(POWER_CHECK)/rtl/sim.log $(POWER_CHECK)/gate/sim.log
+	@cells="$(POWER_CELL_LIBS)"; [ -n "$$cells" ] || { echo "$@: no Liberty files from the flow"; exit 1; }; \
+	  $(PYTHON) scripts/power_saif.py --top ff_sss --rtl-scope tb_power_sss/u_dut \
+	    --netlist $(POWER_CHECK_NETLIST) --rtlil $(dir $(POWER_CHECK_NETLIST))1_1_yosys_canonicalize.rtlil \
+	    $$(for lib in $$cells; do echo --liberty $$lib; done) --rtl-saif $(POWER_CHECK)/rtl/sim.saif \
+	    --log $(POWER_CHECK)/rtl/sim.log --out $(POWER_CHECK)/mapped.saif --summary $(POWER_CHECK)/mapped.txt \
+	  && $(PYTHON) scripts/power_gate_saif.py --top ff_sss --netlist $(POWER_CHECK_NETLIST) \
+	    $$(for lib in $$cells; do echo --liberty $$lib; done) --scope tb_power_sss/u_dut \
+	    --gate-saif $(POWER_CHECK)/gate/sim.saif --log $(POWER_CHECK)/gate/sim.log \
+	    --mapped-saif $(POWER_CHECK)/mapped.saif --out $(POWER_CHECK)/gate.saif --summary $(POWER_CHECK)/compare.txt
+	@cells="$(POWER_CELL_LIBS)"; macros="$(POWER_MACRO_LIBS)"; \
+	  FF_TOP=ff_sss FF_SDC=syn/constraint.sdc FF_NETLIST="$(POWER_CHECK_NETLIST)" FF_LIBS="$$cells $$macros" \
+	  FF_SAIF_SCOPE=tb_power_sss/u_dut FF_SAIF="$(POWER_CHECK)/mapped.saif $(POWER_CHECK)/gate.saif" \
+	  FF_POWER_RECORDS="$(POWER_CHECK)/mapped_records.txt $(POWER_CHECK)/gate_records.txt" \
+	  $(STA) -no_init -no_splash -exit syn/power.tcl > $(POWER_CHECK)/sta.log 2>&1 \
+	  || { tail -n 20 $(POWER_CHECK)/sta.log; echo "$@: OpenSTA failed"; exit 1; }
+	@$(PYTHON) scripts/power_report.py --out $(POWER_CHECK)/report.txt --check $(POWER_CHECK)/compare.txt \
+	  $(POWER_CHECK)/mapped_records.txt $(POWER_CHECK)/gate_records.txt
