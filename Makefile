@@ -54,8 +54,8 @@ include dv/formal.mk
 include dv/mutants.mk
 include dv/ci.mk
 include syn/syn.mk
-include syn/power.mk
 include syn/gate.mk
+include syn/power.mk
 
 results-reset:
 	@mkdir -p $(BUILD)
