@@ -26,7 +26,6 @@ Missing checks
 - ``make power`` takes its activity from RTL simulation, carried over to the netlist by register name, and OpenSTA propagates it through the combinational cells as if their inputs were independent, without glitches. The netlist is that of synthesis, with no wires and no clock tree, so switching power counts pin capacitance only and there is no clock tree power. The mapping takes a register cell to hold the inverse of its register only when the reset of a register reset to one reaches the ``RESETN`` pin of the cell, or that of a register reset to zero reaches ``SETN``, as read from the pin names. The high time of any other cell that holds the inverse would be taken the wrong way round, which moves the propagated activity and the state-dependent leakage but not the toggle count of the register.
 - ``make gate-top`` and ``make top_track_240k_gate`` do not simulate the platform cell models as module instances, because neither simulator has the memory for 1.8 million of them. ``make gate-top`` inlines the function part of each platform model and leaves out its timing checks, and ``make top_track_240k_gate`` runs two-state models written from the Liberty functions.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
-- The sequencer's tracking engine drives the SSB table index (``ssb_index_o``) from the cell indices, which are not reset and are loaded only by a tracking job, so the index is unknown in simulation from reset until the first tracking job. The register file returns the table entry of that index, which the engine reads only after a job start, so no decision depends on it (``make gate-seq_track`` checks the index only after the start).
 - The AXI4 manager needs the memory system to be reset with the block, or the block to be reset only while STATUS.IDLE reads 1 (interface specification, Abort, enable and reset). The block does not check that rule. A hard reset of the block alone while responses are in flight leaves stray responses, which only the manager's assertions flag, in simulation.
 - The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
 - The model times the candidates of an aborted tracking job with the bounds it uses for search candidates (Reference model, Block model), which are its own estimates and not figures of the specification.

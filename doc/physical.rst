@@ -670,7 +670,7 @@ Gate-level simulation
      - rotations and vectoring with unknown data, every control output known
      - netlist of ``make synth-pnr-cordic``, passed with ``GATE_NETLIST``, pass
    * - ``ff_seq_track``
-     - a tracking job of one cell and one period, the window request, its answer and the candidate end, every control output known and the SSB table index known from the job start
+     - a tracking job of one cell and one period, the window request, its answer and the candidate end, every control output and the SSB table index known from reset
      - netlist of ``make synth-pnr-seq_track`` (18,808 cells), passed with ``GATE_NETLIST``, pass
    * - ``ff_ingress_nco``
      - 134 samples with a gap every third cycle, every control output known, every sample out in order

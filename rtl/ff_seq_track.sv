@@ -459,10 +459,18 @@ module ff_seq_track (
   end
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
+    // the table index reaches ssb_index_o before the first job
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        index_q[c] <= '0;
+      end else if (track_start_i) begin
+        index_q[c] <= desc_i.cells[c].ssb_index;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (track_start_i) begin
         nid_q[c]    <= desc_i.cells[c].nid;
-        index_q[c]  <= desc_i.cells[c].ssb_index;
         cfo_q[c]    <= desc_i.cells[c].cfo;
         expect_q[c] <= desc_i.cells[c].half_frame;
       end else if ((cell_q == CellW'(c)) && ((grid.done && ((eng_q == EngBase) ||

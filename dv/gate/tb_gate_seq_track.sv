@@ -28,7 +28,6 @@ module tb_gate_seq_track;
   logic done;
   ff_count_t skipped;
   logic [$bits(skipped)+1:0] control;
-  logic started;
   int errors;
   int transfers;
   int ends;
@@ -84,8 +83,7 @@ module tb_gate_seq_track;
     created = '0;
     ended   = '0;
     if (rst_n) begin
-      // the table index follows the cells' own indices, which a job start loads
-      if ($isunknown(control) || (started && $isunknown(ssb_index))) begin
+      if ($isunknown(control) || $isunknown(ssb_index)) begin
         if (errors < 10) begin
           $display("control output unknown in cycle %0d: index %h valid %b done %b skipped %h",
                    cycle, ssb_index, create_valid, done, skipped);
@@ -117,7 +115,6 @@ module tb_gate_seq_track;
     start = 1'b0;
     terminate = 1'b0;
     desc = 'x;
-    started = 1'b0;
     errors = 0;
     transfers = 0;
     ends = 0;
@@ -145,7 +142,6 @@ module tb_gate_seq_track;
     start = 1'b0;
     desc  = 'x;
     repeat (2) @(negedge clk);
-    started = 1'b1;
 
     for (
         int unsigned wait_cycles = 0;
