@@ -653,7 +653,7 @@ Records of search jobs
 
 Every reported search candidate writes a cell record. Its N_ID is the SSS detector's, TIMING is the candidate's timing converted to input samples like that of a tracking candidate, and CFO is the sum of the coarse CFO of the peak's hypothesis ((h − 2) × 2,048 for hypothesis h from 0 to 4), the fine-sync estimate and the DMRS residual. SSB_INDEX holds the index from the DMRS hypothesis: the full index with L_max of 4 (i_SSB mod 4) or 8, and its three LSBs with L_max of 64. With L_max of 64 the measurement average is kept per N_ID and timing phase (microarchitecture specification, Measurement engine, Table), so beams of one cell whose indices differ only in the MSBs are averaged apart. SKIPPED is 0 in search jobs.
 
-A candidate's timing is its fine timing unless the SSS detector measures it. Two cells that share a list entry send the same PSS, so fine sync can lock onto the other cell's paths, or stop at an end of the FINE_SYNC half range, up to 64 SSB-rate samples from the cell that the SSS detector reports. The SSS detector therefore replaces the fine timing by the timing of the first path that it finds in the reported cell's own SSS for every passing search candidate that is the retry with an excluded N_ID1, whose SECOND_VALID is set, or whose fine timing lies exactly the half range before or after its coarse timing (microarchitecture specification, SSS detector, Cell timing). The duplicate rule, the measurement table and TIMING all use the candidate's timing. Every reported timing is held to the timing tolerance of the microarchitecture specification (Fine sync, Timing tolerance).
+A search candidate's timing is the cell timing of the SSS detector. Two cells that share a list entry send the same PSS, so fine sync can lock onto the other cell's paths, or stop at an end of the FINE_SYNC half range, up to 64 SSB-rate samples from the cell that the SSS detector reports. The SSS detector therefore replaces the fine timing of every search candidate that passes THR_SSS by the timing of the first path that it finds in the reported cell's own SSS (microarchitecture specification, SSS detector, Cell timing). A tracking candidate's timing is its fine timing. The duplicate rule, the measurement table and TIMING all use the candidate's timing. Every reported timing is held to the timing tolerance of the microarchitecture specification (Fine sync, Timing tolerance).
 
 The retry with an excluded N_ID1 is demodulated at the fine timing and frequency of the shared PSS, which the stronger cell dominates. Its DMRS detector therefore takes the cell's channel from the cell's own SSS, with the SSS of the excluded cell removed, and adds a coherent test of the PBCH DMRS against it to the hypothesis test (microarchitecture specification, DMRS detector, Own SSS and coherent test). DMRS_METRIC of its record is that combined metric. SSS_METRIC, SECOND_NID1 and SECOND_METRIC of the retry are measured on the products with the excluded cell's SSS removed.
 

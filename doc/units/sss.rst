@@ -1,7 +1,7 @@
 SSS detector
 ============
 
-``ff_sss`` finds the physical-layer cell identity group N_ID1 of one candidate at a time. It reads the SSS resource elements and the PSS channel estimate of the candidate from the RE buffer, forms their antenna-combined products, and correlates the products coherently against the SSS of every N_ID1 for the candidate's N_ID2. The correlator has 16 lanes that take two subcarriers each per cycle, so the 336 hypotheses take 21 passes of 64 cycles. The sequences come from two 7-bit LFSRs. The unit reports the best two N_ID1 with their metrics, or ends the candidate as an identity failure and frees its RE buffer. Two cells of one N_ID2 share the PSS channel estimate, so the unit removes the SSS of the stronger cell from the products before it measures the weaker one, both for the second metric and in the retry with an excluded N_ID1. For that retry, and for a search candidate whose second N_ID1 passes or whose fine timing lies at an end of the fine-sync range, it also measures the timing of the reported cell from that cell's own SSS.
+``ff_sss`` finds the physical-layer cell identity group N_ID1 of one candidate at a time. It reads the SSS resource elements and the PSS channel estimate of the candidate from the RE buffer, forms their antenna-combined products, and correlates the products coherently against the SSS of every N_ID1 for the candidate's N_ID2. The correlator has 16 lanes that take two subcarriers each per cycle, so the 336 hypotheses take 21 passes of 64 cycles. The sequences come from two 7-bit LFSRs. The unit reports the best two N_ID1 with their metrics, or ends the candidate as an identity failure and frees its RE buffer. Two cells of one N_ID2 share the PSS channel estimate, so the unit removes the SSS of the stronger cell from the products before it measures the weaker one, both for the second metric and in the retry with an excluded N_ID1. For every search candidate that passes it also measures the timing of the reported cell from that cell's own SSS.
 
 Ports
 -----
@@ -25,7 +25,7 @@ Ports
    * - ``thr_i``
      - in
      - ``ff_thresholds_t``
-     - ``sss_metric_min`` (THR_SSS), ``fine_peak_fraction`` and ``fine_half_range`` (FINE_SYNC)
+     - ``sss_metric_min`` (THR_SSS) and ``fine_peak_fraction`` (FINE_SYNC)
    * - ``in_valid_i``, ``in_ready_o``, ``in_i``
      - in, out, in
      - ``demod_res_t`` (``ff_demod_res_t``)
@@ -167,15 +167,9 @@ The result carries m_2 as ``second_metric`` and ``second_valid`` = m_2 ≥ THR_S
 Cell timing
 -----------
 
-Two cells of one N_ID2 send the same PSS. When they share a list entry, fine sync locks onto the stronger PSS or stops at an end of its half range, and the cell that the SSS detector reports can lie up to 64 SSB-rate samples away (one bin of the candidate manager). This holds for the first candidate of the entry, whichever cell wins it, as well as for the retry with an excluded N_ID1. The unit therefore measures the timing of the reported cell from its SSS, which no other cell shares.
+Two cells of one N_ID2 send the same PSS. When they share a list entry, fine sync locks onto the stronger PSS or stops at an end of its half range, and the cell that the SSS detector reports can lie up to 64 SSB-rate samples away (one bin of the candidate manager). This holds for the first candidate of the entry, whichever cell wins it, as well as for the retry with an excluded N_ID1, and a lone cell cannot be told from the first candidate of a shared entry. The unit therefore measures the timing of the reported cell from its SSS, which no other cell shares.
 
-t_f is the candidate's fine timing (``sync.fine_timing``), c its coarse timing (``sync.cand.coarse_timing``) and H the half range ``fine_half_range`` of FINE_SYNC. The fine lag d_f is (t_f − c) modulo 2^32, read as a signed 32-bit value. A search candidate (``nid_known`` clear) that passes is *measured* when at least one of these holds:
-
-1. ``exclude_valid`` is set, so it is the retry with an excluded N_ID1,
-2. the ``second_valid`` of its result is set, with the second metric of the section above,
-3. d_f = −H or d_f = +H.
-
-A measured candidate's result carries the cell timing t_c in place of the fine timing. Tracking candidates and the other search candidates keep their fine timing, and with H = 0 every passing search candidate is measured. A second N_ID1 that passes THR_SSS is the sign of another cell on the shared PSS, which can hold the fine timing on its own paths. A fine lag at an end of the range means that the span rule stopped at the edge, and the first path of the cell can lie beyond it. The demodulator has already placed the FFT windows of the candidate at the fine timing, so only the reported timing changes.
+Every search candidate (``nid_known`` clear) that passes THR_SSS is *measured*, the first candidate of an entry and the retry with an excluded N_ID1 alike, whatever its second metric and its fine timing. t_f is the candidate's fine timing (``sync.fine_timing``), and the result of a measured candidate carries the cell timing t_c in place of t_f. A tracking candidate keeps its fine timing. A candidate that fails THR_SSS ends as an identity failure and is not measured, and a killed candidate leaves no result. The demodulator has already placed the FFT windows of the candidate at the fine timing, so only the reported timing changes.
 
 The notation is that of the sections above, with N_ID = 3 h1 + N_ID2 the reported cell and d(n) its SSS, and f the earliest-path fraction ``fine_peak_fraction`` of FINE_SYNC (Q0.8).
 
@@ -257,14 +251,14 @@ Operation
 
 The unit accepts a candidate when its correlator is idle, even while the previous result still waits for ``res_ready_i``. The RE buffer is read in two sweeps of 64 cycles. Each sweep reads, for every group of eight subcarriers, Y and H of antenna 0 and then of antenna 1, one word per cycle (without RX2 the antenna-1 slots stay empty so the schedule is the same). Four complex multipliers form z for two subcarriers of both antennas per cycle. The first sweep only finds B. The second sweep forms q in ``ff_sss_resid``, which gathers the pairs of a group into a word of eight for the cancellation unit ``ff_sss_cancel`` and splits the cancelled word into pairs again. The cancellation forms c for a word once the next word has arrived, and a zero word follows the last one. Only the retry with an excluded N_ID1 loads a sequence into it, and every other candidate passes with c = 0. Its output is summed into E, written into a 64-entry array of subcarrier pairs in flops, and fed to pass 0 of the correlator directly. Passes 1 to 20 read the array. At the end of each pass the 16 lane sums are copied to a holding register, and a serial stage narrows, squares and ranks one lane per cycle during the next pass. After the last pass the two metrics (three in tracking) go through the ratio unit in turn, and the decision follows.
 
-For a search candidate without an excluded N_ID1 the array is read once more after the last pass has been ranked, through the cancellation unit with d_1. One accumulator correlates the output with d_2, E_2 is summed on the same squarers as E, and the ratio unit forms m_2. A passing candidate waits in the result register for m_2, and a measured one then for its cell timing. The correlator takes the next candidate at the decision, and the first sweep of that candidate reads only the RE buffer, so the array has been read out before its next products are written.
+For a search candidate without an excluded N_ID1 the array is read once more after the last pass has been ranked, through the cancellation unit with d_1. One accumulator correlates the output with d_2, E_2 is summed on the same squarers as E, and the ratio unit forms m_2. A passing candidate waits in the result register for m_2 and its cell timing. The correlator takes the next candidate at the decision, and the first sweep of that candidate reads only the RE buffer, so the array has been read out before its next products are written.
 
-The THR_SSS value is sampled when the decision is taken, and for ``second_valid`` when m_2 is formed. A candidate takes 1,467 cycles from acceptance to result or end, as measured by the unit test (``make test-sss``), against the budget of 1,500. The gathering and the cancellation add 15 of them, for every candidate. A search candidate without an excluded N_ID1 that passes waits up to 80 cycles more for m_2. The timing stage takes up to 1,145 cycles, against a budget of 1,500 of its own, and a measured candidate's result leaves up to 1,150 cycles after the correlator's end, the wait for m_2 included, so up to 2,617 cycles after acceptance.
+The THR_SSS value is sampled when the decision is taken, and for ``second_valid`` when m_2 is formed. A candidate takes 1,467 cycles from acceptance to result or end, as measured by the unit test (``make test-sss``), against the budget of 1,500. The gathering and the cancellation add 15 of them, for every candidate. A search candidate without an excluded N_ID1 that passes has its m_2 up to 80 cycles after the decision, while its timing stage runs. The timing stage takes up to 1,145 cycles, against a budget of 1,500 of its own, and a measured candidate's result leaves up to 1,150 cycles after the correlator's end, so up to 2,617 cycles after acceptance.
 
 Timing stage
 ~~~~~~~~~~~~
 
-``ff_sss_time`` measures the cell timing in a stage of its own behind the decision, so the correlator takes the next candidate while it runs. The decision writes every passing candidate into the result register. A tracking candidate is offered at once, and the retry with an excluded N_ID1 starts the stage at the decision. Any other search candidate is measured or offered once its m_2 is known: at the decision when m_2 was formed before it, and otherwise in the cycle in which m_2 arrives, up to 80 cycles after the decision. The test of d_f against the half range is registered from the candidate in the cycle after its acceptance and kept with the result. The stage takes the buffer and N_ID of the result register and samples f when it starts. A measured candidate is held in the result register with ``res_valid_o`` low until t_c is written. The correlator does not write the result register while it is occupied, so results leave in acceptance order.
+``ff_sss_time`` measures the cell timing in a stage of its own behind the decision, so the correlator takes the next candidate while it runs. The decision writes every passing candidate into the result register. A tracking candidate is offered at once. A passing search candidate starts the stage in the cycle of the decision, also when its m_2 is still to come, because t_c depends only on the reported N_ID and the RE buffer. The stage takes the buffer of the result register and the N_ID of the decision, and samples f in that cycle. m_2 is written into the result register when it arrives, up to 80 cycles after the decision, and t_c when the stage ends. A measured candidate is held in the result register with ``res_valid_o`` low until both are written, and ``res_valid_o`` rises in the cycle after the later of the two. The correlator does not write the result register while it is occupied, so results leave in acceptance order.
 
 The stage reads the SSS words through the unit's read port in the cycles in which the correlator does not read, and its reads wait while the correlator sweeps. It first forms the 127 SSS bits of the reported N_ID (eight per cycle) and reads the 16 SSS words of each antenna once to find B_Y. The profile then takes nine passes of 64 cycles, each reading the SSS words again. In each cycle 16 lanes take two subcarriers of both antennas for 16 consecutive lags, pass p holding lags −67 + 16p to −52 + 16p (lags above 64 are dropped). A lane forms k from a phase register that steps by 2τ per cycle. d(n) = −1 adds four to the octant, so the eight products of W with Y' are formed once per subcarrier and each lane only selects. E_Y is accumulated over passes 0 to 3, one antenna and one component each. After each pass a serial stage reads the 16 lane sums, one per cycle, before the next pass starts, and narrows, squares and adds them and keeps L_max and d_pk.
 
@@ -278,7 +272,7 @@ A kill whose mask names a held slot, the candidate in the correlator, the candid
 Assertions
 ~~~~~~~~~~
 
-The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, that the correlator and the timing stage never read in the same cycle, that a measured candidate is not offered before its cell timing nor a candidate that waits for m_2 before it, that the timing stage starts only while it is idle, and that the replay for m_2 and the decision never use the ratio unit in the same cycle. ``ff_sss_resid``, which also narrows the products, checks that the product shift leaves every q within 16 bits, that the products of a new candidate never reach the cancellation while the replay is still in it, that a cancelled word never arrives before the previous one has been split into pairs, and that every cancelled product of the correlator stays within 16 bits. ``ff_sss_corr`` checks that no product is stored while the array is replayed. The timing stage checks that every SSS word finds room in its buffer, that no pass starts before the sequence is formed, that d_lo lies within 18 lags ahead of d_pk, and that a span reaches T by d_pk.
+The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, that the correlator and the timing stage never read in the same cycle, that a measured candidate is not offered before its cell timing nor a candidate that waits for m_2 before it, that the timing stage runs only for a held candidate and starts only while it is idle, and that the replay for m_2 and the decision never use the ratio unit in the same cycle. ``ff_sss_resid``, which also narrows the products, checks that the product shift leaves every q within 16 bits, that the products of a new candidate never reach the cancellation while the replay is still in it, that a cancelled word never arrives before the previous one has been split into pairs, and that every cancelled product of the correlator stays within 16 bits. ``ff_sss_corr`` checks that no product is stored while the array is replayed. The timing stage checks that every SSS word finds room in its buffer, that no pass starts before the sequence is formed, that d_lo lies within 18 lags ahead of d_pk, and that a span reaches T by d_pk.
 
 Model interface
 ---------------
@@ -302,6 +296,6 @@ returning the ints ``shift`` (s_Y), ``energy`` (E_Y), ``floor`` (F), ``peak`` (L
 
 ``sss_measured(exclude_nid1, known_nid, second_valid, fine_lag, half_range) -> int``
 
-- ``exclude_nid1`` and ``known_nid``: as for ``sss_detect``, ``second_valid``: that of the candidate's ``sss_detect`` result, ``fine_lag``: d_f as a signed int, ``half_range``: H,
+- ``known_nid``: as for ``sss_detect``, the other arguments as the block model passes them, none of which changes the choice,
 
-returning 1 for a measured candidate that passes and 0 otherwise. The block model adds ``lag`` to the fine timing of every measured candidate when it leaves the SSS detector.
+returning 1 for a search candidate (``known_nid`` −1) and 0 for a tracking candidate. It applies to candidates that pass, and the block model adds ``lag`` to the fine timing of every measured candidate when it leaves the SSS detector.
