@@ -142,17 +142,12 @@ module ff_sss #(
   logic retry;
   logic second_valid;
   logic measured;
-  logic late_measured;
-  logic late_start;
   logic time_start;
-  ff_pkg::ff_sidx_t fine_lag;
-  ff_pkg::ff_sidx_t half_range;
-  logic fine_edge_q;
-  logic res_edge_q;
   logic res_free;
   logic hand_off;
   logic hold_q;
   logic hold_d;
+  logic held;
   logic kill_hold;
   logic corr_reading;
   logic time_busy;
@@ -162,7 +157,7 @@ module ff_sss #(
   logic signed [LagW-1:0] time_lag;
 
   assign unused_job = ^{job_i, thr_i.pss_quality_min, thr_i.dmrs_metric_min, thr_i.fft_advance,
-      thr_i.exp_headroom};
+      thr_i.fine_half_range, thr_i.exp_headroom};
   assign tracking = cand_q.sync.cand.nid_known;
   assign kill_cand = state_q != StIdle && kill_i[cand_q.sync.cand.slot];
   assign kill_res = res_valid_q && kill_i[res_q.demod.sync.cand.slot];
@@ -442,8 +437,6 @@ module ff_sss #(
   assign post_now = post_ready_q || post_metric_valid;
   assign post_metric = post_metric_valid ? ratio : post_metric_q;
   assign second_wait = search_first && !post_now;
-  assign late_measured = ratio >= thr_i.sss_metric_min || res_edge_q;
-  assign late_start = second_hold_q && post_metric_valid && !kill_second && late_measured;
 
   // decision
   assign metric = tracking ? metric_q[2] : metric_q[0];
@@ -454,27 +447,9 @@ module ff_sss #(
       : {best_nid1, 1'b0} + 10'(best_nid1) + 10'(cand_q.sync.cand.nid2);
   assign second_valid = second_metric >= thr_i.sss_metric_min;
 
-  // fine lag at an end of the half range
-  assign fine_lag = cand_q.sync.fine_timing - cand_q.sync.cand.coarse_timing;
-  assign half_range = ff_pkg::ff_sidx_t'(thr_i.fine_half_range);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fine_edge_q <= 1'b0;
-      res_edge_q  <= 1'b0;
-    end else begin
-      if (state_q == StScan && read_q == '0) begin
-        fine_edge_q <= fine_lag == half_range || fine_lag == -half_range;
-      end
-      if (hand_off) begin
-        res_edge_q <= fine_edge_q;
-      end
-    end
-  end
-
-  // a search candidate whose m_2 is still to come is measured when m_2 arrives
-  assign measured   = retry || (search_first && !second_wait && (second_valid || fine_edge_q));
-  assign time_start = (hand_off && measured) || late_start;
+  // every passing search candidate starts its timing stage at the decision, before its m_2
+  assign measured = !tracking;
+  assign time_start = hand_off && measured;
 
   ff_sss_time #(
       .Cfg(Cfg)
@@ -483,7 +458,7 @@ module ff_sss #(
       .rst_ni       (rst_ni),
       .flush_i      (kill_hold),
       .start_i      (time_start),
-      .nid_i        (hand_off ? nid : res_q.nid),
+      .nid_i        (nid),
       .fraction_i   (thr_i.fine_peak_fraction),
       .block_i      (corr_reading),
       .rebuf_valid_o(time_rebuf_valid),
@@ -495,7 +470,7 @@ module ff_sss #(
   );
 
   // a measured candidate waits in the result register for its cell timing, and a search
-  // candidate without an exclusion for its second metric
+  // candidate without an exclusion also for its second metric
   always_ff @(posedge clk_i) begin
     if (hand_off) begin
       res_q.demod         <= cand_q;
@@ -504,13 +479,18 @@ module ff_sss #(
       res_q.second_nid1   <= second_id;
       res_q.second_metric <= second_metric;
       res_q.second_valid  <= second_valid;
-    end else if (hold_q && time_done) begin
-      res_q.demod.sync.fine_timing <= res_q.demod.sync.fine_timing + ff_pkg::ff_sidx_t'(time_lag);
-    end else if (second_hold_q && post_metric_valid) begin
-      res_q.second_metric <= ratio;
-      res_q.second_valid  <= ratio >= thr_i.sss_metric_min;
+    end else begin
+      if (hold_q && time_done) begin
+        res_q.demod.sync.fine_timing <= res_q.demod.sync.fine_timing + ff_pkg::ff_sidx_t'(time_lag);
+      end
+      if (second_hold_q && post_metric_valid) begin
+        res_q.second_metric <= ratio;
+        res_q.second_valid  <= ratio >= thr_i.sss_metric_min;
+      end
     end
   end
+
+  assign held = hold_q || second_hold_q;
 
   always_comb begin
     res_valid_d   = res_valid_q;
@@ -519,21 +499,17 @@ module ff_sss #(
     if (kill_res || (res_valid_q && res_ready_i)) begin
       res_valid_d = 1'b0;
     end
-    if (kill_hold) begin
+    if (kill_hold || (hold_q && time_done)) begin
       hold_d = 1'b0;
-    end else if (hold_q && time_done) begin
-      hold_d      = 1'b0;
+    end
+    if (kill_second || (second_hold_q && post_metric_valid)) begin
+      second_hold_d = 1'b0;
+    end
+    if (held && !kill_hold && !kill_second && !hold_d && !second_hold_d) begin
       res_valid_d = 1'b1;
     end
-    if (kill_second) begin
-      second_hold_d = 1'b0;
-    end else if (second_hold_q && post_metric_valid) begin
-      second_hold_d = 1'b0;
-      hold_d        = late_measured;
-      res_valid_d   = !late_measured;
-    end
     if (hand_off) begin
-      res_valid_d   = !measured && !second_wait;
+      res_valid_d   = !measured;
       hold_d        = measured;
       second_hold_d = second_wait;
     end
@@ -601,10 +577,6 @@ module ff_sss #(
       !(state_q == StRatio && (post_done || post_ratio_q)))
   else $error("second metric and decision in the ratio unit together");
 
-  a_one_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hold_q && second_hold_q))
-  else $error("result held for its cell timing and its second metric together");
-
   // Icarus 13 cannot parse an implication and checks no concurrent assertion
 `ifndef __ICARUS__
   a_res_stable :
@@ -635,6 +607,14 @@ module ff_sss #(
   a_time_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) time_start |-> !time_busy && !hold_q)
   else $error("timing stage started while busy");
+
+  a_second_before_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) second_hold_q |-> hold_q)
+  else $error("second metric later than the cell timing");
+
+  a_busy_while_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) time_busy |-> hold_q)
+  else $error("timing stage running without a held candidate");
 `endif
 
 endmodule

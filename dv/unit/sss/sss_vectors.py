@@ -76,15 +76,15 @@ def cases(rng):
     pair = [{"nid": strong}, {"nid": weak, "power_db": -3.0, "delay": 6}]
     out.append((pair, None, "flat", -1, -1, THR, 0, 1))
     out.append((pair, 12.0, "three_path", strong // 3, -1, THR, 0, 1))
-    # a lone cell away from the fine timing, whose fine lag lies at either end of the half range, at
-    # a half range of 0, and next to the end
+    # a lone cell away from the fine timing, with its fine lag at either end of the half range, at a
+    # half range of 0, and next to the end, all measured
     for lag, half, delay in ((-HALF_RANGE, HALF_RANGE, -8), (HALF_RANGE, HALF_RANGE, 5), (0, 0, 3),
                              (1 - HALF_RANGE, HALF_RANGE, -5)):
         nid = int(rng.integers(0, 1008))
         out.append(([{"nid": nid, "delay": delay}], 10.0, "three_path", -1, -1, THR, 0, nid % 3,
                     {"lag": lag, "half": half}))
-    # the second metric known before the decision, with the result port stalled: measured by the
-    # fine lag, measured by the second N_ID1, and not measured
+    # the second metric known before the decision, with the result port stalled: a lone cell at
+    # the end of the half range, a pair, and a lone cell inside the range
     nid = int(rng.integers(0, 1008))
     out.append(([{"nid": nid, "delay": -6}], 10.0, "three_path", -1, -1, THR, 0, nid % 3,
                 {"lag": -HALF_RANGE, "hold": 1}))
@@ -94,10 +94,13 @@ def cases(rng):
     out.append((pair, None, "flat", -1, -1, THR, 0, 2, {"hold": 1}))
     nid = int(rng.integers(0, 1008))
     out.append(([{"nid": nid, "delay": 7}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"hold": 1}))
-    # a kill in the timing stage of a candidate measured by its fine lag, then one after it
+    # a kill in the timing stage of a first candidate, then one after it
     nid = int(rng.integers(0, 1008))
     out.append(([{"nid": nid, "delay": 4}], 10.0, "three_path", -1, -1, THR, 1700, nid % 3, {"lag": HALF_RANGE}))
     out.append(([{"nid": nid, "delay": 4}], 10.0, "three_path", -1, -1, THR, 0, nid % 3, {"lag": HALF_RANGE}))
+    # a kill just after the decision, while the second metric and the cell timing are both to come
+    nid = int(rng.integers(0, 1008))
+    out.append(([{"nid": nid, "delay": -3}], 10.0, "three_path", -1, -1, THR, 1490, nid % 3))
     return out
 
 
@@ -128,15 +131,10 @@ def directed(cells, snr, kind, exclude, known, expect):
     return out, CHECK_METRIC | CHECK_SECOND_NID1 | CHECK_SECOND_VALID
 
 
-def measured_of(expect, exclude, known, lag, half):
-    """Measured candidates, from the model where it has the rule and otherwise from the SSS
-    detector section (Cell timing)."""
-    rule = getattr(sss_model, "sss_measured", None)
-    if rule is not None:
-        return int(rule(exclude, known, expect["second_valid"], lag, half)) if not expect["fail"] else 0
-    if known >= 0 or expect["fail"]:
-        return 0
-    return int(exclude >= 0 or bool(expect["second_valid"]) or lag in (-half, half))
+def measured_of(expect, known):
+    """Measured candidates, from the SSS detector section (Cell timing): every search candidate
+    that passes."""
+    return int(known < 0 and not expect["fail"])
 
 
 def lag_range(cells, snr, kind, expect, nid2, measured):
@@ -187,7 +185,7 @@ def main():
         slot = number % 8
         rebuf = number % 3
         fine_timing = int(rng.integers(0, 1 << 32))
-        measured = measured_of(expect, exclude, known, lag, half)
+        measured = measured_of(expect, known)
         low, high = lag_range(cells, snr, kind, expect, nid2, measured)
         if measured and timing is not None:
             low = high = timing(re, im, expect["nid"], FRACTION, args.antennas)["lag"]

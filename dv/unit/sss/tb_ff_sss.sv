@@ -79,7 +79,8 @@ module tb_ff_sss;
   int worst_first;
   int worst_stage;
   int stage_start;
-  int worst_second;
+  int stage_kills;
+  int both_kills;
   int lag;
   logic in_ready_prev = 1'b1;
   int accepted;
@@ -239,7 +240,8 @@ module tb_ff_sss;
     worst_first = 0;
     worst_stage = 0;
     stage_start = 0;
-    worst_second = 0;
+    stage_kills = 0;
+    both_kills = 0;
     accepted = 0;
     hold_until = 0;
     holds = 0;
@@ -328,6 +330,12 @@ module tb_ff_sss;
     end
     if (rst_n && dut.time_done && cycle - stage_start > worst_stage) begin
       worst_stage = cycle - stage_start;
+    end
+    if (rst_n && dut.kill_hold && dut.kill_second) begin
+      both_kills++;
+    end
+    if (rst_n && dut.kill_hold && !dut.second_hold_q) begin
+      stage_kills++;
     end
   end
 
@@ -418,11 +426,6 @@ module tb_ff_sss;
         if (outcome > worst_timing) worst_timing = outcome;
         if (outcome > worst_first && chk.exclude_valid == 0) worst_first = outcome;
       end
-      if (res_valid && !res_valid_prev && checked < num_cases && chk.measured == 0
-          && chk.nid_known == 0) begin
-        outcome = cycle - corr_end_cycle[checked];
-        if (outcome > worst_second) worst_second = outcome;
-      end
       if (rebuf_valid && rebuf_req.write) begin
         fail("write on a read port");
       end
@@ -441,10 +444,11 @@ module tb_ff_sss;
     $display(
         "worst cycles from the correlator's end to a measured result without an exclusion: %0d",
         worst_first);
-    $display("worst cycles from the correlator's end to a result with a second metric: %0d",
-             worst_second);
+    $display("kills in the timing stage: %0d, with the second metric to come: %0d", stage_kills,
+             both_kills);
     if (worst_cycles > Budget) fail("cycle budget of the correlator exceeded");
     if (worst_stage > Budget) fail("cycle budget of the timing stage exceeded");
+    if (stage_kills == 0 || both_kills == 0) fail("a kill of a held candidate was not exercised");
     if (early_second < holds) begin
       fail($sformatf(
            "%0d of %0d stalled candidates had their second metric at the decision",
