@@ -25,8 +25,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 3
      - Two cells with the same N_ID2, 3 dB apart at nearly the same timing, give one peak and one list entry. With only the best N_ID1 reported, the entry is confirmed and the weaker cell is never reported.
      - serious
-     - The SSS detector reports its best two N_ID1. When the second passes the threshold within the dominance ratio, the entry is retried once with the first N_ID1 excluded. Fine sync of that retry keeps the shared PSS peak, so the SSS detector takes the timing of the reported cell from the first path of its own SSS.
-     - ``test-sss`` (two cells 3 dB apart with and without the exclusion, the second metric with the stronger cell's SSS cancelled, and the cell timing of the weaker cell from 64 samples ahead of the fine timing to 64 after it), ``test-dmrs`` (the weaker cell's retry with its own-SSS channel and coherent test), ``test-cand`` (case two_cells), ``test-pss`` (case two cells), ``test-model-detect`` and ``test-model-dmrs`` (the cancellation, the second metric and the coherent test against the rules worked out by hand), ``test-model-search`` (the weaker cell's timing from its own SSS), and in ``make top-long`` at the reset values ``top_search_two_cells`` (two cells 12 samples apart, no channel), ``top_search_same_nid2_far`` and ``top_search_same_nid2_near`` (first paths 20 and 6 samples apart on the three-path channel), each record held to the timing tolerance of its own first path. ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` in ``make test`` (two other draws of the channel over one period) fail on that tolerance and are listed with the known issues
+     - The SSS detector reports its best two N_ID1. When the second passes the threshold within the dominance ratio, the entry is retried once with the first N_ID1 excluded. Fine sync can hold the other cell's paths, in the retry and in the first candidate of the entry, so the SSS detector takes the timing of every passing search candidate from the first path of the reported cell's own SSS.
+     - ``test-sss`` (two cells 3 dB apart with and without the exclusion, the second metric with the stronger cell's SSS cancelled, and the cell timing of the weaker cell from 64 samples ahead of the fine timing to 64 after it), ``test-dmrs`` (the weaker cell's retry with its own-SSS channel and coherent test), ``test-cand`` (case two_cells), ``test-pss`` (case two cells), ``test-model-detect`` and ``test-model-dmrs`` (the cancellation, the second metric and the coherent test against the rules worked out by hand), ``test-model-search`` (the weaker cell's timing from its own SSS), and in ``make top-long`` at the reset values ``top_search_two_cells`` (two cells 12 samples apart, no channel), ``top_search_same_nid2_far`` and ``top_search_same_nid2_near`` (first paths 20 and 6 samples apart on the three-path channel), each record held to the timing tolerance of its own first path. In ``make test``, ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` (two other draws of the channel over one period) and ``top_search_same_nid2_early_weak`` (the weaker cell 4 dB down and 16 samples ahead, holding fine sync inside its range with its second metric below THR_SSS) hold their records to the same tolerance
    * - 4
      - A soft reset with job A active and job B prefetched writes no completion for A and can lose B.
      - serious

@@ -11,7 +11,8 @@ Failing tests
 Cases that can give wrong data or a hang
 ----------------------------------------
 
-- A search candidate takes the cell timing of the SSS detector only when it is the retry with an excluded N_ID1, its SECOND_VALID is set, or its fine lag lies at an end of the FINE_SYNC half range (microarchitecture specification, SSS detector, Cell timing). When the other cell of a shared entry has a second metric below THR_SSS and fine sync stops inside its range on that cell's paths, the record keeps a fine timing that can lie outside the tolerance of the reported cell. No test builds such a case. In 449 model runs of the geometry of ``top_search_same_nid2_far`` over one period, each with its own draw of the channel and the noise (seeds 1 to 449 of ``dv/py/tests/sweep_same_nid2.py``, run outside the make targets), none of the 452 records lay outside the timing tolerance of its own first path.
+- Every search candidate that passes THR_SSS takes the cell timing of the SSS detector (microarchitecture specification, SSS detector, Cell timing), and no rule holds that timing to the timing tolerance of the reported cell. Only model runs do. In 200 model runs of the geometry of ``top_search_same_nid2_far`` over one period, each with its own draw of the channel and the noise, none of the 203 records lay outside the tolerance of its own first path. The runs are seeds 1 to 200 of ``dv/py/tests/sweep_same_nid2.py``, run outside the make targets. Under the earlier rule, which measured only the retry, a candidate with SECOND_VALID set and a fine lag at an end of the half range, the same script found 2 records outside in 404 runs with N_ID 42 4 to 8 dB below N_ID 231. The runs were seeds 1 to 40 with its first path 15 samples ahead at 4, 5, 6, 7 and 8 dB and 16 samples ahead at 4 and 6 dB, where the model refused one run as dependent on cycle timing, and seeds 1 to 25 at 4 dB with the path 18, 22, 26 and 30 samples ahead and 12 samples behind. The two records lay 15 samples ahead of their first path (5 dB and 15 samples, seed 29) and 16 samples ahead (4 dB and 16 samples, seed 15). ``top_search_same_nid2_early_weak`` is the second draw. With every passing candidate measured, seeds 1 to 40 of those two geometries left none of their 77 records outside.
+- In one of those model runs (seed 7 of ``dv/py/tests/sweep_same_nid2.py`` with ``--power-db 4 --delay 12``) a candidate of N_ID2 2, 150 samples after the SSB of the pair, passed with an SSS metric of 2,139 and a DMRS metric of 1,856 and was reported as N_ID 959, a cell that the stream does not hold. That is the same with both rules of the cell timing. The case was not run on the RTL, where the testbench's check of every record against an SSB of the stream would fail it.
 
 Missing checks
 --------------
@@ -49,7 +50,7 @@ Weaknesses of figure
 - The SSS detector chooses the second N_ID1 on the products weighted by the shared PSS channel estimate and forms only its metric after the cancellation, so the weaker of two cells of one N_ID2 is retried only when it ranks second there. In trials of the rules outside the make targets, with random three-path channels, 20 dB SNR and a 3 dB pair, it ranked second in about half to 90% of the trials, depending on the offsets in timing and frequency between the cells, while a full search after the cancellation would have found it in 97 to 100%. That search would take another 21 passes of the correlator and does not fit the budget of 1,500 cycles.
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.
 - The retry with an excluded N_ID1 is demodulated at the fine timing and CFO of the shared peak, which the stronger cell dominates. Its SSS and DMRS metrics are measured with the stronger cell's SSS cancelled, and the DMRS detector takes the weaker cell's channel from its own SSS, so N_ID 42 of ``top_search_same_nid2_far`` reaches an SSS metric of 5,834 and a DMRS metric of 3,583 (2,264 and 1,362 before), above the reset thresholds. A weaker cell at another frequency keeps its intercarrier interference, and the residual CFO of its record, whose range is about ±0.23 subcarrier, wraps when the two cells lie further apart (0.35 subcarrier in ``top_search_same_nid2_far``). Its PBCH also shares its resource elements with the stronger cell's, 3 dB above it, and in model probes of such a pair without noise, run outside the make targets, 20 to 30% of its soft bits had the wrong sign. Demodulating the retry at the cell timing and at a frequency of the cell's own would need the sequencer and the demodulator.
-- A lone cell whose second metric passes THR_SSS on noise is measured as well, and its record takes the cell timing. In model runs of a lone cell on the three-path channel over one period, outside the make targets, none of 150 records at 20 dB and 7 of 134 at 0 dB were measured. Three of those 7 moved by one sample, from one sample ahead of the first path to the path, and every record stayed within the timing tolerance.
+- A lone cell is measured like every other search candidate, so its record takes the cell timing of its own SSS and not its fine timing. In 100 model runs of a lone cell on the three-path channel over one period at 20 dB and 100 at 0 dB (seeds 1 to 100 of ``dv/py/tests/sweep_same_nid2.py`` with ``--lone``, run outside the make targets), none of the 100 and 93 records lay outside the timing tolerance of the first path, and every record lay at the first path or one sample ahead of it. The other 7 runs at 0 dB reported no cell.
 - The cell timing searches 64 SSB-rate samples on either side of the fine timing. Two cells of one entry lie within one bin of 64 samples unless SEARCH_MERGE is above 64, which merges peaks of different bins that lie farther apart.
 - In model probes of ``top_search_two_cells`` run outside the make targets, both cells were reported with the three-path channel in place of the single path (6 and 20 samples apart). With the single path 40 samples apart the weaker cell was not reported. It ranked second in the first candidate, but its second metric (1,537) stayed below THR_SSS, so no retry was made. These probes were not run on the RTL.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.

@@ -56,7 +56,7 @@ The bit-accurate functions take and return integers as the unit sections define 
 
 The candidate manager model follows the model interface of its section. ``offer()`` returns the dispatch the unit offers, and ``take_one()`` takes it, so a caller can take dispatches one at a time at the moments it chooses. Outcome codes are those of ``ff_end_e`` (reported 0, frequency failure 1, identity failure 2, DMRS failure 3, duplicate 4, dropped 5, aborted 6).
 
-``sss_measured`` decides which passing search candidates the SSS detector measures: the retry with an excluded N_ID1, a candidate whose SECOND_VALID is set, and a candidate whose fine lag lies at either end of the FINE_SYNC half range. ``fine_lag`` gives that lag as t_f − c modulo 2^32, read as a signed value. ``chain.process`` runs ``sss_timing`` on every measured candidate, sets ``measured`` in its result and returns the fine-sync result with the cell timing in place of the fine timing, as the SSS detector's result does. The duplicate rule, the measurement table and TIMING of the block model all take that timing. The floating-point chain takes SECOND_VALID as its unrounded m_2 against THR_SSS. ``sss_timing_float`` uses exact twiddles and no narrowing, and scales its floor by 2^14 / 49 so that the floor keeps its ratio to the profile.
+``sss_measured`` returns 1 for every search candidate and 0 for a tracking candidate, so every search candidate that passes THR_SSS is measured, whatever its retry, SECOND_VALID and fine lag. It keeps the arguments of the block model's call, which no longer change the choice. ``fine_lag`` gives the fine lag as t_f − c modulo 2^32, read as a signed value. ``chain.process`` runs ``sss_timing`` on every measured candidate, sets ``measured`` in its result and returns the fine-sync result with the cell timing in place of the fine timing, as the SSS detector's result does. The duplicate rule, the measurement table and TIMING of the block model all take that timing. The floating-point chain takes SECOND_VALID as its unrounded m_2 against THR_SSS. ``sss_timing_float`` uses exact twiddles and no narrowing, and scales its floor by 2^14 / 49 so that the floor keeps its ratio to the profile.
 
 Only the retry is passed to ``dmrs_detect`` with its excluded N_ID1, which makes it an own-SSS candidate of the DMRS detector: the channel of the band pilots comes from the cell's own SSS with the excluded cell's SSS cancelled, and the coherent test adds M_F to every M_i. ``sss_detect`` cancels the excluded cell's SSS in that retry, and for every other passing search candidate it returns the second metric m_2 formed on the products with h1 cancelled, together with ``second_power`` and ``second_energy``. The floating-point functions apply the same cancellation without rounding (c is T / 16), form the coherent test on complex values and limit M* only at 0.
 
@@ -105,11 +105,11 @@ The cycle timing of the block decides some of these steps, for example whether t
      - 900, 600, 1,400, 900
      - 1,200, 1,000, 1,450, 1,200
      - 1,500 each
-   * - SSS result of a passing search candidate without an excluded N_ID1 waiting for m_2
+   * - m_2 of a passing search candidate without an excluded N_ID1, after the decision
      - 0
      - 40
      - 80
-   * - timing stage of a measured candidate
+   * - timing stage of a measured candidate, from the decision
      - 900
      - 1,150
      - 1,500
@@ -138,7 +138,7 @@ The cycle timing of the block decides some of these steps, for example whether t
      - 1,000
      - 1,024 SSB-rate samples and 3,000
 
-The earliest bound processes the most blocks at the start of an interval and the fewest at its end, and the latest bound the reverse. The timing stage of the SSS detector takes one measured candidate at a time while the correlator goes on, and SSS results leave in acceptance order.
+The earliest bound processes the most blocks at the start of an interval and the fewest at its end, and the latest bound the reverse. The timing stage of the SSS detector takes one measured candidate at a time while the correlator goes on. It starts at the decision, or when the previous candidate leaves it, and a search candidate's SSS result leaves when both its m_2 and its cell timing are known. SSS results leave in acceptance order.
 
 The command line runs the model on a case folder:
 
@@ -241,7 +241,7 @@ Self-tests
    * - ``cand``
      - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, and the same dispatches from the floating-point manager
    * - ``search``
-     - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the weaker one within the timing tolerance of its own first path, the cases of ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` with their first candidate measured and every record within the tolerance of its own first path, the choice of a measured candidate for every combination of retry, tracking, SECOND_VALID, fine lag and half range (0 included) with the fine lag across the 32-bit wrap, and in both modes of the chain a later cell reported with the earlier one's N_ID1 second, an earlier cell outside the half range, a lone cell at the end of the range and inside it, a tracking candidate that keeps its fine timing and a retry that alone is an own-SSS candidate of the DMRS detector, the cell timing of both modes on a cell 3 dB below another of its N_ID2 with path delays from −40 to 60 samples, a duplicate table that still holds the first of 39 reported cells with CELLS_WANTED 32 and stops the model at the 40th, the dominance constant R(d), and the check that the two timing bounds agree
+     - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the weaker one within the timing tolerance of its own first path, the cases of ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` with their first candidate measured and every record within the tolerance of its own first path, the case of ``top_search_same_nid2_early_weak`` with its candidate measured although SECOND_VALID is clear and the fine lag lies inside the half range, the fine timing on the weaker cell's first path outside the tolerance and the record within it, the choice of a measured candidate, set for every search candidate and clear for every tracking candidate over combinations of retry, SECOND_VALID, fine lag and half range (0 included), the fine lag across the 32-bit wrap, and in both modes of the chain a later cell reported with the earlier one's N_ID1 second, an earlier cell outside the half range, a lone cell measured at the end of the range and inside it, a tracking candidate that keeps its fine timing and a retry that alone is an own-SSS candidate of the DMRS detector, the cell timing of both modes on a cell 3 dB below another of its N_ID2 with path delays from −40 to 60 samples, a duplicate table that still holds the first of 39 reported cells with CELLS_WANTED 32 and stops the model at the 40th, the dominance constant R(d), and the check that the two timing bounds agree
    * - ``search_control``
      - generated search jobs with firmware actions and dropped beats: an abort with a candidate in flight at 240 kHz (status aborted, CREATED and ABORTED 1, the next job's records unchanged apart from RESULT_INDEX), an abort before the first dispatch, one in the next job and one after the last job, aborts near a dispatch that are refused as timing dependent, an abort with two retries pending that counts them in RETIRED, ENABLE cleared in a job with the records unchanged and between jobs refused, a beat dropped in a window that ends its candidates as dropped with CNT_OVERRUN and CNT_BEAT_DROP, the blocks the PSS search skips around a dropped beat against a run without it, a drop after the window, and two neighbour intervals 500 samples apart (the ingress runs on) and 1,500 samples apart (it starts again), each reporting both cells, and failed record and soft-bit writes of the first cell record (status bus error, CREATED and ABORTED 1, the next job's cell reported), a failed record of the second job, a failed completion write that stops the engine (STATUS 0x14, RES_PI and JOB_CI held), a soft-bit error that passes over a completion, failed descriptor reads with and without word 0, and an abort together with a failed write refused
    * - ``block``

@@ -336,7 +336,11 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_same_nid2_weak_first``, ``top_search_same_nid2_half_range``
      - default
      - test
-     - the pair of ``top_search_same_nid2_far`` on two other draws of the channel and the noise (seeds 11 and 71), over one period. In the first the weaker cell has slightly more energy on the SSS subcarriers and wins the first candidate, and in the second the coarse timing of the shared entry lies at the weaker cell's first path, 21 samples after the stronger one's. The cell that each case names must be reported, with every record against the model and within the fine-sync timing tolerance of its own first path. Both fail on that tolerance (see Known issues)
+     - the pair of ``top_search_same_nid2_far`` on two other draws of the channel and the noise (seeds 11 and 71), over one period. In the first the weaker cell has slightly more energy on the SSS subcarriers and wins the first candidate, and in the second the coarse timing of the shared entry lies at the weaker cell's first path, 21 samples after the stronger one's. The cell that each case names must be reported, with every record against the model and within the fine-sync timing tolerance of its own first path
+   * - ``top_search_same_nid2_early_weak``
+     - default
+     - test
+     - the pair of ``top_search_same_nid2_far`` with N_ID 42 4 dB below N_ID 231 and its first path 16 SSB-rate samples ahead of N_ID 231's, over one period (seed 15). Fine sync stops inside its half range on the first path of N_ID 42, whose second metric stays below THR_SSS, and the SSS detector reports N_ID 231. Its record must match the model and lie within the fine-sync timing tolerance of its own first path, which the fine timing misses by two samples. The case fails on an SSS detector that measures only the retry, candidates with SECOND_VALID set and fine lags at an end of the half range
    * - ``top_search_dominance``
      - default
      - test

@@ -169,6 +169,9 @@ $(eval $(call TB_LONG_TEST,top_search_same_nid2_near,default,search_same_nid2_ne
 $(eval $(call TB_TEST,top_search_same_nid2_weak_first,default,search_same_nid2_weak_first_30k,top_search_timing,model,+max_cycles=1500000))
 # the shared entry takes its coarse timing at the weaker cell's first path, 21 samples after the stronger one's
 $(eval $(call TB_TEST,top_search_same_nid2_half_range,default,search_same_nid2_half_range_30k,top_search_timing,model,+max_cycles=1500000))
+# the weaker cell 4 dB down and 16 samples ahead holds fine sync inside its range, and its second metric stays
+# below THR_SSS
+$(eval $(call TB_TEST,top_search_same_nid2_early_weak,default,search_same_nid2_early_weak_30k,top_search_timing,model,+max_cycles=1500000))
 
 # search latency with four candidates queued
 $(eval $(call TB_LONG_TEST,top_search_queue_15k,default,search_queue_15k,top_search_queue,model,+max_cycles=3000000))

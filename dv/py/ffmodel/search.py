@@ -64,8 +64,8 @@ class Timing:
     cell_timing: int = 0
 
 
-# a passing search candidate waits up to 80 cycles for m_2, and a measured one then up to the
-# 1,500-cycle budget of the SSS detector's timing stage
+# a passing search candidate waits up to 80 cycles for m_2 and up to the 1,500-cycle budget of the
+# SSS detector's timing stage, which both start at the decision
 FAST = Timing("earliest", block_latency=700, fine_sync=900, demod=600, sss=1400, dmrs=900, record=300,
               drain=0, edge=False, second_metric=0, cell_timing=900)
 SLOW = Timing("latest", block_latency=2600, fine_sync=1500, demod=1500, sss=1500, dmrs=1500, record=3000,
@@ -649,12 +649,14 @@ class Simulation:
             self.push(sss_end, "end", (candidate, cand.END_IDENTITY))
             return
 
-        # m_2 and the timing stage, with results leaving in acceptance order
+        # the timing stage starts at the decision while m_2 is formed, and results leave in acceptance order
+        decision = sss_end
         if candidate.exclude_nid1 < 0:
             sss_end += self.cycles(self.timing.second_metric)
         if out.get("measured"):
-            sss_end = max(sss_end, free["sss_time"]) + self.cycles(self.timing.cell_timing)
-            free["sss_time"] = sss_end
+            timing_end = max(decision, free["sss_time"]) + self.cycles(self.timing.cell_timing)
+            free["sss_time"] = timing_end
+            sss_end = max(sss_end, timing_end)
         sss_end = max(sss_end, free["sss_out"])
         free["sss_out"] = sss_end
         self.push(sss_end, "sss", candidate)

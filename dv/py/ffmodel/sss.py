@@ -232,12 +232,8 @@ TWIDDLES = np.array([(7, 0), (5, 5), (0, 7), (-5, 5), (-7, 0), (-5, -5), (0, -7)
 
 
 def sss_measured(exclude_nid1, known_nid, second_valid, fine_lag, half_range):
-    """1 when a passing candidate reports the cell timing of its own SSS in place of its fine timing."""
-    if known_nid is not None and int(known_nid) >= 0:
-        return 0
-    retry = exclude_nid1 is not None and int(exclude_nid1) >= 0
-    edge = abs(int(fine_lag)) == int(half_range)
-    return int(retry or bool(second_valid) or edge)
+    """1 for a search candidate, which reports the cell timing of its own SSS once it passes, 0 for tracking."""
+    return int(known_nid is None or int(known_nid) < 0)
 
 
 def fine_lag(fine_timing, coarse_timing):

@@ -1,4 +1,4 @@
-"""Model runs of the far same-N_ID2 pair over one period, one draw of the channel and noise per seed."""
+"""Model runs of two cells of one N_ID2 over one period, one draw of the channel and noise per seed."""
 
 import argparse
 import copy
@@ -21,11 +21,15 @@ CYCLIC_PREFIX = 18
 
 
 def run_seed(task):
-    seed, work = task
+    seed, work, geometry = task
     with open(CASE, encoding="utf-8") as handle:
         case = json.load(handle)
     case = copy.deepcopy(case)
     case["seed"] = seed
+    shape(case["wave"], geometry)
+    if geometry.get("lone"):
+        for job in case["jobs"]:
+            job["expect"] = [{"cell": 0}]
     case["name"] = f"sweep_{seed}"
     folder = os.path.join(work, str(seed))
     os.makedirs(folder, exist_ok=True)
@@ -59,15 +63,40 @@ def run_seed(task):
     return seed, records, ""
 
 
+def shape(wave, geometry):
+    """Power, frequency offsets and delay of the weaker cell, or a lone stronger cell."""
+    strong, weak = wave["cells"]
+    if geometry.get("lone"):
+        wave["cells"] = [strong]
+    if geometry.get("snr_db") is not None:
+        wave["snr_db"] = geometry["snr_db"]
+    if geometry.get("power_db") is not None:
+        weak["power_db"] = -abs(geometry["power_db"])
+    if geometry.get("delay") is not None:
+        weak["delay"] = strong["delay"] + geometry["delay"]
+    if geometry.get("cfo_strong") is not None:
+        strong["cfo_sc"] = geometry["cfo_strong"]
+    if geometry.get("cfo_weak") is not None:
+        weak["cfo_sc"] = geometry["cfo_weak"]
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("--first", type=int, default=1)
     parser.add_argument("--count", type=int, default=449)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--work", default=None)
+    parser.add_argument("--power-db", type=float, default=None, help="weaker cell below the stronger one")
+    parser.add_argument("--delay", type=int, default=None, help="weaker cell's first path after the stronger one's")
+    parser.add_argument("--cfo-strong", type=float, default=None, help="stronger cell's offset in subcarriers")
+    parser.add_argument("--cfo-weak", type=float, default=None, help="weaker cell's offset in subcarriers")
+    parser.add_argument("--snr-db", type=float, default=None)
+    parser.add_argument("--lone", action="store_true", help="the stronger cell alone")
     args = parser.parse_args(argv)
+    geometry = {"power_db": args.power_db, "delay": args.delay, "cfo_strong": args.cfo_strong,
+                "cfo_weak": args.cfo_weak, "snr_db": args.snr_db, "lone": args.lone}
     work = args.work or tempfile.mkdtemp(prefix="sweep_same_nid2_")
-    tasks = [(seed, work) for seed in range(args.first, args.first + args.count)]
+    tasks = [(seed, work, geometry) for seed in range(args.first, args.first + args.count)]
     failed = 0
     empty = 0
     first_outside = 0

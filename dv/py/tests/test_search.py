@@ -197,6 +197,24 @@ class SearchJobTest(unittest.TestCase):
         self.assertEqual(first["measured"], 1)
         self.check_counts(completions[0])
 
+    def test_shared_entry_early_weak(self):
+        # the weaker cell 16 samples ahead holds fine sync inside its range with its m_2 below THR_SSS
+        model, truth = run_case_file("search_same_nid2_early_weak_30k")
+        expected = model.run()
+        cells, completions = decode(expected)
+        self.assertEqual([c["nid"] for c in cells], [231])
+        self.check_own_first_path(cells, truth)
+        candidate, first = [(c, out) for _, c, out in expected.candidates if out["end"] == chain.END_REPORTED][0]
+        self.assertEqual(first["sss"]["second_valid"], 0)
+        self.assertEqual(first["measured"], 1)
+        fine = first["sync"]["fine_timing"] - first["cell_timing"]["lag"]
+        self.assertLess(abs(sss.fine_lag(fine, candidate.coarse_timing)), 16)
+        paths = {s["nid"]: s["pss_start"] for s in truth["ssbs"]}
+        self.assertEqual(paths[231] - paths[42], 16)
+        self.assertEqual(fine, paths[42])
+        self.assertFalse(within_tolerance(fine, paths[231]))
+        self.check_counts(completions[0])
+
 
 def two_cells(first_gain, second_gain, second_delay, seed, snr_db=25.0):
     """N_ID 231 at 1,024 and N_ID 42 of the same N_ID2 second_delay samples later, two antennas."""
@@ -211,13 +229,16 @@ def two_cells(first_gain, second_gain, second_delay, seed, snr_db=25.0):
 
 class MeasuredTest(unittest.TestCase):
     def test_rule(self):
-        # exclude_nid1, known_nid, second_valid, fine lag, half range
-        cases = [((5, -1, 0, 3, 16), 1), ((-1, -1, 1, 3, 16), 1), ((-1, -1, 0, -16, 16), 1),
-                 ((-1, -1, 0, 16, 16), 1), ((-1, -1, 0, 15, 16), 0), ((-1, -1, 0, -15, 16), 0),
-                 ((-1, -1, 0, 0, 0), 1), ((-1, -1, 0, 63, 63), 1), ((-1, 42, 1, 16, 16), 0),
-                 ((-1, 42, 0, 0, 0), 0), ((7, 42, 1, 0, 0), 0)]
-        for arguments, measured in cases:
-            self.assertEqual(sss.sss_measured(*arguments), measured, arguments)
+        # every passing search candidate is measured, whatever its retry, m_2 and fine lag
+        for exclude in (-1, 0, 5, 335):
+            for second_valid in (0, 1):
+                for lag, half_range in ((3, 16), (-16, 16), (16, 16), (15, 16), (-15, 16), (0, 0), (63, 63),
+                                        (-64, 63)):
+                    arguments = (exclude, -1, second_valid, lag, half_range)
+                    self.assertEqual(sss.sss_measured(*arguments), 1, arguments)
+                    for known in (0, 42, 1007):
+                        arguments = (exclude, known, second_valid, lag, half_range)
+                        self.assertEqual(sss.sss_measured(*arguments), 0, arguments)
 
     def test_fine_lag_wraps(self):
         self.assertEqual(sss.fine_lag(0x0000_0008, 0xFFFF_FFF8), 16)
@@ -262,10 +283,10 @@ class MeasuredTest(unittest.TestCase):
             self.assertTrue(within_tolerance(out["sync"]["fine_timing"], 1024), out["sync"]["fine_timing"])
         fixed, _ = self.run_both(x, {"coarse_timing": 1046, "nid2": 0}, pss_quality_min=0)
         self.assertEqual(fixed["sss"]["second_valid"], 0)
-        # inside the range the lone cell keeps its fine timing
+        # inside the range the lone cell is measured too, and its cell timing is its path
         for out in self.run_both(x, {"coarse_timing": 1028, "nid2": 0}):
-            self.assertEqual(out["measured"], 0)
-            self.assertNotIn("cell_timing", out)
+            self.assertEqual(out["measured"], 1)
+            self.assertEqual(out["sync"]["fine_timing"] - out["cell_timing"]["lag"], 1024)
             self.assertEqual(out["sync"]["fine_timing"], 1024)
         # with a half range of 0 every passing search candidate is measured
         for out in self.run_both(x, {"coarse_timing": 1024, "nid2": 0}, half_range=0):
