@@ -54,5 +54,5 @@ Weaknesses of figure
 - The cell timing searches 64 SSB-rate samples on either side of the fine timing. Two cells of one entry lie within one bin of 64 samples unless SEARCH_MERGE is above 64, which merges peaks of different bins that lie farther apart.
 - In model probes of ``top_search_two_cells`` run outside the make targets, both cells were reported with the three-path channel in place of the single path (6 and 20 samples apart). With the single path 40 samples apart the weaker cell was not reported. It ranked second in the first candidate, but its second metric (1,537) stayed below THR_SSS, so no retry was made. These probes were not run on the RTL.
 - A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
-- The SSS detector takes 1,467 cycles per candidate in ``test-sss``, 33 cycles inside its budget of 1,500. A passing search candidate without an excluded N_ID1 then waits up to 80 cycles more for its second metric. The timing stage takes up to 1,145 cycles, inside its own budget of 1,500, and a measured candidate's result leaves up to 1,150 cycles after the correlator's end, which delays its record, and records queued behind it, by up to that much. The DMRS detector frees the buffer of that retry after 1,454 cycles in ``test-dmrs``, 46 cycles inside its budget.
+- The SSS detector takes 1,467 cycles per candidate in ``test-sss``, 33 cycles inside its budget of 1,500. Every passing search candidate is then measured. Its timing stage starts at the decision and takes up to 1,145 cycles, inside its own budget of 1,500, and its result leaves up to 1,145 cycles after the correlator's end, which delays its record, and records queued behind it, by up to that much. The DMRS detector frees the buffer of that retry after 1,454 cycles in ``test-dmrs``, 46 cycles inside its budget.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).

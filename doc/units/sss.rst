@@ -253,7 +253,7 @@ The unit accepts a candidate when its correlator is idle, even while the previou
 
 For a search candidate without an excluded N_ID1 the array is read once more after the last pass has been ranked, through the cancellation unit with d_1. One accumulator correlates the output with d_2, E_2 is summed on the same squarers as E, and the ratio unit forms m_2. A passing candidate waits in the result register for m_2 and its cell timing. The correlator takes the next candidate at the decision, and the first sweep of that candidate reads only the RE buffer, so the array has been read out before its next products are written.
 
-The THR_SSS value is sampled when the decision is taken, and for ``second_valid`` when m_2 is formed. A candidate takes 1,467 cycles from acceptance to result or end, as measured by the unit test (``make test-sss``), against the budget of 1,500. The gathering and the cancellation add 15 of them, for every candidate. A search candidate without an excluded N_ID1 that passes has its m_2 up to 80 cycles after the decision, while its timing stage runs. The timing stage takes up to 1,145 cycles, against a budget of 1,500 of its own, and a measured candidate's result leaves up to 1,150 cycles after the correlator's end, so up to 2,617 cycles after acceptance.
+The THR_SSS value is sampled when the decision is taken, and for ``second_valid`` when m_2 is formed. A candidate takes 1,467 cycles from acceptance to result or end, as measured by the unit test (``make test-sss``), against the budget of 1,500. The gathering and the cancellation add 15 of them, for every candidate. A search candidate without an excluded N_ID1 that passes has its m_2 up to 80 cycles after the decision, while its timing stage runs. The timing stage takes up to 1,145 cycles in the same test, against a budget of 1,500 of its own. It ends after m_2, so a measured candidate's result leaves up to 1,145 cycles after the correlator's end, and up to 2,612 cycles after acceptance.
 
 Timing stage
 ~~~~~~~~~~~~

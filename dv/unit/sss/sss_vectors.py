@@ -131,10 +131,15 @@ def directed(cells, snr, kind, exclude, known, expect):
     return out, CHECK_METRIC | CHECK_SECOND_NID1 | CHECK_SECOND_VALID
 
 
-def measured_of(expect, known):
-    """Measured candidates, from the SSS detector section (Cell timing): every search candidate
-    that passes."""
-    return int(known < 0 and not expect["fail"])
+def measured_of(expect, exclude, known, lag, half):
+    """Measured candidates, from the model where it has the rule and otherwise from the SSS
+    detector section (Cell timing), where every search candidate that passes is measured."""
+    if expect["fail"]:
+        return 0
+    rule = getattr(sss_model, "sss_measured", None)
+    if rule is not None:
+        return int(rule(exclude, known, expect["second_valid"], lag, half))
+    return int(known < 0)
 
 
 def lag_range(cells, snr, kind, expect, nid2, measured):
@@ -185,7 +190,7 @@ def main():
         slot = number % 8
         rebuf = number % 3
         fine_timing = int(rng.integers(0, 1 << 32))
-        measured = measured_of(expect, known)
+        measured = measured_of(expect, exclude, known, lag, half)
         low, high = lag_range(cells, snr, kind, expect, nid2, measured)
         if measured and timing is not None:
             low = high = timing(re, im, expect["nid"], FRACTION, args.antennas)["lag"]
