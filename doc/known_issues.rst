@@ -32,7 +32,7 @@ Missing checks
 - The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
 - The model times the candidates of an aborted tracking job with the bounds it uses for search candidates (Reference model, Block model), which are its own estimates and not figures of the specification.
 - Where a killed candidate may have updated the measurement table before the kill, the model masks RSRP, RSSI, SINR and MEAS_COUNT of later records that the update would change, so those fields go unchecked there.
-- The synthesis and timing figures, the tracking latencies of ``make latency``, the power-enable figures of ``make top-long`` and the ``perf-quant``, ``perf-earliest`` and ``perf-rtl-exact`` figures in the README were measured before the last changes of the sequencer, the capture ring, the measurement engine and the SSS and DMRS detectors, and have not been measured again on the current sources.
+- The synthesis and timing figures, the tracking latencies of ``make latency``, the power-enable figures of ``make top-long`` and the ``perf-quant``, ``perf-earliest`` and ``perf-rtl-exact`` figures in the README were measured before the last changes of the sequencer, the capture ring, the measurement engine and the SSS and DMRS detectors, and have not been measured again on the current sources. The initial-search latencies of the README were measured before every passing search candidate waited for its cell timing. ``top_search_30k`` now gives 6,624 cycles against the 5,596 listed, within the target of 20,000, and the other three numerologies were not run again.
 
 Weaknesses of figure
 --------------------

@@ -751,6 +751,48 @@ The tests below were run one at a time with their make targets on the RTL in whi
 
 After the SSS and DMRS modules were formatted again and the product shift of the SSS detector moved into ``ff_sss_resid``, ``test-sss``, ``test-sss-min``, ``test-dmrs``, ``test-dmrs-min``, ``top_search_neighbour``, ``top_search_dominance``, ``top_search_stale``, ``top_search_err_record``, ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near`` were run again and passed with the same counts and cycles, and ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` failed with the same records.
 
+Runs with every passing search candidate measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below were run one at a time with their make targets on the RTL in which the SSS detector measures every search candidate that passes THR_SSS and starts the timing stage at the decision, with the model on the same rule. The other tests of ``make test`` and ``make top-long`` were not run on this RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Tests
+     - Result
+     - Measured
+   * - ``test-model-search``, ``-search_control``, ``-block``, ``-detect``, ``-float``, ``-tracking`` and ``-dmrs``
+     - passed
+     -
+   * - ``top_search_same_nid2_early_weak``
+     - passed
+     - 42 candidates, 1 reported and 41 failed, N_ID 231 at 7,047, one sample ahead of its first path
+   * - ``top_search_same_nid2_weak_first``, ``top_search_same_nid2_half_range``
+     - passed
+     - N_ID 42 at 7,068 and N_ID 231 at 7,048, both at their first paths
+   * - ``top_search_two_cells``
+     - passed
+     - 49 candidates, 2 reported and 47 failed, at and one sample ahead of their first paths
+   * - ``top_search_same_nid2_far``
+     - passed
+     - 45 candidates, 2 reported, 41 failed and 2 duplicates, both one sample ahead of their first paths
+   * - ``top_search_same_nid2_near``
+     - passed
+     - 4 candidates, 2 reported and 2 failed, both at their first paths
+   * - ``top_search_neighbour``, ``top_search_dominance``
+     - passed
+     - 1 candidate reported, and 20 candidates with 2 reported and 18 failed
+   * - ``top_search_30k``
+     - passed
+     - both cells, worst latency 6,624 cycles
+   * - ``top_search_min_30k``
+     - passed
+     - 102 candidates, 2 reported and 100 failed
+
+On the RTL before the change, which measured only the retry, a candidate with SECOND_VALID set and a fine lag at an end of the half range, ``top_search_same_nid2_early_weak`` failed. Its record of N_ID 231 carried TIMING 7,032 against the model's 7,047, and with the records of the model on that rule the testbench's tolerance check failed it at 7,032, where its first path at 7,048 allows 7,034 to 7,052.
+
 Open failures
 ~~~~~~~~~~~~~
 
