@@ -317,9 +317,9 @@ The ID and BUILD registers identify the block and its options to firmware. BUILD
 Search settings
 ~~~~~~~~~~~~~~~
 
-The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search. They serve isolated cells, and the weaker of two cells of one N_ID2 3 dB apart wherever the detectors can tell it apart on the shared PSS channel estimate. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 9 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. The test of the second N_ID1 (Fallback) must reach the 7.4 to 7.7 dB by which the SSS metric of a cell 3 dB weaker than a cell of the same N_ID2 lies below the stronger one's, because both are measured on the shared PSS channel estimate. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting of the performance specification (PSS quality 1,803, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
+The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search. They serve isolated cells, and the weaker of two cells of one N_ID2 3 dB apart wherever the detectors can tell it apart on the shared PSS channel estimate. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 9 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. The test of the second N_ID1 (Fallback) compares the best metric with the second one, which is formed after the stronger cell's SSS is cancelled. For a cell 3 dB weaker than a cell of the same N_ID2 the second metric lies about 3 to 5 dB below the best, inside the ratio. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting of the performance specification (PSS quality 1,803, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
 
-Where several strong cells, or the beams of one cell, have SSBs that overlap or follow each other within about one SSB, the SSS and PBCH symbols of all of them pass a mask of 8 dB and their candidates fill the eight slots and the lists (about 45 candidates for four cells in one neighbour window at 120 kHz). Firmware should then lower SEARCH_DOMINANCE to 5 dB. That setting does not find the weaker of two cells of one N_ID2 3 dB apart, whose second N_ID1 then falls outside the ratio.
+Where several strong cells, or the beams of one cell, have SSBs that overlap or follow each other within about one SSB, the SSS and PBCH symbols of all of them pass a mask of 8 dB and their candidates fill the eight slots and the lists (about 45 candidates for four cells in one neighbour window at 120 kHz). Firmware should then lower SEARCH_DOMINANCE to 5 dB, which still holds the second metric of a cell 3 dB weaker than a cell of the same N_ID2.
 
 .. list-table::
    :header-rows: 1
