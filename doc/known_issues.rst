@@ -43,7 +43,7 @@ Weaknesses of figure
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 - The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
 - Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
-- No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (18 of 20 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. With the second metric measured on the products with the stronger cell's SSS cancelled, the weaker cell's second metric lies 3.1, 3.3 and 4.6 dB below the best metric in ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near``, against 7.4 to 9.6 dB on the shared products, and its retries reach DMRS metrics of 4,616, 3,583 and 5,938. In model runs of these three cases at 5 dB, outside the make targets, both cells were reported. These three cases were not run on the RTL at 5 dB.
+- No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (18 of 20 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. With the second metric measured on the products with the stronger cell's SSS cancelled, the weaker cell's second metric lies 3.1, 3.3 and 4.6 dB below the best metric in ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near``, against 7.4 to 9.6 dB on the shared products, and its retries reach DMRS metrics of 4,616, 3,583 and 5,938. In model runs of these three cases at 5 dB, outside the make targets, both cells were reported.
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
 - With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
