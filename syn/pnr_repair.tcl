@@ -5,13 +5,14 @@
 # count by default, which a small unit such as the stream interface passes, so
 # the cap is lifted here. Only the cts and global-route repairs read this file.
 #
-# Both repairs fix hold to 25 ps rather than 0. The global-route repair of the
-# stream interface left no violation, and the same outputs came out of detailed
-# routing 11 ps short at the fast corner.
+# Both repairs fix hold to 40 ps rather than 0, because detailed routing takes
+# some of the margin back: with no margin the stream interface's outputs came
+# out 11 ps short at the fast corner, and with 25 ps the result DMA's outputs
+# 2.7 ps short.
 rename repair_timing_helper repair_timing_helper_flow
 
 proc repair_timing_helper {args} {
-  repair_timing_helper_flow {*}$args -max_buffer_percent 100 -hold_margin 25
+  repair_timing_helper_flow {*}$args -max_buffer_percent 100 -hold_margin 40
 }
 
 # legalization range
