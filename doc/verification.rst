@@ -793,6 +793,30 @@ The tests below were run one at a time with their make targets on the RTL in whi
 
 On the RTL before the change, which measured only the retry, a candidate with SECOND_VALID set and a fine lag at an end of the half range, ``top_search_same_nid2_early_weak`` failed. Its record of N_ID 231 carried TIMING 7,032 against the model's 7,047, and with the records of the model on that rule the testbench's tolerance check failed it at 7,032, where its first path at 7,048 allows 7,034 to 7,052.
 
+Runs on the release tree
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were made on clean clones of the release sources, with the RTL, the model and the tests of release 1.0. ``.ci/run`` ran with an empty HOME and ``CI_JOBS=4`` on an eight-core machine that ran synthesis and layout at the same time (load 14 to 26). ``make latency`` and ``make top-long`` ran with two jobs in another clone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Run
+     - Result
+     - Measured
+   * - ``.ci/run``
+     - passed
+     - 6 steps passed and 0 failed, 132 tests passed and 0 failed, 65.7 minutes (lint 1.3, elab 7.9, formal 16.1, test 51.3, coverage 0.3 and mutants 14.4, the steps overlapping). Line coverage 99.1% (7,748 of 7,822), branch coverage 97.2% (2,926 of 3,009), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
+   * - ``make latency``
+     - passed
+     - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz, 11.5 minutes
+   * - ``make top-long``
+     - passed
+     - all 18 tests. Initial search, two cells, 7,862, 6,624, 5,926 and 6,160 cycles at 15, 30, 120 and 240 kHz. Four queued candidates 10,481 (3 records), 6,403 (2), 6,548 (2) and 14,874 cycles (4). Tracking enables 2.21% (327,344 of 14,745,607 cycles) at 15 kHz and 0.17% (26,376 of 14,745,607) at 240 kHz. ``top_search_min_30k`` 102 candidates with 2 reported, 38.0 minutes
+
+The search latencies are about 1,000 to 2,700 cycles above those of the runs before every passing search candidate was measured, because each record now waits for the timing stage of the SSS detector.
+
 Open failures
 ~~~~~~~~~~~~~
 

@@ -17,12 +17,17 @@ filefish-ics is a 5G NR cell search subsystem for an always-on handset modem, wr
  irq_o <----------+
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. The BUILD register reads 0x0100 in bits 31:16 (major version 1, minor version 0), as the register header and the interface specification give. The release has every feature below, and no known case gives wrong data or a hang. Its open points are listed under Known issues.
+
 ## Features
 
 - AXI4-Stream sample input with two 16-bit I/Q samples per beat per antenna, up to 245.76 Msps, never stalled.
 - SSB subcarrier spacings of 15, 30, 120 and 240 kHz, one or two receive antennas.
 - Job ring and result ring in memory over a 128-bit AXI4 manager, APB4 registers and one level interrupt.
 - Initial search over raster points and neighbour search in a timing window, with an overlap-save PSS matched filter, five frequency hypotheses, a CFAR peak manager with sorted lists per N_ID2 and eight candidates in flight.
+- A candidate path of fine sync, SSB demodulation on the shared FFT, SSS detection with a retry for a second cell of the same N_ID2, DMRS detection of the eight i_SSB hypotheses, SSB-RSRP, RSSI and SINR measurement and equalized PBCH soft bits. Every search record carries the timing of its own cell, measured on that cell's SSS.
 - Known-cell tracking of up to 8 cells with per-cell timing and drift.
 - Build options RX2, FR2 and TRACK in one configuration struct. The default build has all three, and the reduced build (define `FF_BUILD_MIN`) has none.
 - Clock gating of every datapath unit through one gating-cell wrapper.
