@@ -313,7 +313,7 @@ module tb_ff_chain;
   int expected_end;
   longint expected_sync[3];
   longint expected_demod[4];
-  longint expected_sss[5];
+  longint expected_sss[6];
   longint expected_dmrs[6];
   longint expected_meas[4];
   int expected_soft[PbchSoftBits];
@@ -323,6 +323,7 @@ module tb_ff_chain;
   // seen outputs
   ff_sync_res_t seen_sync;
   ff_demod_res_t seen_demod;
+  ff_demod_res_t passed_demod;
   ff_sss_res_t seen_sss;
   ff_dmrs_res_t seen_dmrs;
   ff_iq16_t [7:0] seen_words[ReWords];
@@ -507,12 +508,13 @@ module tb_ff_chain;
     expect_key("sss");
     n = $fscanf(
         fd,
-        "%d %d %d %d %d",
+        "%d %d %d %d %d %d",
         expected_sss[0],
         expected_sss[1],
         expected_sss[2],
         expected_sss[3],
-        expected_sss[4]
+        expected_sss[4],
+        expected_sss[5]
     );
     if (expected_end == EndDmrsCode) return;
 
@@ -668,7 +670,13 @@ module tb_ff_chain;
         end else begin
           mismatch("sss", "end", end_name(expected_end), "result");
         end
-        if (sss_res.demod != seen_demod) begin
+        // a measured candidate carries its cell timing in place of the fine timing
+        passed_demod = seen_demod;
+        if (expected_end == EndReportedCode || expected_end == EndDmrsCode) begin
+          check("sss", "cell_timing", expected_sss[5], longint'(sss_res.demod.sync.fine_timing));
+          passed_demod.sync.fine_timing = sss_res.demod.sync.fine_timing;
+        end
+        if (sss_res.demod != passed_demod) begin
           mismatch("sss", "demod", "demodulator result", "altered result");
         end
       end

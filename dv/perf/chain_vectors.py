@@ -55,7 +55,7 @@ def record_lines(record, trial, out, request, thresholds, table):
     lines.append(f"end {end}")
     if end == 1:
         return lines, result
-    sync = result["sync"]
+    sync = result["fine_sync"]
     lines.append(f"sync {sync['fine_timing']} {sync['cfo']} {sync['pss_quality']}")
     dem = result["demod"]
     words = [w for w in range(ANTENNAS * 128) if dem["written"][w]]
@@ -66,8 +66,9 @@ def record_lines(record, trial, out, request, thresholds, table):
     if end == 2:
         return lines, result
     ident = result["sss"]
+    # the SSS detector passes the cell timing of a measured candidate in place of the fine timing
     lines.append(f"sss {ident['nid']} {ident['sss_metric']} {ident['second_nid1']} {ident['second_metric']} "
-                 f"{ident['second_valid']}")
+                 f"{ident['second_valid']} {result['sync']['fine_timing'] & 0xFFFF_FFFF}")
     if end == 3:
         return lines, result
     det = result["dmrs"]

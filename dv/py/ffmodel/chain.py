@@ -57,6 +57,7 @@ def process(x_re, x_im, exps, first, cand, settings):
         {"half_range": settings.half_range, "peak_fraction": settings.peak_fraction,
          "quality_min": settings.pss_quality_min})
     out["sync"] = sync
+    out["fine_sync"] = sync
     if sync["freq_fail"]:
         out["end"] = END_FREQ_FAIL
         return out
@@ -108,6 +109,7 @@ def process_float(x, first, cand, settings):
         {"half_range": settings.half_range, "peak_fraction": settings.peak_fraction,
          "quality_min": settings.pss_quality_min})
     out["sync"] = sync
+    out["fine_sync"] = sync
     if sync["freq_fail"]:
         out["end"] = END_FREQ_FAIL
         return out

@@ -70,12 +70,12 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| record latency after the candidate's last SSB sample, four candidates queued, tracking, 15 kHz | 20,000 cycles | 11,595 cycles | `make latency` |
-| the same at 30 kHz | 20,000 cycles | 10,141 cycles | `make latency` |
-| the same at 120 kHz | 20,000 cycles | 9,045 cycles | `make latency` |
-| the same at 240 kHz | 20,000 cycles | 8,905 cycles | `make latency` |
-| record latency in initial search, two cells, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 6,832 / 5,596 / 4,896 / 5,130 cycles | `make top-long` |
-| record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 8,849 / 5,242 / 5,508 / 12,206 cycles | `make top-long` |
+| record latency after the candidate's last SSB sample, four candidates queued, tracking, 15 kHz | 20,000 cycles | 11,653 cycles | `make latency` |
+| the same at 30 kHz | 20,000 cycles | 10,201 cycles | `make latency` |
+| the same at 120 kHz | 20,000 cycles | 9,103 cycles | `make latency` |
+| the same at 240 kHz | 20,000 cycles | 8,961 cycles | `make latency` |
+| record latency in initial search, two cells, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 7,862 / 6,624 / 5,926 / 6,160 cycles | `make top-long` |
+| record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 10,481 / 6,403 / 6,548 / 14,874 cycles | `make top-long` |
 | tracking datapath enables, one SSB per 20 ms, two periods, 15 kHz | 3% of cycles | 2.21% | `make top-long` |
 | the same at 240 kHz | 3% of cycles | 0.17% | `make top-long` |
 | quantization loss at 90% detection and 1% false alarm per window, two antennas, 2,000 streams per point from the input stream | 0.5 dB | 0.01 dB, with SEARCH_CFAR and SEARCH_DISPATCH at 0x0380 | `make perf-quant` |
