@@ -18,7 +18,7 @@ Missing checks
 
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - The initial-search tests at every numerology, review cases 3 (apart from its two one-period cases), 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
-- ``make synth`` has run from start to end only on the sources before the last changes of the sequencer, fine sync, the PSS search and the FFT engine. The whole-block figures (``make sta``, +293.4 ps) link the netlists of those four units from single ``make synth-UNIT`` runs on the current sources with the other netlists of that run. The timing run gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout.
+- The timing run of ``make synth`` gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout. The layouts time the buffered reset, recovery and removal included.
 - ``make pnr`` has not run to the end, and no entry has passed its layout with the current constraints at the time of writing. Each entry was started as the machine allowed, at most two layouts at a time while the whole-block synthesis ran.
 - Six large units have no layout, because the part that holds the unit's worst path is past 40,000 cells with the smallest parameters it takes (``make synth-pnr-ENTRY``): the FFT engine's twiddle multipliers of the third stage (``ff_fft_twiddle``, 43,813 cells), the PSS search's lag power stage (``ff_pss_lag``, 45,346 cells with one antenna), fine sync's correlator (``ff_fine_sync_corr``, 57,566 cells with one antenna), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 61,149 of its 62,460 cells. Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
 - The sequencer, the ingress, the candidate manager and the SSS detector are laid out only by the submodule that holds their worst path (``seq_track``, ``ingress_nco``, ``cand_lag``, ``sss_prod``). Their other submodules and their own top levels have no layout.

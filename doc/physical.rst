@@ -159,24 +159,24 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` ran from start to end on a clean clone (``make -j3 synth``, 2 hours 41 minutes on a shared machine, most of it in ABC) and met the clock at the slow corner, with +305.0 ps of setup slack for the whole block. Four units have changed since that run: the sequencer (its grid engine), fine sync (its CP read at the peak lag), and the PSS search and the FFT engine (their small arrays in register-file macros). Their netlists were made again with ``make synth-UNIT`` on the current sources and linked with the other netlists of that run by ``make sta``, which gives the figures below. The other units differ from that run only in where the RAM wrappers keep their choice functions, which makes the same choice for them.
+``make -j3 -k synth`` ran from start to end on a clean clone of the release sources in 3 hours 30 minutes, on a machine that ran layouts and simulations at the same time (load 10 to 29 on eight cores), and met the clock at the slow corner with +340.8 ps of setup slack for the whole block.
 
-.. list-table:: Whole block (``make sta``)
+.. list-table:: Whole block (``make synth``)
    :header-rows: 1
    :widths: 40 60
 
    * - Figure
      - Value
    * - cells
-     - 1,802,342 (90 of them in the top level)
+     - 2,031,066 (90 of them in the top level)
    * - area
-     - 255,036.1 µm², of which 23,417.4 µm² in macros
+     - 286,064.9 µm², of which 23,417.4 µm² in macros
    * - worst setup slack
-     - 293.4 ps, in fine sync's correlator (``u_fine_sync/cand_q[21]`` to ``u_fine_sync/u_corr/part1_re_q[2][31]``)
+     - 340.8 ps, in fine sync's correlator (``u_fine_sync/cand_q[20]`` to ``u_fine_sync/u_corr/part2_im_q[6][31]``)
    * - worst hold slack
-     - 34.8 ps, from ``apb_req_i[36]`` into the register file
+     - 33.3 ps, from ``apb_req_i[36]`` into the register file
    * - worst setup path between two units
-     - 900.5 ps, from ``u_seq/u_slots/win_open_o[41]`` to ``u_ring/u_windows/bad_q[0]``
+     - 503.0 ps, from ``u_stream_in/timebase_o[32]`` to ``u_ring/u_windows/bad_q[0]``
    * - worst hold path between two units
      - 61.3 ps, from the demodulator into the RE buffer
    * - clock gates
@@ -184,12 +184,12 @@ Whole block
    * - RAM macros
      - 16 ``fakeregfile_64x64`` in the FFT engine, 18 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46`` in the PSS search, 20 ``fakeram7_256x32`` in the capture ring, 3 ``fakeram7_256x256`` in the RE buffer
 
-The timing run takes about 8 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 21,799 s, the longest being fine sync (4,665 s), the DMRS detector (4,132 s) and the FFT engine (3,614 s in the run before its arrays moved to macros).
+The timing run takes about 8 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 34,002 s, the longest being fine sync (7,920 s), the DMRS detector (6,696 s) and the candidate manager (4,287 s), all on the shared machine. The SSS detector (220,221 cells) and the DMRS detector (386,370 cells) grew by about 121,000 and 93,000 cells with the cell timing stage, the cancellation of the stronger cell's SSS and the own-SSS test of the retry.
 
 Units
 ~~~~~
 
-A unit run uses the default parameters of the module, which are those the top level passes. Every unit meets the clock at the slow corner on its own. Fine sync has the least slack, in its correlator, and of the control units the capture ring has the least, in its window bookkeeping (``ff_ring_windows``) from the window-open port to the flags of bad windows.
+A unit run uses the default parameters of the module, which are those the top level passes. Every unit meets the clock at the slow corner on its own. The capture ring has the least slack, from its timebase input to the flags of bad windows in ``ff_ring_windows``, where the input takes a fifth of the period as its port budget. Of the datapath units fine sync has the least, in its correlator.
 
 .. list-table:: Synthesis of single units (``make synth-UNIT``)
    :header-rows: 1
@@ -208,40 +208,40 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,583.0
      - 51.3
    * - ``ff_csr``
-     - 12,951
-     - 1,690.6
+     - 13,145
+     - 1,697.1
      - 0
-     - 1,214.6
-     - 34.5
+     - 1,184.3
+     - 33.3
    * - ``ff_seq``
-     - 62,259
-     - 8,667.5
+     - 64,430
+     - 9,019.7
      - 0
-     - 1,124.8
+     - 1,060.2
      - 5.3
    * - ``ff_ingress``
-     - 218,573
-     - 29,224.2
+     - 218,384
+     - 29,197.8
      - 0
-     - 887.8
+     - 871.0
      - 19.8
    * - ``ff_ring``
-     - 32,979
-     - 11,059.6
+     - 36,707
+     - 11,505.9
      - 6,879.7
-     - 459.4
-     - 16.3
+     - 211.6
+     - 17.9
    * - ``ff_fft``
-     - 196,677
-     - 29,610.6
+     - 196,907
+     - 29,623.9
      - 3,660.0
-     - 1,028.0
+     - 1,036.1
      - 35.5
    * - ``ff_pss_search``
-     - 115,146
-     - 19,455.4
+     - 115,343
+     - 19,482.0
      - 4,617.7
-     - 747.7
+     - 772.5
      - 15.0
    * - ``ff_cand_mgr``
      - 117,122
@@ -250,46 +250,46 @@ A unit run uses the default parameters of the module, which are those the top le
      - 732.3
      - 34.5
    * - ``ff_fine_sync``
-     - 353,483
-     - 43,861.2
+     - 349,509
+     - 43,492.4
      - 0
-     - 293.4
+     - 340.8
      - 34.5
    * - ``ff_demod``
-     - 217,390
-     - 27,021.0
+     - 216,387
+     - 26,843.6
      - 0
-     - 752.3
+     - 854.2
      - 5.9
    * - ``ff_rebuf``
      - 4,567
-     - 9,040.4
+     - 9,031.3
      - 8,260.0
      - 1,873.1
      - 10.1
    * - ``ff_sss``
-     - 99,172
-     - 12,865.3
+     - 220,221
+     - 28,321.8
      - 0
-     - 845.4
-     - 51.6
+     - 652.8
+     - 33.1
    * - ``ff_dmrs``
-     - 293,044
-     - 37,712.0
+     - 386,370
+     - 51,092.8
      - 0
-     - 768.1
-     - 51.6
+     - 725.7
+     - 47.4
    * - ``ff_meas``
-     - 61,710
-     - 7,891.2
+     - 74,633
+     - 9,805.2
      - 0
-     - 1,037.1
-     - 30.8
+     - 978.1
+     - 59.4
    * - ``ff_dma``
-     - 16,335
-     - 2,320.0
+     - 16,407
+     - 2,334.3
      - 0
-     - 1,144.7
+     - 1,158.8
      - 21.2
 
 .. list-table:: Worst setup path of each unit (``make synth-UNIT``)
@@ -308,34 +308,34 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``s_axis_rsp_o``
    * - ``ff_csr``
      - ``outputs``
-     - 1,214.6
+     - 1,184.3
      - ``ssb_index_i[0]``
-     - ``ssb_offset_o[0]``
+     - ``ssb_offset_o[12]``
    * - ``ff_seq``
      - ``ff_seq``
-     - 1,124.8
-     - ``timebase_i[1]``
-     - ``g_track.u_track.time_low_q[1][30]$_DFFE_PP_/D``
+     - 1,060.2
+     - ``u_slots/answer_slot_q[1]$_DFF_PN0_/QN``
+     - ``g_track.u_track.skipped_o[5]$_DFFE_PN0P_/D``
    * - ``ff_ingress``
      - ``u_nco``
-     - 887.8
+     - 871.0
      - ``job_i[25]``
-     - ``u_nco/phase_low_q[14]$_DFF_P_/D``
+     - ``u_nco/phase_low_q[15]$_DFF_P_/D``
    * - ``ff_ring``
      - ``u_windows``
-     - 459.4
-     - ``win_open_i[40]``
+     - 211.6
+     - ``timebase_i[32]``
      - ``u_windows/bad_q[0]$_DFFE_PN0P_/D``
    * - ``ff_fft``
      - ``ff_fft``
-     - 1,028.0
-     - ``g_stage[2].u_stage.g_twiddle.u_twiddle.data_q[116]$_DFF_P_/Q``
-     - ``g_stage[2].u_stage.g_twiddle.u_twiddle.g_lane[3].g_mult.ir_q[30]$_DFF_P_/D``
+     - 1,036.1
+     - ``g_stage[2].u_stage.g_twiddle.u_twiddle.g_lane[1].g_mult.twiddle_q[13]$_SDFF_PP0_/Q``
+     - ``g_stage[2].u_stage.g_twiddle.u_twiddle.g_lane[6].g_mult.rr_q[29]$_DFF_P_/D``
    * - ``ff_pss_search``
      - ``u_result``
-     - 747.7
-     - ``fft_out_beat_i[1]``
-     - ``u_result/u_lag.square_re_q[31]$_DFFE_PP_/D``
+     - 772.5
+     - ``fft_out_beat_i[197]``
+     - ``u_result/u_lag.square_re_q[222]$_DFFE_PP_/D``
    * - ``ff_cand_mgr``
      - ``u_lag``
      - 732.3
@@ -343,39 +343,40 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``u_lag/block_phase_o[19]$_DFFE_PN0P_/D``
    * - ``ff_fine_sync``
      - ``u_corr``
-     - 293.4
-     - ``cand_q[21]$_DFFE_PN0P_/QN``
+     - 340.8
+     - ``cand_q[20]$_DFFE_PN0P_/QN``
      - ``u_corr/part2_im_q[6][31]$_DFF_P_/D``
    * - ``ff_demod``
      - ``u_extract``
-     - 752.3
-     - ``u_extract/shift3_q[1]$_DFF_P_/Q``
-     - ``u_extract/r_im_q[0][12]$_SDFF_PP0_/D``
+     - 854.2
+     - ``u_extract/shift3_q[0]$_DFF_P_/Q``
+     - ``u_extract/r_im_q[4][10]$_SDFF_PP0_/D``
    * - ``ff_rebuf``
      - ``ff_rebuf``
      - 1,873.1
      - ``wr_valid_i``
      - ``g_buffer[0].u_ram.g_macros.g_row[0].g_col[0].g_256x256.u_macro/addr_in[7]``
    * - ``ff_sss``
-     - ``u_prod``
-     - 845.4
-     - ``u_prod/cur_pair_q[1]$_DFFE_PN0P_/QN``
-     - ``u_prod/prod_q[0][31]$_DFF_P_/D``
+     - ``u_resid``
+     - 652.8
+     - ``u_corr/second_nid1_o[3]$_DFFE_PN0P_/QN``
+     - ``u_resid/u_second_seq.x1_q[2]$_DFFE_PP_/D``
    * - ``ff_dmrs``
-     - ``u_chan``
-     - 768.1
-     - ``u_chan/h2_re_q[0][2]$_DFF_P_/Q``
-     - ``u_chan/square_q[0][38]$_DFF_P_/D``
+     - ``u_own``
+     - 725.7
+     - ``cand_q[305]$_DFFE_PP_/Q``
+     - ``u_own/u_excluded_seq.x1_q[5]$_DFFE_PP_/D``
    * - ``ff_meas``
      - ``ff_meas``
-     - 1,037.1
-     - ``job_i[56]``
-     - ``high_q[14]$_DFF_P_/D``
+     - 978.1
+     - ``job_i[64]``
+     - ``center_q[38]$_DFF_P_/D``
    * - ``ff_dma``
      - ``outputs``
-     - 1,144.7
+     - 1,158.8
      - ``kill_i[0]``
      - ``end_o[5]``
+
 
 .. list-table:: RAM macros of single units (``make synth-UNIT``)
    :header-rows: 1

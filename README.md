@@ -86,9 +86,9 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | FFT window never after the first path, 1,000 streams at 0 dB, two antennas | no late window | 0 late | `make perf-earliest` |
 | the same with one antenna | no late window | 0 late | `make perf-earliest` |
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
-| setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit +293.4 ps or more (fine sync +293.4 ps, DMRS detector +768.1 ps) | `make synth-UNIT` |
-| setup slack of the whole block, linked netlists, slow corner | 0 ps | +293.4 ps, in fine sync; +900.5 ps on the worst path between units; hold +34.8 ps | `make sta` |
-| cells and area of the whole block | — | 1,802,342 cells, 255,036 µm² (23,417 µm² of macros) | `make sta` |
+| setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit +211.6 ps or more (capture ring +211.6 ps from its timebase input to its bad-window flags, fine sync +340.8 ps) | `make synth-UNIT` |
+| setup slack of the whole block, linked netlists, slow corner | 0 ps | +340.8 ps, in fine sync; +503.0 ps on the worst path between units; hold +33.3 ps | `make synth` |
+| cells and area of the whole block | — | 2,031,066 cells, 286,065 µm² (23,417 µm² of macros) | `make synth` |
 | layout of each entry of `make pnr` (units below 40,000 cells whole, the worst-path submodule of a larger unit) with extracted parasitics at the slow and fast corners | every net routed, 0 router DRC violations, setup and hold slack of 0 ps or more | no entry finished with the current constraints at the time of writing; the FFT engine, the PSS search, fine sync, the demodulator, the DMRS detector and the measurement unit have no entry below 40,000 cells (see Known issues) | `make pnr-ENTRY` |
 
 The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. `make synth` ran from start to end on a clean clone in 2 hours 41 minutes with three jobs and met the clock (+305.0 ps). The sequencer, fine sync, the PSS search and the FFT engine changed after that run, so their netlists were made again by `make synth-UNIT` and the whole block was timed again by `make sta` with the other netlists of that run, which gives the figures above. The synthesis and timing figures, the tracking latencies of `make latency`, the power-enable figures and the `perf-quant`, `perf-earliest` and `perf-rtl-exact` figures come from the sources before the last changes of the sequencer, the capture ring, the measurement engine and the SSS and DMRS detectors, and have not been measured again on the current sources. The search latencies of `make top-long` and the `perf-detect` figures were measured again with the current reset search settings. The whole block is past 40,000 cells, so `make pnr` lays it out entry by entry from one configuration and constraint file, each large unit by the submodule that holds its worst path, and the physical design document lists the entries and their parameters.
