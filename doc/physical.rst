@@ -635,7 +635,77 @@ No single figure fits every tree at both corners. The stream interface needs no 
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. No entry has finished its layout with the current constraints at the time of writing. The runs are listed under Not run.
+Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock, on the release sources. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. The entries ran two or three at a time on a machine that ran the whole-block synthesis and simulations as well, and each took between 16 and 100 minutes. The hold margin of ``syn/pnr_repair.tcl`` was 25 ps for the runs of the stream interface, the RE buffer, the register file, the CORDIC and the sequencer's tracking engine, and 40 ps for the runs started after the result DMA missed with 25 ps.
+
+.. list-table:: Layout results (``make pnr-ENTRY``)
+   :header-rows: 1
+   :widths: 12 9 10 10 10 10 10 10 19
+
+   * - Entry
+     - Cells
+     - Area (µm²)
+     - Die (µm)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Sign-off and gate level
+   * - ``stream_in``
+     - 2,331
+     - 246.2
+     - 22.5
+     - 1,493.8
+     - 48.8
+     - 1,557.7
+     - 14.0
+     - pass, ``gate-stream_in`` pass
+   * - ``rebuf``
+     - 7,683
+     - 9,437.7
+     - 155.3
+     - 1,482.8
+     - 77.1
+     - 1,779.1
+     - 50.6
+     - pass, ``gate-rebuf`` pass
+   * - ``csr``
+     - 15,082
+     - 1,839.4
+     - 69.1
+     - 727.7
+     - 53.2
+     - 1,169.0
+     - 1.1
+     - pass, ``gate-csr`` pass
+   * - ``cordic``
+     - 17,304
+     - 2,452.1
+     - 82.1
+     - 1,383.9
+     - 61.5
+     - 1,746.2
+     - 0.3
+     - pass, ``gate-cordic`` pass
+   * - ``seq_track``
+     - 20,483
+     - 2,796.5
+     - 85.0
+     - 1,021.6
+     - 58.0
+     - 1,410.0
+     - 0.5
+     - pass, ``gate-seq_track`` fail (see Known issues)
+   * - ``dma``
+     - 19,652
+     - 2,633.9
+     - 80.4
+     - 1,025.1
+     - 60.3
+     - 1,355.1
+     - −2.7
+     - fail with the 25 ps margin, on three outputs (``desc_o[631]``, ``desc_o[636]``, ``desc_word0_ok_o``) whose fast-corner tree is 92 ps deep against the neighbour's 150 ps
+
+Every die is square, and its side is given. Every run routed every net with no router DRC violation.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

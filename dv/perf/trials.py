@@ -41,7 +41,8 @@ SEARCH_DOMINANCE = 8
 SEARCH_MERGE = 15
 PERIOD_CODE = 2
 RETRY_BUDGET = 1
-CELLS_WANTED = 0
+# every search job asks for at least one cell, and no trial holds more than 32
+CELLS_WANTED = 32
 SLOTS = 8
 
 NUM = Numerology(SCS_KHZ, DEC_STAGES)
