@@ -6,7 +6,9 @@ Each line names a failing test, a missed or unmeasured target, a missing check o
 Failing tests
 -------------
 
-``dv/known_failures.txt`` lists no test.
+``dv/known_failures.txt`` lists no test. One gate-level test outside ``make test`` fails:
+
+- ``gate-seq_track`` fails on the netlist of the layout run ``make pnr-seq_track`` of the release sources, whose layout itself passed its sign-off. ``create_valid_o``, ``done_o`` and ``skipped_o`` of ``ff_seq_track`` turn unknown from cycle 39, a few cycles after the job start, and stay unknown. The same testbench passes on the RTL in Icarus. It fails the same way on a netlist of the sources before the SSB indices were reset, and on one with the late flag of ``ff_seq_reach`` held at zero until its first sample (a trial outside the make targets), so neither change causes or cures it. It passed in an earlier layout run, on sources before ``ff_seq_reach`` took over the timebase compares, which were not run again. The cause is not found. Because the RTL takes an unknown condition as false, an unknown in the netlist can stand for a real dependence on a register that is not reset (the tracking engine's per-cell times, or the grid's constants in their settling cycles), so this can hide a hang or a wrong decision of the tracking engine after reset and is not yet shown to be a simulation artefact.
 
 Cases that can give wrong data or a hang
 ----------------------------------------
@@ -30,7 +32,7 @@ Missing checks
 - The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
 - The model times the candidates of an aborted tracking job with the bounds it uses for search candidates (Reference model, Block model), which are its own estimates and not figures of the specification.
 - Where a killed candidate may have updated the measurement table before the kill, the model masks RSRP, RSSI, SINR and MEAS_COUNT of later records that the update would change, so those fields go unchecked there.
-- The synthesis and timing figures, the tracking latencies of ``make latency``, the power-enable figures of ``make top-long`` and the ``perf-quant``, ``perf-earliest`` and ``perf-rtl-exact`` figures in the README were measured before the last changes of the sequencer, the capture ring, the measurement engine and the SSS and DMRS detectors, and have not been measured again on the current sources. The initial-search latencies of the README were measured before every passing search candidate waited for its cell timing. ``top_search_30k`` now gives 6,624 cycles against the 5,596 listed, within the target of 20,000, and the other three numerologies were not run again.
+- The README's figures were measured on the release sources, except those named there as taken from an earlier tree.
 
 Weaknesses of figure
 --------------------
