@@ -721,28 +721,28 @@ Gate-level simulation
      - Netlist and result
    * - ``ff_stream_in``
      - 200 cycles of input beats with a gap every third cycle, every control output known, the beat count and the timebase
-     - netlist of ``make synth-pnr-stream_in``, passed with ``GATE_NETLIST``, pass
+     - netlist of ``make pnr-stream_in`` on the release sources, pass
    * - ``ff_rebuf``
      - 16 words written to each of the three buffers and read back on both read ports, every read compared
-     - netlist of ``make synth-pnr-rebuf``, passed with ``GATE_NETLIST``, pass
+     - netlist of ``make pnr-rebuf`` on the release sources, pass
    * - ``ff_csr``
      - reads of ID and of JOB_BASE_LO after a write, with the status inputs at zero, every control output known
-     - netlist of ``make synth-pnr-csr``, passed with ``GATE_NETLIST``, pass
+     - netlist of ``make pnr-csr`` on the release sources, pass
    * - ``ff_fft``
      - three frames of unknown samples, every control output known for 600 cycles, every beat out
      - netlist of ``make synth-fft`` with the frame buffers in register-file macros, passed with ``GATE_NETLIST``, pass (the netlist with flop frame buffers passed too)
    * - ``ff_ring``
      - one window of 1,400 samples, eight words read back, every control output known
-     - synthesis of ``make pnr-ring`` on the ring before its expiry change, pass. Netlist of ``make synth-pnr-ring`` on the current sources, fail (known issue, the completion of slot 0 unknown in the first cycle after reset)
+     - synthesis of ``make pnr-ring`` on the ring before its expiry change, pass. Netlist of ``make synth-pnr-ring`` on the ring with its expiry change and unreset window bounds, fail (the completion of slot 0 unknown in the first cycle after reset). The bounds are reset in the release sources, whose netlist has not been simulated
    * - ``ff_dma``
      - two descriptor fetches from a memory model that returns zero words, every control output known
      - netlist of ``make synth-pnr-dma``, passed with ``GATE_NETLIST``, pass
    * - ``ff_cordic``
      - rotations and vectoring with unknown data, every control output known
-     - netlist of ``make synth-pnr-cordic``, passed with ``GATE_NETLIST``, pass
+     - netlist of ``make pnr-cordic`` on the release sources, pass
    * - ``ff_seq_track``
      - a tracking job of one cell and one period, the window request, its answer and the candidate end, every control output and the SSB table index known from reset
-     - netlist of ``make synth-pnr-seq_track`` (18,808 cells), passed with ``GATE_NETLIST``, pass
+     - netlist of ``make pnr-seq_track`` on the release sources, fail (see Known issues). An earlier netlist, on sources before the shared timebase compare, passed
    * - ``ff_ingress_nco``
      - 134 samples with a gap every third cycle, every control output known, every sample out in order
      - netlist of ``make synth-pnr-ingress_nco`` (20,271 cells), passed with ``GATE_NETLIST``, pass
