@@ -710,7 +710,7 @@ Every die is square, and its side is given. Every run routed every net with no r
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-ENTRY`` compiles a synthesized netlist with the platform's standard-cell models and the macro models in Icarus. Every flop starts unknown and data inputs stay unknown, and a layout run tests the netlist it synthesized. The final netlist is not simulated, because the cell models have no delays and flops at different depths of its clock tree would race. Every testbench below except that of the FFT engine belongs to an entry. The testbenches of the stream interface, the RE buffer, the register file, the result DMA and the four submodule entries also pass against the RTL in Icarus.
+``make gate-ENTRY`` compiles a synthesized netlist with the platform's standard-cell models and the macro models in Icarus. Every flop starts unknown and data inputs stay unknown, and a layout run tests the netlist it synthesized. The final netlist is not simulated, because the cell models have no delays and flops at different depths of its clock tree would race. Every testbench below except that of the FFT engine belongs to an entry. A row that names a netlist of ``make synth-pnr-ENTRY`` or ``make synth-fft`` was run on sources before the release and not run again on the release sources. The testbenches of the stream interface, the RE buffer, the register file, the result DMA and the four submodule entries also pass against the RTL in Icarus.
 
 .. list-table:: Gate-level tests (``make gate-ENTRY``)
    :header-rows: 1
