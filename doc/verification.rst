@@ -814,6 +814,15 @@ The runs below were made on clean clones of the release sources, with the RTL, t
    * - ``make top-long``
      - passed
      - all 18 tests. Initial search, two cells, 7,862, 6,624, 5,926 and 6,160 cycles at 15, 30, 120 and 240 kHz. Four queued candidates 10,481 (3 records), 6,403 (2), 6,548 (2) and 14,874 cycles (4). Tracking enables 2.21% (327,344 of 14,745,607 cycles) at 15 kHz and 0.17% (26,376 of 14,745,607) at 240 kHz. ``top_search_min_30k`` 102 candidates with 2 reported, 38.0 minutes
+   * - ``make perf-earliest``
+     - passed
+     - no late FFT window in 1,000 streams at 0 dB with two antennas or with one. 4 and 22 windows more than 6 samples ahead of the first path, 35 and 41 of 200 noiseless streams one sample ahead in the bit-accurate mode
+   * - ``make perf-quant``
+     - passed
+     - 90% detection at −4.90 dB in the bit-accurate mode and −4.91 dB in the floating-point mode, a loss of 0.01 dB, with thresholds of 1,803, 1,735 and 829 and noise dispatching in 37.93% of the windows
+   * - ``make perf-detect``
+     - passed
+     - correct N_ID in 1,078 of 1,078 reports (100.00%) with two antennas and 887 of 893 (99.33%) with one at −3 dB. Residual CFO 0.468% RMS (largest 1.72%) and 0.640% (largest 2.21%) at 0 dB
 
 The search latencies are about 1,000 to 2,700 cycles above those of the runs before every passing search candidate was measured, because each record now waits for the timing stage of the SSS detector.
 
