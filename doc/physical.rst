@@ -695,6 +695,15 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 1,410.0
      - 0.5
      - pass, ``gate-seq_track`` fail (see Known issues)
+   * - ``ingress_nco``
+     - 21,016
+     - 2,686.0
+     - 84.5
+     - 660.1
+     - 74.0
+     - 1,413.5
+     - 18.8
+     - pass, ``gate-ingress_nco`` pass
    * - ``dma``
      - 19,652
      - 2,633.9
@@ -745,7 +754,7 @@ Gate-level simulation
      - netlist of ``make pnr-seq_track`` on the release sources, fail (see Known issues). An earlier netlist, on sources before the shared timebase compare, passed
    * - ``ff_ingress_nco``
      - 134 samples with a gap every third cycle, every control output known, every sample out in order
-     - netlist of ``make synth-pnr-ingress_nco`` (20,271 cells), passed with ``GATE_NETLIST``, pass
+     - netlist of ``make pnr-ingress_nco`` on the release sources, pass
    * - ``ff_cand_lag``
      - six blocks of 48 beats with unknown powers and hypotheses, every control output known, block writes and events out
      - netlist of ``make synth-pnr-cand_lag`` (15,610 cells), passed with ``GATE_NETLIST``, pass
