@@ -823,8 +823,13 @@ The runs below were made on clean clones of the release sources, with the RTL, t
    * - ``make perf-detect``
      - passed
      - correct N_ID in 1,078 of 1,078 reports (100.00%) with two antennas and 887 of 893 (99.33%) with one at −3 dB. Residual CFO 0.468% RMS (largest 1.72%) and 0.640% (largest 2.21%) at 0 dB
+   * - ``make perf-rtl-exact``
+     - passed
+     - the chain testbench matched 88,652 fields of 74 candidates with no mismatch, and the top-level runs of 100 input streams matched 174 records and 63,936 soft bits with no mismatch
 
 The search latencies are about 1,000 to 2,700 cycles above those of the runs before every passing search candidate was measured, because each record now waits for the timing stage of the SSS detector.
+
+The first run of ``make perf-rtl-exact`` on these sources failed 74 of 100 trials on the testbench side. The chain testbench still expected fine sync's timing in the SSS detector's result, which carries the cell timing of every measured candidate, and the search jobs of the input streams asked for CELLS_WANTED 0, which a search job may no longer give. The chain testbench now checks the cell timing as a field of its own, and the performance trials ask for 32 cells, which leaves the candidate manager's model as it was for trials of one cell. The calibration of the second run gave the same thresholds (1,803, 1,735 and 829) and the same dispatch share (37.93%) as the run of ``make perf-quant`` above, so the ``perf-quant`` and ``perf-detect`` figures were not measured again. ``test-chain`` and ``test-chain-icarus`` passed with the changed testbench.
 
 Open failures
 ~~~~~~~~~~~~~
