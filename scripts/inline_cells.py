@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Write a netlist with the body of every standard-cell instance in place of the instance."""
 import argparse
+import itertools
 import re
 import sys
 from pathlib import Path
@@ -12,6 +13,8 @@ PRIMITIVE = re.compile(r"\bprimitive\b.*?\bendprimitive\b", re.S)
 DECLARATION = re.compile(r"^\s*(input|output|inout)\b(.*)$", re.S)
 LOCAL = re.compile(r"^\s*(wire|reg)\b(?:\s*\[[^\]]*\])?\s*(.*)$", re.S)
 TOKEN = re.compile(r"\\\S+\s|[A-Za-z_][\w$]*|'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|.", re.S)
+
+GATE = re.compile(r"^(and|or|not|buf|nand|nor|xor|xnor)\s*\(([^()]*)\)$", re.S)
 
 CELL_LINE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 PIN_LINE = re.compile(r"^\s+\.(\w+)\((.*?)\),?$")
@@ -27,7 +30,124 @@ def plain(name):
     return name[1:] if name.startswith("\\") else name
 
 
-def read_models(paths, cut):
+LEVELS = "01x"
+
+
+def evaluate(kind, values):
+    """One gate primitive on the levels 0, 1 and x."""
+    if kind in ("not", "buf"):
+        value = values[0]
+        return {"0": "1", "1": "0"}.get(value, "x") if kind == "not" else value
+    if kind in ("and", "nand"):
+        value = "0" if "0" in values else "x" if "x" in values else "1"
+    elif kind in ("or", "nor"):
+        value = "1" if "1" in values else "x" if "x" in values else "0"
+    else:
+        value = "x" if "x" in values else str(values.count("1") % 2)
+    if kind in ("nand", "nor", "xnor"):
+        value = {"0": "1", "1": "0"}.get(value, "x")
+    return value
+
+
+def table_primitives(name, ports, statements):
+    """A table primitive per output of a model built of gate primitives alone, or None.
+
+    A table primitive and a gate both read z as x, and the rows cover every
+    input level, so each output takes the same value as the model's gates.
+    """
+    drivers = {}
+    for statement in statements:
+        gate = GATE.match(statement)
+        if gate:
+            terminals = [terminal.strip() for terminal in gate.group(2).split(",")]
+            drivers[terminals[0]] = (gate.group(1), terminals[1:])
+        elif not LOCAL.match(statement) or statement.split()[0] == "reg":
+            return None
+    inputs = [port for port, direction in ports.items() if direction == "input"]
+    outputs = [port for port, direction in ports.items() if direction == "output"]
+    if not inputs or any(output not in drivers for output in outputs):
+        return None
+
+    def level(net, values):
+        if net.startswith("delayed_") and net[len("delayed_"):] in values:
+            net = net[len("delayed_"):]
+        if net in values:
+            return values[net]
+        if net in ("1'b0", "1'b1"):
+            return net[-1]
+        if net not in drivers:
+            raise InlineError(f"{name}: {net} has no driver")
+        kind, terms = drivers[net]
+        return evaluate(kind, [level(term, values) for term in terms])
+
+    primitives = []
+    for output in outputs:
+        table_name = f"{name}_{output}_table"
+        lines = [f"primitive {table_name} ({output}, {', '.join(inputs)});",
+                 f"  output {output};", f"  input {', '.join(inputs)};", "  table"]
+        # an input combination without a row gives x
+        for combination in itertools.product(LEVELS, repeat=len(inputs)):
+            value = level(output, dict(zip(inputs, combination)))
+            if value != "x":
+                lines.append(f"    {' '.join(combination)} : {value};")
+        lines += ["  endtable", "endprimitive", ""]
+        primitives.append((table_name, output, inputs, lines))
+    return primitives
+
+
+def table_check(models, tables):
+    """A testbench that sets every table primitive against its model at every input level, z included."""
+    lines = ["module tb_gate_tables;", "  int errors = 0;", ""]
+    count = 0
+    longest = 0
+    for name, (ports, _, statements) in sorted(models.items()):
+        for statement in statements:
+            table_name = statement.split()[0]
+            if not table_name.endswith("_table"):
+                continue
+            terminals = [terminal.strip() for terminal in statement[statement.index("(") + 1:-1].split(",")]
+            output, inputs = terminals[0], terminals[1:]
+            width = len(inputs)
+            longest = max(longest, 4 ** width)
+            # each input is 0 or 1 from its value bit, or x or z where its high bit is set
+            lines.append(f"  logic [{width - 1}:0] value_{count}, high_{count};")
+            lines.append(f"  wire [{width - 1}:0] in_{count};")
+            lines.append(f"  wire model_{count}, table_{count};")
+            for index in range(width):
+                lines.append(f"  assign in_{count}[{index}] = high_{count}[{index}] ? "
+                             f"(value_{count}[{index}] ? 1'bz : 1'bx) : value_{count}[{index}];")
+            connections = ", ".join([f".{output}(model_{count})"] + [f".{pin}(in_{count}[{index}])"
+                                                                    for index, pin in enumerate(inputs)]
+                                    + [f".{port}()" for port, direction in ports.items()
+                                       if direction == "output" and port != output])
+            lines.append(f"  {name} u_model_{count} ({connections});")
+            lines.append(f"  {table_name} u_table_{count} (table_{count}, "
+                         f"{', '.join(f'in_{count}[{index}]' for index in range(width))});")
+            lines.append("  initial begin")
+            lines.append(f"    for (int code = 0; code < {4 ** width}; code++) begin")
+            lines.append(f"      {{high_{count}, value_{count}}} = code[{2 * width - 1}:0];")
+            lines.append("      #1;")
+            lines.append(f"      if (model_{count} !== table_{count} || model_{count} === 1'bz) begin")
+            lines.append(f"        if (errors < 10) $display(\"{table_name}: %b gives %b, the model %b\", "
+                         f"in_{count}, table_{count}, model_{count});")
+            lines.append("        errors++;")
+            lines.append("      end")
+            lines.append("    end")
+            lines.append("  end")
+            lines.append("")
+            count += 1
+    lines.append("  initial begin")
+    lines.append(f"    #{longest + 1};")
+    lines.append(f"    if (errors == 0 && {count} > 0) $display(\"TEST PASSED {count} table primitives\");")
+    lines.append("    else $display(\"TEST FAILED %0d differences\", errors);")
+    lines.append("    $finish;")
+    lines.append("  end")
+    lines.append("")
+    lines.append("endmodule")
+    return lines
+
+
+def read_models(paths, cut, tables=None):
     """Ports and body statements of every module of the model files."""
     models = {}
     for path in paths:
@@ -57,6 +177,13 @@ def read_models(paths, cut):
                 statements.append(statement.strip())
             if "specify" in " ".join(statements):
                 raise InlineError(f"{name}: a specify block is left in the model")
+            primitives = table_primitives(name, ports, statements) if tables is not None else None
+            if primitives:
+                statements = []
+                for table_name, output, inputs, lines in primitives:
+                    tables.extend(lines)
+                    statements.append(f"{table_name} ({', '.join([output] + inputs)})")
+                locals_ = set()
             models[name] = (ports, locals_, statements)
     return models
 
@@ -135,12 +262,20 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--model", action="append", required=True, help="cell model file")
     parser.add_argument("--cut", default="", help="text that starts the part of each model to leave out")
+    parser.add_argument("--tables", help="file for table primitives of the combinational models, used in their place")
+    parser.add_argument("--tables-check", help="file for a testbench of the table primitives against their models")
     parser.add_argument("--out-dir", required=True)
     parser.add_argument("netlist", nargs="+")
     args = parser.parse_args()
 
     try:
-        models = read_models(args.model, args.cut)
+        tables = [] if args.tables else None
+        models = read_models(args.model, args.cut, tables)
+        if args.tables:
+            Path(args.tables).parent.mkdir(parents=True, exist_ok=True)
+            Path(args.tables).write_text("\n".join(tables))
+        if args.tables and args.tables_check:
+            Path(args.tables_check).write_text("\n".join(table_check(models, tables)) + "\n")
         out_dir = Path(args.out_dir)
         out_dir.mkdir(parents=True, exist_ok=True)
         for index, path in enumerate(args.netlist):

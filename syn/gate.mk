@@ -8,8 +8,10 @@ GATE_STD_LIBS = $$($(SYN_ORFS) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_
 # The whole block from X in Icarus. Elaborated as 1.8 million module
 # instances with their timing checks, the platform models take about 23 kB of
 # compiler memory per cell, so each instance is replaced by the function part
-# of its model, primitives and tables unchanged, and the timing part is left
-# out. The platform files are still read for their table primitives.
+# of its model and the timing part is left out. A model built of gates alone
+# becomes one table primitive per output, which holds its value at every input
+# level and keeps the compiler near 3 kB per cell. Flops, latches and clock
+# gates keep the primitives and tables of the platform files.
 GATE_TOP := $(GATE_BUILD)/top
 
 $(GATE_TOP)/inline.stamp: scripts/inline_cells.py $(wildcard $(GATE_TOP_NETLISTS))
@@ -17,15 +19,28 @@ $(GATE_TOP)/inline.stamp: scripts/inline_cells.py $(wildcard $(GATE_TOP_NETLISTS
 	@$(GATE_NEED_NETLISTS)
 	@rm -rf $(GATE_TOP)/netlist && mkdir -p $(GATE_TOP)
 	@$(PYTHON) scripts/inline_cells.py --cut '// Timing' $(addprefix --model ,$(GATE_CELLS)) \
+	  --tables $(GATE_TOP)/tables.v --tables-check $(GATE_TOP)/tb_gate_tables.v \
 	  --out-dir $(GATE_TOP)/netlist $(GATE_TOP_NETLISTS) > $(GATE_TOP)/inline.log 2>&1 \
 	  || { tail -n 20 $(GATE_TOP)/inline.log; exit 1; }
 	@touch $@
 
+# every table primitive against its platform model, at every level of its inputs
+$(GATE_TOP)/tables.stamp: $(GATE_TOP)/inline.stamp
+	@rm -f $(GATE_TOP)/tables.vvp
+	@$(IVERILOG) -g2012 -s tb_gate_tables -o $(GATE_TOP)/tables.vvp \
+	  $(GATE_CELLS) $(GATE_TOP)/tables.v $(GATE_TOP)/tb_gate_tables.v > $(GATE_TOP)/tables_build.log 2>&1 \
+	  || { grep -v 'Timing checks are not supported' $(GATE_TOP)/tables_build.log | tail -n 20; \
+	    echo "$@: the check of the table primitives did not build"; exit 1; }
+	@vvp -n $(GATE_TOP)/tables.vvp > $(GATE_TOP)/tables.log 2>&1 && grep -q '^TEST PASSED' $(GATE_TOP)/tables.log \
+	  || { tail -n 20 $(GATE_TOP)/tables.log; echo "$@: a table primitive differs from its model"; exit 1; }
+	@touch $@
+
 # an explicit rule, so that gate-UNIT does not take it for a unit named top
-gate-top: $(GATE_TOP)/inline.stamp
+gate-top: $(GATE_TOP)/tables.stamp
+	@rm -f $(GATE_TOP)/tb.vvp
 	@$(IVERILOG) -g2012 -s tb_gate_top -o $(GATE_TOP)/tb.vvp \
-	  $(GATE_PKGS) $(GATE_CELLS) $(GATE_MACROS) $(sort $(wildcard $(GATE_TOP)/netlist/*.v)) dv/gate/tb_gate_top.sv \
-	  > $(GATE_TOP)/iverilog.log 2>&1 \
+	  $(GATE_PKGS) $(GATE_CELLS) $(GATE_MACROS) $(GATE_TOP)/tables.v $(sort $(wildcard $(GATE_TOP)/netlist/*.v)) \
+	  dv/gate/tb_gate_top.sv > $(GATE_TOP)/iverilog.log 2>&1 \
 	  || { grep -v 'Timing checks are not supported' $(GATE_TOP)/iverilog.log | tail -n 20; \
 	    echo "FAIL $@ (build)"; exit 1; }
 	@RESULTS=$(abspath $(GATE_BUILD))/results.txt $(RUN_TEST) $@ $(GATE_TOP)/$@.log vvp -n $(GATE_TOP)/tb.vvp
