@@ -95,7 +95,7 @@ def table_primitives(name, ports, statements):
     return primitives
 
 
-def table_check(models, tables):
+def table_check(models):
     """A testbench that sets every table primitive against its model at every input level, z included."""
     lines = ["module tb_gate_tables;", "  int errors = 0;", ""]
     count = 0
@@ -275,7 +275,7 @@ def main():
             Path(args.tables).parent.mkdir(parents=True, exist_ok=True)
             Path(args.tables).write_text("\n".join(tables))
         if args.tables and args.tables_check:
-            Path(args.tables_check).write_text("\n".join(table_check(models, tables)) + "\n")
+            Path(args.tables_check).write_text("\n".join(table_check(models)) + "\n")
         out_dir = Path(args.out_dir)
         out_dir.mkdir(parents=True, exist_ok=True)
         for index, path in enumerate(args.netlist):
