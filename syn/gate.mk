@@ -1,7 +1,11 @@
 GATE_TOP_NETLISTS = $(SYN_TOP_NETLIST) $(SYN_UNIT_NETLISTS)
 GATE_NEED_NETLISTS = for netlist in $(GATE_TOP_NETLISTS); do \
   test -f $$netlist || { echo "$@: no netlist $$netlist, run make synth first"; exit 1; }; done
-GATE_STD_LIBS = $$($(SYN_ORFS) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: //p')
+# Copies taken when the file is read: a recipe line that expands MAKE itself
+# runs even under make -n.
+GATE_ORFS := $(SYN_ORFS)
+GATE_SUBMAKE := $(MAKE)
+GATE_STD_LIBS = $$($(GATE_ORFS) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: //p')
 
 .PHONY: gate-top top_track_240k_gate
 
@@ -82,9 +86,9 @@ $(GATE_TB)/build.stamp: $(GATE_TB)/inline.stamp $(TB_SRCS) $(wildcard $(TB_DIR)/
 	@if [ ! -x $(@D)/Vff_tb_top ]; then \
 	  for dir in $(@D)/obj/Vff_*/; do \
 	    prefix=$$(basename $$dir); [ -f $$dir/$$prefix.mk ] || continue; rm -f $$dir/lib*.a; \
-	    $(MAKE) -C $$dir -f $$prefix.mk VM_PREFIX=$$prefix OPT_FAST=-O0 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1; \
+	    $(GATE_SUBMAKE) -C $$dir -f $$prefix.mk VM_PREFIX=$$prefix OPT_FAST=-O0 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1; \
 	  done; \
-	  $(MAKE) -C $(@D)/obj -f Vff_tb_top.mk OPT_FAST=-O0 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1; \
+	  $(GATE_SUBMAKE) -C $(@D)/obj -f Vff_tb_top.mk OPT_FAST=-O0 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1; \
 	fi
 	@test -x $(@D)/Vff_tb_top || echo "top-level testbench (netlist) did not build, see $(@D)/build.log"
 	@touch $@

@@ -9,9 +9,10 @@ POWER_PERIOD_ARGS := +max_cycles=24000000 +saif_window=period +saif_cycles=$(POW
 POWER_BURST_ARGS = +max_cycles=24000000 +saif_window=span \
   $$(awk '{print "+saif_start=" $$1 " +saif_stop=" $$2 + 1}' $(POWER_BUILD)/burst/span.txt)
 
-# Power is taken at the typical corner. The macros have one corner only.
-POWER_CELL_LIBS = $$($(SYN_ORFS) print-TC_NLDM_LIB_FILES | sed -n 's/^TC_NLDM_LIB_FILES: //p')
-POWER_MACRO_LIBS = $$($(SYN_ORFS) print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: //p')
+# Power is taken at the typical corner. The macros have one corner only. The
+# flow is asked through a copy of its make command (see GATE_ORFS).
+POWER_CELL_LIBS = $$($(GATE_ORFS) print-TC_NLDM_LIB_FILES | sed -n 's/^TC_NLDM_LIB_FILES: //p')
+POWER_MACRO_LIBS = $$($(GATE_ORFS) print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: //p')
 
 .PHONY: power power-sims
 
