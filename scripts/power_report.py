@@ -9,6 +9,7 @@ from pathlib import Path
 CLOCK_PERIOD_PS = 2712.674
 GROUPS = ("Sequential", "Combinational", "Clock", "Macro", "Pad", "Total")
 FIELDS = ("internal", "switching", "leakage", "total")
+SUM_TOLERANCE = 0.01
 
 NUMBER = r"-?[0-9.]+(?:[Ee][+-]?[0-9]+)?"
 WINDOW_LINE = re.compile(r"^window (\w+) (\d+) (\d+) (\d+) (\d+)$")
@@ -141,12 +142,15 @@ def unit_powers(records, units):
     missing = [unit for unit in units if unit not in rows]
     if missing:
         raise ReportError(f"no power for {' '.join(missing)}")
-    total = records["design"]["Total"]
+    # OpenSTA adds cell powers in single precision, so its design total over
+    # two million cells lies a few tenths of a percent off the sum of the units.
+    design = records["design"]["Total"]
+    total = {field: sum(row[field] for row in rows.values()) + top_row[field] for field in FIELDS}
     for field in FIELDS:
-        summed = sum(row[field] for row in rows.values()) + top_row[field]
-        if abs(summed - total[field]) > 1e-3 * max(abs(total[field]), 1e-12):
-            raise ReportError(f"{field} power of the units ({summed:.6e} W) differs from the design ({total[field]:.6e} W)")
-    return rows, top_row
+        if abs(total[field] - design[field]) > SUM_TOLERANCE * max(abs(design[field]), 1e-12):
+            raise ReportError(f"{field} power of the units ({total[field]:.6e} W) differs from the design "
+                              f"({design[field]:.6e} W)")
+    return rows, top_row, total
 
 
 def milliwatts(value):
@@ -168,8 +172,8 @@ def scenario_section(name, title, summary, records, log):
     gates_matched = sum(unit["gates_matched"] for unit in summary["units"].values())
     if gates_matched != gates or len(records["gates"]) != gates:
         raise ReportError(f"{name}: {gates_matched} of {gates} clock gates annotated, {len(records['gates'])} reported")
-    rows, top_row = unit_powers(records, units)
-    total = records["design"]["Total"]
+    rows, top_row, total = unit_powers(records, units)
+    design = records["design"]["Total"]
 
     lines = [f"== {title}", ""]
     lines.append(f"window: {kind}, cycles {first_cycle} to {last_cycle} ({cycles} cycles, {(stop_ps - start_ps) / 1e9:.4f} ms)")
@@ -197,6 +201,8 @@ def scenario_section(name, title, summary, records, log):
                      f"{milliwatts(row['leakage']):>11}{milliwatts(row['total']):>11}")
     lines.append(f"{'total':<16}{registers:>10}{matched:>10}{milliwatts(total['internal']):>12}"
                  f"{milliwatts(total['switching']):>11}{milliwatts(total['leakage']):>11}{milliwatts(total['total']):>11}")
+    lines.append(f"OpenSTA's design total: {design['total'] * 1e3:.4f} mW, "
+                 f"{100.0 * (design['total'] / total['total'] - 1.0):+.3f}% from the sum of the rows")
     lines.append("")
     lines.append(f"{'group':<16}{'internal mW':>12}{'switch mW':>11}{'leak mW':>11}{'total mW':>11}")
     for group in GROUPS:
