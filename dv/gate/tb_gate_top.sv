@@ -6,6 +6,7 @@ module tb_gate_top;
   localparam int unsigned RunCycles = 400;
   localparam int unsigned ReadCycle = 40;
   localparam logic [ApbAddrW-1:0] IdOffset = 12'h000;
+  localparam logic [31:0] IdExpected = 32'h4646_4353;
 
   logic clk;
   logic rst_n;
@@ -107,8 +108,8 @@ module tb_gate_top;
     apb_read(IdOffset, id_value);
     reads_done++;
     repeat (RunCycles - ReadCycle) @(posedge clk);
-    if (errors == 0 && reads_done == 1 && !$isunknown(id_value) && beats_in > 0) begin
-      $display("TEST PASSED");
+    if (errors == 0 && reads_done == 1 && id_value === IdExpected && beats_in > 0) begin
+      $display("TEST PASSED ID 0x%08h, %0d beats in over %0d cycles", id_value, beats_in, RunCycles);
     end else begin
       $display("TEST FAILED %0d unknown control outputs, ID 0x%08h, %0d beats in", errors, id_value, beats_in);
     end
