@@ -814,6 +814,111 @@ The typical Liberty files are read (``TC_NLDM_LIB_FILES`` of the platform, RVT s
 
 The report is written to ``build/power/report.txt``. Per scenario it gives the window, the cycles with a datapath enable, the registers matched by name, the share of nets with simulated activity, the activity of every clock gate output, and internal, switching and leakage power per unit, per cell group and in total.
 
+Power results
+~~~~~~~~~~~~~
+
+``make power`` ran on the netlists of the ``make synth`` run of the release sources. The simulations match 182,196 of the 182,227 register bits of the netlist by name, and the carried-over activity covers 186,412 of 2,035,195 nets (9.2%). OpenSTA propagates the rest.
+
+.. list-table:: Power of the whole block at the typical corner (``make power``)
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Scenario
+     - Internal (mW)
+     - Switching (mW)
+     - Leakage (mW)
+     - Total (mW)
+   * - initial search at 30 kHz, two cells, 2,317,799 cycles (6.29 ms), datapath enables in 19.03% of them
+     - 14.80
+     - 3.35
+     - 8.43
+     - 26.57
+   * - tracking at 15 kHz with one SSB, one 20 ms period, datapath enables in 2.22% of it
+     - 6.36
+     - 0.44
+     - 8.47
+     - 15.27
+   * - the same period from its first to its last datapath enable, 163,672 cycles (0.44 ms)
+     - 11.10
+     - 2.27
+     - 8.46
+     - 21.84
+
+.. list-table:: Power per unit in mW, total of internal, switching and leakage (``make power``)
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Unit
+     - Search
+     - Tracking period
+     - Tracking burst
+   * - ``u_stream_in``
+     - 0.08
+     - 0.08
+     - 0.08
+   * - ``u_csr``
+     - 0.50
+     - 0.49
+     - 0.50
+   * - ``u_seq``
+     - 4.15
+     - 4.17
+     - 4.17
+   * - ``u_ingress``
+     - 0.83
+     - 0.30
+     - 1.56
+   * - ``u_ring``
+     - 3.23
+     - 2.62
+     - 3.45
+   * - ``u_fft``
+     - 5.19
+     - 2.18
+     - 2.61
+   * - ``u_pss_search``
+     - 5.76
+     - 3.20
+     - 3.58
+   * - ``u_cand_mgr``
+     - 0.24
+     - 0.13
+     - 0.13
+   * - ``u_fine_sync``
+     - 2.51
+     - 0.09
+     - 1.05
+   * - ``u_demod``
+     - 1.06
+     - 0.07
+     - 0.62
+   * - ``u_rebuf``
+     - 0.49
+     - 0.39
+     - 0.47
+   * - ``u_sss``
+     - 0.75
+     - 0.06
+     - 0.42
+   * - ``u_dmrs``
+     - 0.29
+     - 0.12
+     - 1.77
+   * - ``u_meas``
+     - 0.01
+     - 0.01
+     - 0.01
+   * - ``u_dma``
+     - 1.29
+     - 1.31
+     - 1.31
+   * - top level
+     - 0.21
+     - 0.05
+     - 0.12
+
+Macros account for 8.12 mW of leakage in every scenario, from the Liberty files of the platform's stand-in RAMs. The units that are never gated (the sequencer, the result DMA, the register file and the stream interface) keep their internal power while the datapath is idle.
+
 Not run
 -------
 
