@@ -922,7 +922,6 @@ Macros account for 8.12 mW of leakage in every scenario, from the Liberty files 
 Not run
 -------
 
-- ``make synth`` from start to end on the current sources. It ran on the sources before the last changes of four units, whose netlists were made again one by one (see Whole block).
 - Synthesis of the reduced build.
-- ``make power``, ``make gate-top`` and ``make top_track_240k_gate`` on the netlists of a whole ``make synth``. Their scripts were tried on the netlists of the result DMA, the RE buffer, the stream interface and the FFT engine while the synthesis of the current sources was running.
-- ``make pnr`` from start to end. No entry has passed its layout with the current constraints at the time of writing. The entries were run one by one as the machine allowed, and those not yet finished are listed in Known issues.
+- ``make gate-top`` and ``make top_track_240k_gate`` on the netlists of the release sources, unless a result is given under Whole block at gate level. Their scripts were tried on the netlists of the result DMA, the RE buffer, the stream interface and the FFT engine.
+- ``make pnr`` from start to end. The entries were run one at a time, two or three together, and those not finished on the release sources are listed in Known issues.
