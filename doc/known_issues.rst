@@ -21,7 +21,7 @@ Missing checks
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - The initial-search tests at every numerology, review cases 3 (apart from its two one-period cases), 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - The timing run of ``make synth`` gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout. The layouts time the buffered reset, recovery and removal included.
-- ``make pnr`` has not run to the end on the release sources. Six entries passed their sign-off (``stream_in``, ``rebuf``, ``csr``, ``cordic``, ``seq_track``, ``ingress_nco``). ``dma`` missed by 2.7 ps of hold at the fast corner with the earlier hold margin of 25 ps, on three outputs, and its run with 40 ps has not been made. ``cand_lag`` and ``ring`` were still running at the time of writing, and ``sss_prod`` had not started. The entries ran two or three at a time beside the whole-block synthesis.
+- ``make pnr`` has not run to the end on the release sources. Seven entries passed their sign-off (``stream_in``, ``rebuf``, ``csr``, ``cordic``, ``seq_track``, ``ingress_nco``, ``cand_lag``). ``dma`` missed by 2.7 ps of hold at the fast corner with the earlier hold margin of 25 ps, on three outputs. ``ring`` and ``dma`` with the 40 ps margin were still running at the time of writing, and ``sss_prod`` had not started. The entries ran two or three at a time beside the whole-block synthesis.
 - Six large units have no layout, because the part that holds the unit's worst path is past 40,000 cells with the smallest parameters it takes (``make synth-pnr-ENTRY``): the FFT engine's twiddle multipliers of the third stage (``ff_fft_twiddle``, 43,813 cells), the PSS search's lag power stage (``ff_pss_lag``, 45,346 cells with one antenna), fine sync's correlator (``ff_fine_sync_corr``, 57,566 cells with one antenna), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 61,149 of its 62,460 cells. Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
 - The sequencer, the ingress, the candidate manager and the SSS detector are laid out only by the submodule that holds their worst path (``seq_track``, ``ingress_nco``, ``cand_lag``, ``sss_prod``). Their other submodules and their own top levels have no layout.
 - Verilator 5.052 samples a net declared inside a generate loop too late when it forms the antecedent of ``|=>``, so the held-input checks of the FFT input buffer fired on correct handshakes while such a net carried their stall condition. A small testbench showed the same with two clients, and the same net declared at module scope was sampled correctly. The input buffer therefore forms its stall flags at module scope, and so does the check of ``ff_cell_search`` that no window opens on the slot of a waiting ring read, which fired on correct traffic in ``top_search_min_30k`` while its wait flag was a generate-block net. A search of every RTL file for properties inside a generate block whose antecedent names a net declared in that block, run with a short script outside the make targets, found no other case. Antecedents that index module-scope nets by a genvar were not shown to be safe in general.

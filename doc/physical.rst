@@ -704,6 +704,15 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 1,413.5
      - 18.8
      - pass, ``gate-ingress_nco`` pass
+   * - ``cand_lag``
+     - 17,805
+     - 2,144.7
+     - 74.5
+     - 498.9
+     - 67.4
+     - 1,421.9
+     - 11.4
+     - pass, ``gate-cand_lag`` pass
    * - ``dma``
      - 19,652
      - 2,633.9
@@ -757,7 +766,7 @@ Gate-level simulation
      - netlist of ``make pnr-ingress_nco`` on the release sources, pass
    * - ``ff_cand_lag``
      - six blocks of 48 beats with unknown powers and hypotheses, every control output known, block writes and events out
-     - netlist of ``make synth-pnr-cand_lag`` (15,610 cells), passed with ``GATE_NETLIST``, pass
+     - netlist of ``make pnr-cand_lag`` on the release sources, pass
    * - ``ff_sss_prod``
      - 16 groups of four words, every control output known, four pairs per group in order with their tags
      - netlist of ``make synth-pnr-sss_prod`` (37,370 cells), passed with ``GATE_NETLIST``, pass
