@@ -20,6 +20,7 @@ module tb_gate_top;
   logic [8:0] control;
   int errors;
   int beats_in;
+  int cycles_run;
   int reads_done;
   logic [31:0] id_value;
 
@@ -86,6 +87,7 @@ module tb_gate_top;
     axi_rsp.r_valid = 1'b0;
     errors = 0;
     beats_in = 0;
+    cycles_run = 0;
     reads_done = 0;
     repeat (ResetCycles) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -98,6 +100,7 @@ module tb_gate_top;
         errors++;
       end
       beats_in += int'(axis_req.tvalid === 1'b1 && axis_rsp.tready === 1'b1);
+      cycles_run++;
       axis_req.tvalid = 1'b1;
     end
   end
@@ -109,7 +112,7 @@ module tb_gate_top;
     reads_done++;
     repeat (RunCycles - ReadCycle) @(posedge clk);
     if (errors == 0 && reads_done == 1 && id_value === IdExpected && beats_in > 0) begin
-      $display("TEST PASSED ID 0x%08h, %0d beats in over %0d cycles", id_value, beats_in, RunCycles);
+      $display("TEST PASSED ID 0x%08h, %0d beats in over %0d cycles after reset", id_value, beats_in, cycles_run);
     end else begin
       $display("TEST FAILED %0d unknown control outputs, ID 0x%08h, %0d beats in", errors, id_value, beats_in);
     end
