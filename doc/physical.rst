@@ -780,6 +780,8 @@ For ``make gate-top`` the bodies are those of the platform models, primitives an
 
 ``make top_track_240k_gate`` runs the top-level testbench with the define ``FF_TB_NETLIST``, under which ``ff_tb_top`` instantiates ``ff_cell_search`` without parameters, because a netlist has none. The bind files are left out, since they reach into RTL internals. Verilator has two states, so this test does not repeat the check from unknown state. ``scripts/gen_cell_models.py`` models every cell from its Liberty file, a combinational output from its ``function``, a flop or latch from its ``ff`` or ``latch`` group and a clock gate as a latch open while the clock is low. These models are inlined in the same way, which brings Verilator to about 8 kB per cell on the result DMA, and each unit is verilated on its own (``--hierarchical``), so that the peak memory is that of the largest unit.
 
+``make gate-top`` passed on the netlists of the ``make synth`` run of the release sources: from unknown state every control output of the block was known in every cycle after reset, the ID register read back 0x46464353 and 400 input beats were taken in 400 cycles.
+
 Power
 -----
 
@@ -932,5 +934,5 @@ Not run
 -------
 
 - Synthesis of the reduced build.
-- ``make gate-top`` and ``make top_track_240k_gate`` on the netlists of the release sources, unless a result is given under Whole block at gate level. Their scripts were tried on the netlists of the result DMA, the RE buffer, the stream interface and the FFT engine.
+- ``make top_track_240k_gate`` on the netlists of the release sources, unless a result is given under Whole block at gate level. Their scripts were tried on the netlists of the result DMA, the RE buffer, the stream interface and the FFT engine.
 - ``make pnr`` from start to end. The entries were run one at a time, two or three together, and those not finished on the release sources are listed in Known issues.
