@@ -94,3 +94,26 @@ $(GATE_TB)/build.stamp: $(GATE_TB)/inline.stamp $(TB_SRCS) $(wildcard $(TB_DIR)/
 	@touch $@
 
 $(eval $(call TB_RULE,top_track_240k_gate,gate,track_240k,top_program,model))
+
+# The same test on the whole-block netlist in Icarus, four-state and with the
+# cell models of make gate-top. It needs about 7 GB to compile, where the
+# Verilator build above needs more than the 24 GB of a shared machine.
+GATE_TB_ICARUS := $(TB_OUT)/gate_iverilog
+
+$(GATE_TB_ICARUS)/build.stamp: $(GATE_TOP)/tables.stamp $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(GATE_PKGS) \
+  $(GATE_MACROS)
+	@mkdir -p $(@D)
+	@rm -f $(@D)/ff_tb_top.vvp
+	@$(IVERILOG) -g2012 -gsupported-assertions -I$(TB_DIR) -DFF_TB_NETLIST -s ff_tb_top -o $(@D)/ff_tb_top.vvp \
+	  $(GATE_PKGS) $(GATE_CELLS) $(GATE_MACROS) $(GATE_TOP)/tables.v $(sort $(wildcard $(GATE_TOP)/netlist/*.v)) \
+	  $(TB_SRCS) > $(@D)/build.log 2>&1 \
+	  || echo "top-level testbench (netlist, Icarus) did not build, see $(@D)/build.log"
+	@touch $@
+
+.PHONY: top_track_240k_gate_iverilog
+top_track_240k_gate_iverilog: $(GATE_TB_ICARUS)/build.stamp
+	@rm -rf $(WAVE_OUT)/$@
+	@$(RUN_TEST) $@ $(TB_OUT)/$@.log sh -c '\
+	  $(TB_PY) -m ffwave $(TB_CASES)/track_240k.json --out $(WAVE_OUT)/$@ && \
+	  $(TB_PY) -m ffmodel $(WAVE_OUT)/$@/program.json --out $(WAVE_OUT)/$@/expected && \
+	  vvp -n $(GATE_TB_ICARUS)/ff_tb_top.vvp +test=top_program +case=$(WAVE_OUT)/$@'
