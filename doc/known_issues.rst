@@ -18,6 +18,7 @@ None is known.
 Missing checks
 --------------
 
+- No top-level test has passed on the whole-block netlist. The Verilator build of ``make top_track_240k_gate`` needs more than the 24 GB of the machine it ran on, so ``make top_track_240k_gate_iverilog`` runs the same test in Icarus with the cell models of ``make gate-top``, in about 7 GB to compile. Its run had not ended at the time of writing. ``make gate-top`` passes on the same netlists.
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - The initial-search tests at every numerology, review cases 3 (apart from its two one-period cases), 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - The timing run of ``make synth`` gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout. The layouts time the buffered reset, recovery and removal included.

@@ -96,7 +96,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 
 The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart, and every search record waits for the cell timing of the SSS detector. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. The whole block is past 40,000 cells, so `make pnr` lays it out entry by entry from one configuration and constraint file, each large unit by the submodule that holds its worst path, and the physical design document lists the entries, their parameters and their results.
 
-Every figure of the table was measured on the release sources by the make target in its row: `make latency`, `make top-long`, `make perf-earliest`, `make perf-quant`, `make perf-detect` and `make perf-rtl-exact` in one clone, `make -j3 -k synth` in another (3 hours 30 minutes on a shared machine), the layouts one entry at a time, and coverage, formal and the mutants by `.ci/run`. `make gate-top` passed in Icarus on the whole-block netlists of that synthesis run, with every control output known after reset from unknown state, and `make top_track_240k_gate` had not ended at the time of writing. `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 132 tests passed, 99.1% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 66 minutes with four jobs on an eight-core machine that ran synthesis and layouts at the same time.
+Every figure of the table was measured on the release sources by the make target in its row: `make latency`, `make top-long`, `make perf-earliest`, `make perf-quant`, `make perf-detect` and `make perf-rtl-exact` in one clone, `make -j3 -k synth` in another (3 hours 30 minutes on a shared machine), the layouts one entry at a time, and coverage, formal and the mutants by `.ci/run`. `make gate-top` passed in Icarus on the whole-block netlists of that synthesis run, with every control output known after reset from unknown state, and the tracking test on the same netlists had not ended at the time of writing (see Known issues). `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 132 tests passed, 99.1% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 66 minutes with four jobs on an eight-core machine that ran synthesis and layouts at the same time.
 
 ## Known issues
 
