@@ -209,22 +209,33 @@ module ff_seq_grid (
         end
         StepDiff: begin
           if (wide_done) begin
-            rem_q        <= wide_sum;
-            term_shift_q <= TopShift;
+            rem_q <= wide_sum;
           end
         end
         StepMod: begin
-          if (wide_done) begin
-            if (!wide_negative) begin
-              rem_q <= wide_sum;
-            end
-            term_shift_q <= term_shift_q - ShiftW'(1);
+          if (wide_done && !wide_negative) begin
+            rem_q <= wide_sum;
           end
         end
         StepPad: pad_q <= (rem_q == '0) ? '0 : period_q - rem_q[LowW-1:0];
         default: begin
         end
       endcase
+    end
+  end
+
+  // The term shift is reset although the division writes it before use. After
+  // synthesis its decode meets the adder inputs of every step in reconvergent
+  // logic, which a netlist simulation from unknown state cannot resolve.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_shift_q <= TopShift;
+    end else if (req_i.align && wide_done) begin
+      if (step_q == StepDiff) begin
+        term_shift_q <= TopShift;
+      end else if (step_q == StepMod) begin
+        term_shift_q <= term_shift_q - ShiftW'(1);
+      end
     end
   end
 
