@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it, working from the requirements and the architecture alone. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan later added the cases R1 to R6. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. A test that does not pass yet is listed with the known issues.
+The architecture was reviewed before design work, independently of its design and from the requirements and the architecture alone. The review worked concrete cases through the architecture and reported only faults that it could show. A second review of the architecture later added the cases R1 to R6. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. A test that does not pass yet is listed with the known issues.
 
 .. list-table::
    :header-rows: 1
