@@ -134,7 +134,7 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
    * - 0x00C
      - STATUS
      - RO
-     - 0
+     - 0x0000_0010
      - [0] ACTIVE, [1] PREFETCHED, [2] FATAL, [3] RESULT_WAIT, [4] IDLE, [31:16] JOB_ID of the active job
    * - 0x010
      - JOB_BASE_LO
@@ -317,9 +317,9 @@ The ID and BUILD registers identify the block and its options to firmware. BUILD
 Search settings
 ~~~~~~~~~~~~~~~
 
-The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search. They serve isolated cells, and the weaker of two cells of one N_ID2 3 dB apart wherever the detectors can tell it apart on the shared PSS channel estimate. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 9 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. The test of the second N_ID1 (Fallback) compares the best metric with the second one, which is formed after the stronger cell's SSS is cancelled. For a cell 3 dB weaker than a cell of the same N_ID2 the second metric lies about 3 to 5 dB below the best, inside the ratio. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting of the performance specification (PSS quality 1,803, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
+The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search. They serve isolated cells, and the weaker of two cells of one N_ID2 3 dB apart wherever the detectors can tell it apart on the shared PSS channel estimate. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 9 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. The test of the second N_ID1 (Fallback) compares the best metric with the second one, which is formed after the stronger cell's SSS is cancelled. For a cell 3 dB weaker than a cell of the same N_ID2 the second metric lies about 3 to 5 dB below the best, inside the ratio. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting in Performance, Thresholds (PSS quality 1,803, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380, ``make perf-quant``), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
 
-Where several strong cells, or the beams of one cell, have SSBs that overlap or follow each other within about one SSB, the SSS and PBCH symbols of all of them pass a mask of 8 dB and their candidates fill the eight slots and the lists (about 45 candidates for four cells in one neighbour window at 120 kHz). Firmware should then lower SEARCH_DOMINANCE to 5 dB, which still holds the second metric of a cell 3 dB weaker than a cell of the same N_ID2.
+Where several strong cells, or the beams of one cell, have SSBs that overlap or follow each other within about one SSB, the SSS and PBCH symbols of all of them pass a mask of 8 dB and their candidates fill the eight slots and the lists (44 to 48 candidates for the four cells of ``top_search_queue_120k`` in one neighbour window at 120 kHz, in a model run outside the make targets). Firmware should then lower SEARCH_DOMINANCE to 5 dB, which still holds the second metric of a cell 3 dB weaker than a cell of the same N_ID2.
 
 .. list-table::
    :header-rows: 1
@@ -639,7 +639,7 @@ m_2 is measured after the SSS of the best N_ID1 has been removed from the produc
 Duplicates
 ^^^^^^^^^^
 
-When a candidate of a search job leaves the SSS detector with N_ID n and timing t, its phase x(t) is compared with every cell the job has reported and every earlier candidate of the job that has left the SSS detector and has not ended. If one of them has N_ID n and a phase within one symbol, min(e, P_s − e) ≤ 274 with e = |x(t) − x'|, the candidate is killed and ends as a duplicate. The comparison spans every period and raster point of the job and holds every cell the job reports, which is at most CELLS_WANTED + 7 (see Early end). Tracking jobs have no duplicate rule.
+When a candidate of a search job leaves the SSS detector with N_ID n and timing t, its phase x(t) is compared with every cell the job has reported and every earlier candidate of the job that has left the SSS detector and has not ended. If one of them has N_ID n and a phase within one symbol, min(e, P_s − e) ≤ 274 with e = \|x(t) − x'\|, the candidate is killed and ends as a duplicate. The comparison spans every period and raster point of the job and holds every cell the job reports, which is at most CELLS_WANTED + 7 (see Early end). Tracking jobs have no duplicate rule.
 
 Early end and point end
 ^^^^^^^^^^^^^^^^^^^^^^^
