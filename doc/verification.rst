@@ -222,13 +222,13 @@ Every top-level test runs with assertions on and from random initial state (``--
      - the waveform generator (see Waveforms)
    * - ``top_regs``, ``top_regs_min``
      - default, reduced
-     - reset value of every register, read-write fields, PSLVERR for an unmapped address, a read-only register, a partial strobe, a locked register while enabled, out-of-range ring values and SSB_TABLE entries 8 to 63 without FR2, write-to-clear counters, TOTAL_CYCLES and ACTIVE_CYCLES with CG_OVERRIDE, JOB_EMPTY with ``irq_o`` and write one to clear, the timebase against the samples sent
+     - reset value of every register but ACTIVE_CYCLES, TOTAL_CYCLES and STATUS.IDLE, read-write fields, PSLVERR for an unmapped address, a read-only register, a partial strobe, a locked register while enabled, out-of-range ring values and SSB_TABLE entries 8 to 63 without FR2, write-to-clear counters, TOTAL_CYCLES and ACTIVE_CYCLES with CG_OVERRIDE, JOB_EMPTY with ``irq_o`` and write one to clear, the timebase against the samples sent
    * - ``top_regs_iverilog``
      - default
      - ``top_regs`` in Icarus
    * - ``top_track_15k``, ``_30k``, ``_120k``, ``_240k``
      - default
-     - tracking of three entries with two antennas on the three-path channel, SNR from 2 to 12 dB, offsets of ±0.25 and ±1.25 subcarriers, firmware timing and frequency errors, two cells overlapping in time at 15 and 30 kHz, the per-symbol phase on and a bursty stream; every record, the soft bits and the final registers against the model
+     - tracking of three entries with two antennas on the three-path channel, cells at 1 to 10 dB SNR, offsets of ±0.25 and ±1.25 subcarriers, firmware timing and frequency errors, two cells overlapping in time at 15 and 30 kHz, the per-symbol phase on and a bursty stream; every record, the soft bits and the final registers against the model
    * - ``top_track_240k_eight``
      - default
      - eight entries of one cell on the eight back-to-back SSBs of a 240 kHz burst, all queued at once, with no overrun; every record against the model
@@ -364,7 +364,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_malformed_cells_wanted``
      - default
      - test
-     - two initial jobs with CELLS_WANTED 0 and 33 and three neighbour jobs with 0, 33 and 255, then a neighbour job at 240 kHz with CELLS_WANTED 1 that ends early after its one cell, and a tracking job with CELLS_WANTED 255, which tracking jobs ignore. The testbench derives the malformed statuses from the descriptors, and every completion and both cell records are checked against the model, with JOB_REJECTED raised. The other search tests set CELLS_WANTED 32, the largest value, because they count every candidate of the job
+     - two initial jobs with CELLS_WANTED 0 and 33 and three neighbour jobs with 0, 33 and 255, then a neighbour job at 240 kHz with CELLS_WANTED 1 that ends early after its one cell, and a tracking job with CELLS_WANTED 255, which tracking jobs ignore. The testbench derives the malformed statuses from the descriptors, and every completion and both cell records are checked against the model, with JOB_REJECTED raised. The other search tests set CELLS_WANTED 32, the largest value, because they count every candidate of the job. The case sets SEARCH_DOMINANCE 5 dB, although a model run of it at the reset value of 8 dB, outside the make targets, gives the same completions and records
    * - ``top_search_abort``
      - default
      - test
@@ -417,7 +417,7 @@ A cell of ``top_search_hold_restart`` whose period-0 candidate is dropped by the
 Long tests
 ----------
 
-Three tests run over whole burst periods at the input rate, for millions of cycles. They are left out of ``make test`` and ``make coverage`` and run with ``make top-long``, which prints the power figures and fails when a test fails.
+Besides the search tests whose dwell covers whole periods, three tests run over whole burst periods at the input rate, for millions of cycles. Like those, they are left out of ``make test`` and ``make coverage`` and run with ``make top-long``, which prints the latency and power figures and fails when a test fails.
 
 .. list-table::
    :header-rows: 1
@@ -438,7 +438,7 @@ In ``top_drift_240k`` the SSBs move by −6 input samples per period. In the mod
 Latency
 -------
 
-The latency of a cell record is counted from the cycle in which the stream source delivered the beat holding the candidate's last SSB sample (the last sample of SSB symbol 3 on the direct path, from ``ssbs.txt``) to the end of the APB read that first shows RES_PI past the record. RES_PI is read back to back during the latency tests, so the figure is at most a few cycles above the true one. Each record is matched to its SSB by N_ID and timing. Every ``LATENCY`` line gives the ring index of the SSB's last sample and its position in a block of 256. A latency test fails when its SSBs do not end in each of the first, middle and last quarters of a block (positions 0 to 63, 96 to 159 and 192 to 255). ``make latency`` runs the four latency tests, prints the largest latency of each, and fails when a record takes longer than 20,000 cycles or a test fails. ``make top-long`` prints the largest latency of each of the four initial-search tests, which fail on the same target.
+The latency of a cell record is counted from the cycle in which the stream source delivered the beat holding the candidate's last SSB sample (the last sample of SSB symbol 3 on the direct path, from ``ssbs.txt``) to the end of the APB read that first shows RES_PI past the record. RES_PI is read back to back during the latency tests, so the figure is at most a few cycles above the true one. Each record is matched to its SSB by N_ID and timing. Every ``LATENCY`` line gives the ring index of the SSB's last sample and its position in a block of 256. A latency test fails when its SSBs do not end in each of the first, middle and last quarters of a block (positions 0 to 63, 96 to 159 and 192 to 255). ``make latency`` runs the four latency tests, prints the largest latency of each, and fails when a record takes longer than 20,000 cycles or a test fails. ``make top-long`` prints the largest latency of each of the four initial-search tests and the four queued-search tests, which fail on the same target.
 
 In the search tests RES_PI is polled back to back from 4,000 input samples before the first cell of the period in which it is found. ``top_search_queue_15k`` to ``top_search_queue_240k`` poll RES_PI from the start. Their four cells have their PSS within about 4,500 cycles of each other, so the four windows are complete before the first record. With overlapping SSBs the detectors fail some candidates, and only at 240 kHz are all four cells reported.
 
@@ -492,7 +492,7 @@ The runs below were made with ``make top-tests`` and ``make top-long`` with two 
 
 The wall time of a test includes the waveform generator and the model. For the long tests it is the simulation alone.
 
-The tests of the stopped engine, CELLS_WANTED, the lone resets, the ring stop and the measurement key were added later and run with ``make top-tests`` and two jobs, on the RTL with the changes of the sequencer, register file, DMA, capture ring and measurement engine that they check. Every other test of ``make top-tests`` ran again with them, because every test now reads ID after each reset and every search case sets CELLS_WANTED. All passed except ``top_search_err_completion``, which is listed with the known issues, and each new test took under 10 s. On the RTL before those changes the new and changed checks failed as follows: ``top_err_completion`` with IDLE never set, ``top_track_err_completion`` and ``top_search_err_completion`` with STATUS 0x0000_0006, ``top_malformed_cells_wanted`` with the job of CELLS_WANTED 0 run, ``top_regs`` and ``top_reset_alone`` on the old BUILD version, ``top_ring_stop`` with the second window served the samples of N_ID 640 (an identity failure), and ``top_meas_key_age`` with MEAS_COUNT 2 in the second job. Every search test of ``make top-long`` was then run through its own make target with two jobs. All passed except ``top_search_min_30k``, which is listed with the known issues. ``top_drift_240k``, ``top_power`` and ``top_power_240k`` were not run again.
+The tests of the stopped engine, CELLS_WANTED, the lone resets, the ring stop and the measurement key were added later and run with ``make top-tests`` and two jobs, on the RTL with the changes of the sequencer, register file, DMA, capture ring and measurement engine that they check. Every other test of ``make top-tests`` ran again with them, because every test now reads ID after each reset and every search case sets CELLS_WANTED. All passed except ``top_search_err_completion``, which was then listed with the known issues and passed in the runs on the release tree below, and each new test took under 10 s. On the RTL before those changes the new and changed checks failed as follows: ``top_err_completion`` with IDLE never set, ``top_track_err_completion`` and ``top_search_err_completion`` with STATUS 0x0000_0006, ``top_malformed_cells_wanted`` with the job of CELLS_WANTED 0 run, ``top_regs`` and ``top_reset_alone`` on the old BUILD version, ``top_ring_stop`` with the second window served the samples of N_ID 640 (an identity failure), and ``top_meas_key_age`` with MEAS_COUNT 2 in the second job. Every search test of ``make top-long`` was then run through its own make target with two jobs. All passed except ``top_search_min_30k``, which was then listed with the known issues and passed in the runs on the release tree below. ``top_drift_240k``, ``top_power`` and ``top_power_240k`` were not run again.
 
 .. list-table:: ``make top-tests``
    :header-rows: 1
@@ -658,7 +658,7 @@ The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the run
    * - Tests
      - Result
      - Measured
-   * - the top-level Verilator tests of ``make test`` in the default build (41 tests)
+   * - the top-level Verilator tests of ``make test`` in the default build (41 tests then)
      - passed
      - ``top_search_dominance`` 20 candidates, 2 reported and 18 failed; ``top_search_err_record`` and ``top_search_err_soft`` CREATED 2, FAILED 1 and ABORTED 1; worst tracking latencies 11,595, 10,147, 9,045 and 8,905 cycles; ``top_gating_240k`` 0.71%
    * - ``test-csr``, ``test-csr-icarus``, ``test-csr-icarus-min``, ``test-regs-header``, ``test-sss``, and ``test-model-search``, ``-search_control``, ``-block``, ``-detect`` and ``-float``
@@ -831,8 +831,8 @@ The search latencies are about 1,000 to 2,700 cycles above those of the runs bef
 
 The first run of ``make perf-rtl-exact`` on these sources failed 74 of 100 trials on the testbench side. The chain testbench still expected fine sync's timing in the SSS detector's result, which carries the cell timing of every measured candidate, and the search jobs of the input streams asked for CELLS_WANTED 0, which a search job may no longer give. The chain testbench now checks the cell timing as a field of its own, and the performance trials ask for 32 cells, which leaves the candidate manager's model as it was for trials of one cell. The calibration of the second run gave the same thresholds (1,803, 1,735 and 829) and the same dispatch share (37.93%) as the run of ``make perf-quant`` above, so the ``perf-quant`` and ``perf-detect`` figures were not measured again. ``test-chain`` and ``test-chain-icarus`` passed with the changed testbench.
 
-Open failures
-~~~~~~~~~~~~~
+Failures in the first runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In the first runs above, ``top_search_abort`` and ``top_search_hold`` stopped on two checks of the demodulator. An abort kill withdrew an FFT input beat that the engine had not yet taken, because the PSS search held the engine, and the demodulator's check of a held fine-sync result fired after fine sync had withdrawn the result of a killed slot while the demodulator's clock was stopped. The demodulator now presents a waiting beat from a copy until the engine takes it and pads the rest of the frame, and its fine-sync check covers only a result of the same slot that stays offered. ``top_search_abort``, ``top_search_neighbour``, ``top_search_enable_clear``, ``top_search_iverilog``, ``top_abort_in_flight``, ``top_track_240k``, ``test-demod``, ``test-demod-rx1`` and ``test-demod-icarus`` were run again on that RTL and passed, and ``top_search_hold`` then failed only on its own case, since reworked.
 
@@ -868,7 +868,7 @@ Each copy is built in a work folder of its own, which holds the copy as ``rtl/``
      - 900
      - wall-clock limit of one test in seconds
 
-In the last run, the mutants step of ``.ci/run`` on two cores, 26 rows were killed, m05 and m18 survived as waived, and m22 and m28 survived as equivalent and were proved so by ``make mutant-proofs``. m05 and m18 are the two waivers allowed, both equivalent but not provable with eqy, for the reasons given in their rows. The rows took 9.9 minutes with two jobs and the proofs 4.6 minutes.
+In a run of the mutants step of ``.ci/run`` on two cores, 26 rows were killed, m05 and m18 survived as waived, and m22 and m28 survived as equivalent and were proved so by ``make mutant-proofs``. m05 and m18 are the two waivers allowed, both equivalent but not provable with eqy, for the reasons given in their rows. The rows took 9.9 minutes with two jobs and the proofs 4.6 minutes. The run on the release tree gave the same verdicts.
 
 In m15 a distance of exactly zero between the first expectation of a tracked cell and the setup bound (microarchitecture specification, Sequencer, Tracking schedule) goes through the restoring division instead of straight to period 0. ``test-seq`` has two cases at that boundary. The first holds the timebase while the cell is set up, so the distance is exactly zero, and checks that period 0 is chosen. m15 survives it. The second runs the timebase at two input samples per cycle and finds by bisection over HALF_FRAME the smallest value whose first period is period 0, which puts the expectation exactly on the bound, from four points of a ring block. With m15 one of these jobs completed with its only window skipped as late (SKIPPED 1), which a correct schedule never does at that bound, and ``test-seq`` failed on the counts of the completion record.
 
@@ -941,7 +941,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
 Results
 ~~~~~~~
 
-The last coverage data came from the test step of ``.ci/run`` with four jobs on a shared machine (``make test-coverage``, then ``make coverage-report``). All 123 tests of ``make test`` passed.
+The last coverage data came from the test step of ``.ci/run`` on the release tree (see Runs on the release tree), which ran ``make test-coverage`` and then ``make coverage-report`` with four jobs on a shared machine. All 132 tests of ``make test`` passed.
 
 .. list-table::
    :header-rows: 1
@@ -953,11 +953,11 @@ The last coverage data came from the test step of ``.ci/run`` with four jobs on 
      - Make target
    * - line coverage
      - 90%
-     - 99.0% (6,983 of 7,057)
+     - 99.1% (7,748 of 7,822)
      - ``make coverage-report``
    * - branch coverage
      - 90%
-     - 97.0% (2,625 of 2,707)
+     - 97.2% (2,926 of 3,009)
      - ``make coverage-report``
    * - cover points
      - every point of the test plan
@@ -965,6 +965,8 @@ The last coverage data came from the test step of ``.ci/run`` with four jobs on 
      - ``make coverage-report``
 
 The target passed. ``c_malformed_window_length``, a neighbour job with WINDOW_LENGTH zero, is reached by ``top_malformed_window``.
+
+The lowest files and the gaps below were read from the report of an earlier run of the same step, with 123 tests, which gave 99.0% of the lines (6,983 of 7,057) and 97.0% of the branch arms (2,625 of 2,707). They were not read again from the report of the run on the release tree. Their line numbers are those of the RTL of the earlier run, and in the release sources the lines that the table of gaps gives for ``ff_meas.sv``, ``ff_seq_grid.sv``, ``ff_seq_track.sv`` and ``ff_seq_search.sv`` no longer hold the code it names.
 
 .. list-table:: Lowest files
    :header-rows: 1
@@ -999,7 +1001,7 @@ The target passed. ``c_malformed_window_length``, a neighbour job with WINDOW_LE
      - 86.2%
      - the saturation arms, which end in a return
 
-Of the 74 missed lines and 82 missed arms, 44 lines and 39 arms belong to arms that end in a return. The gaps below were read from the list of uncovered lines and arms of this run (``build/coverage/report/uncovered.txt``).
+Of the 74 missed lines and 82 missed arms, 44 lines and 39 arms belong to arms that end in a return. The gaps below were read from the list of uncovered lines and arms of that run (``build/coverage/report/uncovered.txt``).
 
 .. list-table:: Gaps
    :header-rows: 1
@@ -1088,7 +1090,7 @@ Unit testbenches compile all their C++ at -O0, because at -O1 gcc takes minutes 
 Run times
 ~~~~~~~~~
 
-The times below were measured with ``taskset -c 6,7`` and ``CI_JOBS=2`` on a clean clone with an empty HOME, on a machine shared with a synthesis run and other work, with a load of 8 to 13 on its eight cores, so the wall times are upper bounds. The CPU time is the user and system time of a step's processes. The steps overlap, so their wall times add up to more than the total. All six steps passed, with 113 tests, the coverage figures above, 16 formal checks and the mutant verdicts of the table.
+The times below were measured with ``taskset -c 6,7`` and ``CI_JOBS=2`` on a clean clone with an empty HOME, on a machine shared with a synthesis run and other work, with a load of 8 to 13 on its eight cores, so the wall times are upper bounds. The CPU time is the user and system time of a step's processes. The steps overlap, so their wall times add up to more than the total. All six steps passed, with 113 tests, the coverage targets met, 16 formal checks and the mutant verdicts of the table.
 
 .. list-table::
    :header-rows: 1
@@ -1127,7 +1129,7 @@ The times below were measured with ``taskset -c 6,7`` and ``CI_JOBS=2`` on a cle
      - 84.2 min
      - against the half hour aimed at
 
-The last run of ``.ci/run`` on a clean clone, with four jobs on the same shared machine and the sources of this release, passed all six steps in 22.4 minutes (lint 0.6, elab 5.4, test 17.0, coverage 0.1, formal 8.2 and mutants 5.4 minutes, overlapping), with 123 tests.
+A later run of ``.ci/run`` on a clean clone, with four jobs on the same shared machine and 123 tests, passed all six steps in 22.4 minutes (lint 0.6, elab 5.4, test 17.0, coverage 0.1, formal 8.2 and mutants 5.4 minutes, overlapping). The run on the release tree, with 132 tests and four jobs on a machine that ran synthesis and layout at the same time, took 65.7 minutes (see Runs on the release tree).
 
 The half hour is not reached on two cores. With both cores busy for 93% of the run, the run cannot end before half its CPU time, about 42 minutes. Most of that time goes to test runs, proofs and elaboration.
 
