@@ -228,7 +228,7 @@ Peak update
 
 A surviving peak of N_ID2 n with phase x, metric r, occurrence n0 and hypothesis h updates list n:
 
-1. An entry that is not empty *matches* when its phase p gives d = |x − p| ≤ MERGE or period − d ≤ MERGE, with MERGE the value of SEARCH_MERGE. If entries match, the first of them in list order takes the peak: metric ← min(65,535, metric + r).
+1. An entry that is not empty *matches* when its phase p gives d = \|x − p\| ≤ MERGE or period − d ≤ MERGE, with MERGE the value of SEARCH_MERGE. If entries match, the first of them in list order takes the peak: metric ← min(65,535, metric + r).
 2. Otherwise let w be the last replaceable entry in list order. If w exists and is empty, or r > metric of w, the peak replaces it: state waiting, metric r, phase x, retries 0, exclude 0, id kept. Otherwise the peak is dropped.
 3. The updated entry moves ahead of every entry before it that is empty or has a lower metric. Entries with an equal metric stay ahead.
 4. If the updated entry is waiting, its metric is greater than SEARCH_DISPATCH and ``done_o`` is low, it becomes busy with timing n0 and hyp h, and queues a request with its metric and retry 0.
@@ -446,7 +446,7 @@ Verification
    * - power_up
      - a reset in the middle of a block with no start after it, and a burst whose first peak is judged against an empty bin history
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 900,000 cycles, 5 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries and reset in Icarus (about 25 s). Both pass. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 900,000 cycles, 5 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap and reset in Icarus (about 25 s). Both passed in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree). Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------

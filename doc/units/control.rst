@@ -271,4 +271,4 @@ The unit tests run in Verilator through the Makefile, and the register file test
    * - ``test-dma-latency``
      - the same checks with a memory that answers at once
 
-Twenty-one one-line faults were applied by hand to copies of the DMA RTL, seven to the register file and seven to the header and package, and each was run against these tests. All faults in the register file, header and package were caught. Of the DMA faults four survive: an L_max comparison that differs only for the malformed code 3, a burst address issued one beat earlier (still legal), a looser outstanding-write compare that the four-entry queues already bound, and the completion guard against live cell records, which no sequencer following the interface specification can reach. The block has not yet been run in a top-level test, and no formal proof covers it.
+Twenty-one one-line faults were applied by hand to copies of the DMA RTL, seven to the register file and seven to the header and package, and each was run against these tests. All faults in the register file, header and package were caught. Of the DMA faults four survive: an L_max comparison that differs only for the malformed code 3, a burst address issued one beat earlier (still legal), a looser outstanding-write compare that the four-entry queues already bound, and the completion guard against live cell records, which no sequencer following the interface specification can reach. The block runs in every top-level test, and its result ring logic (``ff_dma_results``) and the AXI4 manager have bounded proofs in ``make formal`` (Formal verification, Result DMA and AXI4 manager).

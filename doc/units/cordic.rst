@@ -291,7 +291,7 @@ The angle error grows for short vectors because the rails resolve the vector onl
 Pipeline
 --------
 
-Every stage has one adder per rail and registers its result, so the longest path is one addition of W bits plus a multiplexer. A 32-bit addition takes about 1.1 ns of the 2.71 ns period at the slow corner. Shifts are wiring, and the sign that picks d_i comes straight from a register. The CORDIC has not been synthesized on its own yet.
+Every stage has one adder per rail and registers its result, so the longest path is one addition of W bits plus a multiplexer. A 32-bit addition takes about 1.1 ns of the 2.71 ns period at the slow corner. Shifts are wiring, and the sign that picks d_i comes straight from a register. The layout of the CORDIC on its own (``make pnr-cordic``) is given in Physical design, Layout results.
 
 .. list-table::
    :header-rows: 1
@@ -315,4 +315,4 @@ Every stage has one adder per rail and registers its result, so the longest path
 Verification
 ------------
 
-``make test-cordic`` (Verilator) and ``make test-cordic-icarus`` run ``dv/unit/cordic/tb_cordic.sv``. ``dv/unit/cordic/gen_vectors.py`` writes 4,359 vectors for each of two instances, one with the default widths and one with ``InW`` = ``OutW`` = 12 where rotated corners saturate. They contain random full-scale vectors and phases in both modes, vectors with magnitudes spread evenly on a logarithmic scale, rotations of the axes and corners at every octant boundary and one step either side, and vectoring of the axes, diagonals, near-axis points and the zero vector. NumPy computes the floating-point results. The testbench presents the vectors with random gaps, checks each result against the bounds above, checks the order and the latency of 25 cycles through the tag, and applies a reset in mid-stream with inputs held valid during it. Both tests pass. The outputs of both instances and the examples above were also compared with the fixed-point model and agreed bit for bit. That model is not part of the repository, and the project's own bit-exact comparison is still to be added.
+``make test-cordic`` (Verilator) and ``make test-cordic-icarus`` run ``dv/unit/cordic/tb_cordic.sv``. ``dv/unit/cordic/gen_vectors.py`` writes 4,359 vectors for each of two instances, one with the default widths and one with ``InW`` = ``OutW`` = 12 where rotated corners saturate. They contain random full-scale vectors and phases in both modes, vectors with magnitudes spread evenly on a logarithmic scale, rotations of the axes and corners at every octant boundary and one step either side, and vectoring of the axes, diagonals, near-axis points and the zero vector. NumPy computes the floating-point results. The testbench presents the vectors with random gaps, checks each result against the bounds above, checks the order and the latency of 25 cycles through the tag, and applies a reset in mid-stream with inputs held valid during it. Both tests passed in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree). The unit test checks the bounds only. The reference model's CORDIC (``ffmodel.cordic``) reproduces the examples above bit for bit (``make test-model-cordic``), and the unit tests of fine sync and the DMRS detector compare results that pass through their CORDIC instances bit for bit with the reference model.

@@ -126,16 +126,16 @@ For l from 1 to 3, R(k) goes to word 128a + 32(l − 1) + k/8, element k mod 8. 
 PSS metric
 ~~~~~~~~~~
 
-With S_a = Σ_j H_a(j) and E_a = Σ_j |H_a(j)|², both exact,
+With S_a = Σ_j H_a(j) and E_a = Σ_j \|H_a(j)\|², both exact,
 
-  N = Σ_a |S_a|², D = Σ_a E_a, β = max(0, bitlen(D) − 24), N' = N >> β, D' = D >> β,
+  N = Σ_a \|S_a\|², D = Σ_a E_a, β = max(0, bitlen(D) − 24), N' = N >> β, D' = D >> β,
 
 and ``pss_metric`` is 0 when D' is zero and min(127, floor((2N' + D') / (2D'))) otherwise. bitlen(v) is the number of bits of the unsigned value v (0 for v = 0). By the Cauchy-Schwarz inequality N ≤ 127 D, so the metric runs from about 1 for noise to 127. For an aligned noiseless PSS every H_a(j) is the same channel value up to rounding, N/D is within 10^-3 of 127 and the metric is exactly 127. The unit test checks that invariant on its own.
 
 RSSI energy
 ~~~~~~~~~~~
 
-``rssi_energy`` = Σ_a Σ_l Σ_{n=s_l..s_l+255} |u_a(n)|², exact in 32 bits, and ``rssi_exp`` = E_c, so the energy is ``rssi_energy`` × 2^(2 E_c) in squared ingress units, summed over the antennas and over 1,024 samples per antenna.
+``rssi_energy`` = Σ_a Σ_l Σ_{n=s_l..s_l+255} \|u_a(n)\|², exact in 32 bits, and ``rssi_exp`` = E_c, so the energy is ``rssi_energy`` × 2^(2 E_c) in squared ingress units, summed over the antennas and over 1,024 samples per antenna.
 
 Result
 ~~~~~~
@@ -162,7 +162,7 @@ Operation
 
 A candidate is accepted when the unit is idle and the next buffer in rotation (0, 1, 2, 0, ...) is free. The unit then reads the ring in three phases: the exponent probes, a first read of the four symbols that yields S_{l,a}, and one read per frame. Symbol l is read from the word holding s_l, 33 words (32 when s_l is a multiple of 8), and a realigner turns the words into 32 beats of 8 samples from s_l. The first read takes one request per symbol. Frame reads are requested in pieces of at most 8 words, each only when the 16-beat FIFO in front of the FFT port has room for all the words requested and not yet delivered, so the ring is never stalled (``rd_ready_o`` is always high). The RSSI energy is accumulated from the realigned frame reads. The window is released in the cycle after the last beat of the last frame read has been taken. Spectra are consumed at one beat per cycle (``fft_out_ready_o`` is always high), and every output beat of bins that carry subcarriers becomes one RE buffer write. The result is offered when the last spectrum has been written and the metric divider has finished.
 
-.. list-table:: Cycles per candidate in the unit test (ring latency 3 cycles, 0 or 20% beat gaps, FFT engine without PSS search traffic)
+.. list-table:: Cycles per candidate in ``make test-demod`` and ``make test-demod-rx1`` (ring latency 3 cycles, 0 or 20% beat gaps, FFT engine without PSS search traffic)
    :header-rows: 1
    :widths: 30 70
 
@@ -173,7 +173,7 @@ A candidate is accepted when the unit is idle and the next buffer in rotation (0
    * - without RX2
      - 458 to 525
 
-At 240 kHz the PSS search holds the engine for 1,024 of every 1,536 cycles, which can stretch the eight frames of a candidate by up to about 500 cycles. That case has not been simulated.
+At 240 kHz the PSS search holds the engine for 1,024 of every 1,536 cycles, which can stretch the eight frames of a candidate by up to about 500 cycles. In ``top_search_abort`` at 240 kHz the demodulator waits while the PSS search holds the engine (Verification, Failures in the first runs), but the stretch has not been measured.
 
 RE buffer ownership
 ~~~~~~~~~~~~~~~~~~~

@@ -144,7 +144,7 @@ Two terms measure the phase advance over two symbols:
 - T(j) = Σ_a y_{3,a}(k_j) × conj(y_{1,a}(k_j)), T_q = (T + 2^11) >> 12, and S_D = Σ_{j=0..59} T_q × r_î(j) × conj(r_î(84 + j)) / 2, from the DMRS of symbols 1 and 3,
 - U(n) = Σ_a d(n) y_{2,a}(56 + n) × conj(G_a(n)), U_q = (U + 2^11) >> 12, and S_P = Σ_{n=0..126} U_q, from the SSS of symbol 2 and the PSS estimate of symbol 0.
 
-Both terms approximate |h|² per pilot times the phase advance, so they are added with equal weight, S = S_D + S_P. S is brought to the 18-bit CORDIC input as (Re S >> σ_S, Im S >> σ_S), with σ_S ≥ 0 the smallest shift that puts both components in [−2^17, 2^17). ``ff_cordic`` in vectoring mode returns the phase φ, read as signed turns × 2^16. The symbols are 274 SSB-rate samples apart, so
+Both terms approximate \|h\|² per pilot times the phase advance, so they are added with equal weight, S = S_D + S_P. S is brought to the 18-bit CORDIC input as (Re S >> σ_S, Im S >> σ_S), with σ_S ≥ 0 the smallest shift that puts both components in [−2^17, 2^17). ``ff_cordic`` in vectoring mode returns the phase φ, read as signed turns × 2^16. The symbols are 274 SSB-rate samples apart, so
 
   ``residual_cfo`` = (φ × 7,654 + 2^17) >> 18
 
@@ -204,7 +204,7 @@ and H_a(j) = Y(j) for j = 0, 1, 58 and 59. sat16 limits to −32,768 to 32,767. 
 Powers
 ------
 
-The powers come from the DMRS of symbols 1 and 3 alone. With H2 = A + B and D2 = A − B for every antenna and pilot, the sums Σ_{a,j} |H2|² = Q_S and Σ_{a,j} |D2|² = Q_N are exact. With κ = max(0, bitlen(max(Q_S, Q_N)) − 32),
+The powers come from the DMRS of symbols 1 and 3 alone. With H2 = A + B and D2 = A − B for every antenna and pilot, the sums Σ_{a,j} \|H2\|² = Q_S and Σ_{a,j} \|D2\|² = Q_N are exact. With κ = max(0, bitlen(max(Q_S, Q_N)) − 32),
 
 - ``signal_power`` = max(Q_S − Q_N, 0) >> (κ + 1),
 - ``noise_power`` = Q_N >> κ,

@@ -106,7 +106,7 @@ The engine measures the whole input frame before it starts the transform. For ev
      - 0
      - 0
 
-Every component is multiplied by 2^N before rank 1. The product is exact and fits in 16 bits, because |c| ≤ 2^(L+1) and L + N ≤ 10. A frame with small samples is thus raised to L + N = 10, and S = max(0, L + N − 5) holds in every row. The third row applies when the exponent cannot absorb the whole raise. Such a frame is raised only until its output exponent is 0, which keeps every output exponent at or above 0. The output exponent is therefore in exp for a zero frame and min(63, max(0, in exp + L − 5)) otherwise. For L ≥ 5 this equals in exp + max(0, L − 5), and for L ≥ 10 the whole result is that of a frame without normalization.
+Every component is multiplied by 2^N before rank 1. The product is exact and fits in 16 bits, because \|c\| ≤ 2^(L+1) and L + N ≤ 10. A frame with small samples is thus raised to L + N = 10, and S = max(0, L + N − 5) holds in every row. The third row applies when the exponent cannot absorb the whole raise. Such a frame is raised only until its output exponent is 0, which keeps every output exponent at or above 0. The output exponent is therefore in exp for a zero frame and min(63, max(0, in exp + L − 5)) otherwise. For L ≥ 5 this equals in exp + max(0, L − 5), and for L ≥ 10 the whole result is that of a frame without normalization.
 
 The eight radix-2 ranks (numbered 1 to 8 in processing order) shift by s_r:
 
@@ -302,4 +302,4 @@ The unit testbench (``dv/unit/fft``) drives both client ports from frames that `
    * - after reset
      - a frame offered from the last reset cycle on is accepted and transformed
 
-Throughout, ``active_o`` must be low whenever ``idle_o`` is high and no client is valid. The test runs in Verilator with random initial state (``make test-fft``) and in Icarus (``make test-fft-icarus``). Faults put by hand into a twiddle entry, the rounding, the shift rule, the arbitration order, the stall, a commutator gate enable, the left shift and the exponent-limited row of the normalization were each caught by the test. Verilator lint with ``-Wall``, slang and Yosys (``read_slang``, ``proc``, ``check``) accept the unit, and Yosys finds no latch other than the 14 clock-gate latches. The RTL has not been synthesized or timed.
+Throughout, ``active_o`` must be low whenever ``idle_o`` is high and no client is valid. The test runs in Verilator with random initial state (``make test-fft``) and in Icarus (``make test-fft-icarus``). Faults put by hand into a twiddle entry, the rounding, the shift rule, the arbitration order, the stall, a commutator gate enable, the left shift and the exponent-limited row of the normalization were each caught by the test. Verilator lint with ``-Wall``, slang and Yosys (``read_slang``, ``proc``, ``check``) accept the unit, and Yosys finds no latch other than the 14 clock-gate latches. The synthesis and timing of the engine on its own (``make synth-fft``) are given in Physical design, Units and Small arrays.

@@ -200,7 +200,7 @@ The chain produces SSB-rate sample n if and only if input sample n × 2^D was re
 Block floating point
 --------------------
 
-The peak measure of a produced sample is the largest of |I| and |Q| over its antennas (an 18-bit magnitude, 2^17 for −2^17). The exponent chosen from a peak P with headroom h (``headroom_i``) and floor F (``exp_floor``) is
+The peak measure of a produced sample is the largest of \|I\| and \|Q\| over its antennas (an 18-bit magnitude, 2^17 for −2^17). The exponent chosen from a peak P with headroom h (``headroom_i``) and floor F (``exp_floor``) is
 
   E(P) = max(F, min(15, max(0, L(P) + h − 9)))
 

@@ -173,7 +173,7 @@ and its 256-point spectrum after padding with 128 zeros is P_N[k] = Σ_{n=0}^{12
 
   T_N[k].re = fl(4 × Re P_N[k]), T_N[k].im = fl(−4 × Im P_N[k])
 
-as 12-bit signed components for k = 0 to 255. No search-halfband response is included. The largest component is 1,091 in magnitude, and |T.re| + |T.im| never exceeds 1,095, below the 2^11 on which the product shift relies. The even bins are exactly ±512, except bin 126, which is 0 because subcarrier 63 of the padded spectrum carries no PSS. ``scripts/gen_pss_spectra.py`` computes the table in double precision, stops if a scaled component lies within 10^−6 of a half-integer, and writes ``ff_pss_spectra_pkg``. The table is read as 8 banks, bank i holding the bins k ≡ i (mod 8) of all three N_ID2.
+as 12-bit signed components for k = 0 to 255. No search-halfband response is included. The largest component is 1,091 in magnitude, and \|T.re\| + \|T.im\| never exceeds 1,095, below the 2^11 on which the product shift relies. The even bins are exactly ±512, except bin 126, which is 0 because subcarrier 63 of the padded spectrum carries no PSS. ``scripts/gen_pss_spectra.py`` computes the table in double precision, stops if a scaled component lies within 10^−6 of a half-integer, and writes ``ff_pss_spectra_pkg``. The table is read as 8 banks, bank i holding the bins k ≡ i (mod 8) of all three N_ID2.
 
 Product and inverse frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -205,7 +205,7 @@ which is v / 4^d rounded half up, and is 0 for d ≥ 17.
 Scale
 ~~~~~
 
-With x[k] the search-rate samples in the ingress output scale (mantissa × 2^exp) and the correlation c_m[l] = Σ_{n=0}^{127} x[index + l + n] × exp(−jπ m (l + n) / 128) × conj(p_N[n]), the fixed gains are 2^6 at the forward input, 4 in the table and 256 in the inverse transform, so z × 2^x approximates 2^16 × c_m[l] and a lag power P × 4^E approximates 2^32 × |c_m[l]|² summed over the antennas. A noiseless PSS of unit subcarrier amplitude, aligned with lag l and with zero offset, gives |c_0[l]| = 127 × 128.
+With x[k] the search-rate samples in the ingress output scale (mantissa × 2^exp) and the correlation c_m[l] = Σ_{n=0}^{127} x[index + l + n] × exp(−jπ m (l + n) / 128) × conj(p_N[n]), the fixed gains are 2^6 at the forward input, 4 in the table and 256 in the inverse transform, so z × 2^x approximates 2^16 × c_m[l] and a lag power P × 4^E approximates 2^32 × \|c_m[l]\|² summed over the antennas. A noiseless PSS of unit subcarrier amplitude, aligned with lag l and with zero offset, gives \|c_0[l]\| = 127 × 128.
 
 Microarchitecture
 -----------------
@@ -342,7 +342,7 @@ The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, w
    * - index wraps
      - six blocks at 240 kHz starting just below the wrap of the 32-bit SSB-rate index, and six starting just below the wrap of the search-rate index, bit-exact across both
 
-``make test-pss`` runs all cases with RX2 and ``make test-pss-rx1`` without it, both in Verilator with random initial state and assertions on (about 2 s of simulation each). ``make test-pss-icarus`` runs a short budget case and the two-cell case in Icarus. All three pass. The vector log lists the model's own peak for every case beside the known timing and offset.
+``make test-pss`` runs all cases with RX2 and ``make test-pss-rx1`` without it, both in Verilator with random initial state and assertions on (about 2 s of simulation each). ``make test-pss-icarus`` runs a short budget case, the two-cell case and a short search-index wrap in Icarus. All three passed in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree). The vector log lists the model's own peak for every case beside the known timing and offset.
 
 Eight one-line faults put into the RTL by hand were each caught: the tie rule of the maximum, the peak measure of the spectrum, the bank address of a shifted read, the product rounding increment, the stall of a region waiting for readout, the read-port priority of the power pipeline, the overflow distance and the history rule of the collector. The read-port priority and the history rule were caught only after the slow-consumer and index-jump cases had been added for them.
 

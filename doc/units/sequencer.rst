@@ -434,6 +434,6 @@ Verification
    * - ``test-seq-formal``
      - SymbiYosys on ``ff_seq_slots``: the order and kill tasks of the formal suite's slot harness, proved without a bound by PDR
 
-With stand-in units that stay busy for about 5,000 cycles per candidate, the datapath enables were active in 1.94% of the cycles of the power case, against the tracking power budget of 3%. The figure for the whole block is measured at the top level.
+With stand-in units that stay busy for about 5,000 cycles per candidate, the datapath enables were active in 1.94% of the cycles of the power case (``make test-seq-power``), against the tracking power budget of 3%. The figure for the whole block is measured at the top level.
 
-The proof uses the slot harness of ``make formal`` (formal verification specification), whose counts task also proves the count balance of the completion record without a bound. The unit test runs the two tasks that need no induction, which take under a minute together.
+The proof uses the slot harness of ``make formal`` (Formal verification, Candidate slots), whose counts task also proves the count balance of the completion record without a bound. The unit test runs the two tasks that need no induction, which take under a minute together.

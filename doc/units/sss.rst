@@ -177,7 +177,7 @@ Narrowing. B_Y is the largest mb over the real and imaginary parts of Y_a(n), n 
 
   Y'_a(n) = (Y_a(n) + 2^(s_Y−1)) >> s_Y for s_Y > 0, Y'_a(n) = Y_a(n) for s_Y = 0,
 
-so it lies in [−2^11, 2^11]. The energy E_Y = Σ_a Σ_{n=0..126} |Y'_a(n)|² is exact and below 2^32.
+so it lies in [−2^11, 2^11]. The energy E_Y = Σ_a Σ_{n=0..126} \|Y'_a(n)\|² is exact and below 2^32.
 
 Delay profile. U_a(n) = d(n) × Y'_a(n). For a lag τ (a signed number of SSB-rate samples) and subcarrier n, the phase index is k = (n × τ) mod 256 and the octant o = ((k + 16) >> 5) mod 8. The twiddle W(o) is the integer pair nearest to 7 exp(+j2πo/8):
 
@@ -217,7 +217,7 @@ For every lag τ from −67 to +64 and every antenna,
 
   g_a(τ) = Σ_{n=0..126} U_a(n) × W(o), exact (at most 23 bits signed per component),
 
-  K_a(τ) = (g_a(τ) + 64) >> 7, I and Q separately, and L(τ) = Σ_a |K_a(τ)|², 32 bits unsigned.
+  K_a(τ) = (g_a(τ) + 64) >> 7, I and Q separately, and L(τ) = Σ_a \|K_a(τ)\|², 32 bits unsigned.
 
 The demodulator has removed the window advance, so a path that arrives Δ samples after t_f turns the phase of subcarrier n by −2πnΔ/256 plus a constant, and its energy collects in L(Δ). The SSS of another cell, the stronger one included, spreads evenly over the lags. The octant twiddles lose about 0.2 dB against exact ones, and their largest image of a path lies 17 dB below it.
 
