@@ -288,7 +288,7 @@ Every top-level test runs with assertions on and from random initial state (``--
      - 64 back-to-back beats just before an SSB: CNT_BEAT_DROP, BEAT_DROP and OVERRUN, the candidate over the bad block ends as dropped, and the timebase counts the dropped beats
    * - ``top_unsupported_min``
      - reduced
-     - tracking and 120 kHz descriptors complete as unsupported, an SSB index of 9, nine cells and job type 4 as malformed, each against the model
+     - a tracking descriptor and a tracking descriptor at 120 kHz complete as unsupported, an SSB index of 9, nine cells and job type 4 as malformed, each against the model
 
 A test that expects records from the model fails when the model has not run or wrote no files.
 

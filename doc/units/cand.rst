@@ -358,7 +358,7 @@ Budget
    * - retry scan, overlapped with the next block
      - 48
 
-With beats back to back and noise only, a block takes 438 cycles in the unit test, and the worst case with 12 surviving peaks is below 500, against 1,536 cycles per block at 240 kHz.
+With beats back to back and noise only, a block takes 438 cycles in the unit test (``make test-cand``, case budget), and the worst case with 12 surviving peaks is below 500, against 1,536 cycles per block at 240 kHz.
 
 Storage
 ~~~~~~~

@@ -286,7 +286,7 @@ The bounds below are in output LSBs and compare the outputs against exact result
    * - vectoring angle
      - 0.75 + 1,024 / \|x + jy\|, in units of 2^−16 turn
 
-The angle error grows for short vectors because the rails resolve the vector only to about 2^−G of the input LSB. A user that needs the angle of a small vector shifts it up to the full input range first, which leaves the angle unchanged. With the default widths the fixed-point model of the steps above met the three bounds on 2,000,000 random vectors per mode, half uniform over the input range and half spread in magnitude, with worst cases of 1.07, 0.65 and 0.81 of the angle bound. The testbench checks the same bounds on its own vectors.
+The angle error grows for short vectors because the rails resolve the vector only to about 2^−G of the input LSB. A unit that needs the angle of a small vector shifts it up to the full input range first, which leaves the angle unchanged. With the default widths a fixed-point model of the steps above, run outside the make targets, met the three bounds on 2,000,000 random vectors per mode, half uniform over the input range and half spread in magnitude, with worst cases of 1.07, 0.65 and 0.81 of the angle bound. ``make test-model-cordic`` checks the bounds on 100,000 vectors per mode of the reference model. The testbench checks the same bounds on its own vectors.
 
 Pipeline
 --------
