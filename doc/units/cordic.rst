@@ -286,12 +286,12 @@ The bounds below are in output LSBs and compare the outputs against exact result
    * - vectoring angle
      - 0.75 + 1,024 / \|x + jy\|, in units of 2^−16 turn
 
-The angle error grows for short vectors because the rails resolve the vector only to about 2^−G of the input LSB. A user that needs the angle of a small vector shifts it up to the full input range first, which leaves the angle unchanged. With the default widths the fixed-point model of the steps above met the three bounds on 2,000,000 random vectors per mode, half uniform over the input range and half spread in magnitude, with worst cases of 1.07, 0.65 and 0.81 of the angle bound. The testbench checks the same bounds on its own vectors.
+The angle error grows for short vectors because the rails resolve the vector only to about 2^−G of the input LSB. A unit that needs the angle of a small vector shifts it up to the full input range first, which leaves the angle unchanged. With the default widths a fixed-point model of the steps above, run outside the make targets, met the three bounds on 2,000,000 random vectors per mode, half uniform over the input range and half spread in magnitude, with worst cases of 1.07, 0.65 and 0.81 of the angle bound. ``make test-model-cordic`` checks the bounds on 100,000 vectors per mode of the reference model. The testbench checks the same bounds on its own vectors.
 
 Pipeline
 --------
 
-Every stage has one adder per rail and registers its result, so the longest path is one addition of W bits plus a multiplexer. A 32-bit addition takes about 1.1 ns of the 2.71 ns period at the slow corner. Shifts are wiring, and the sign that picks d_i comes straight from a register. The CORDIC has not been synthesized on its own yet.
+Every stage has one adder per rail and registers its result, so the longest path is one addition of W bits plus a multiplexer. A 32-bit addition takes about 1.1 ns of the 2.71 ns period at the slow corner. Shifts are wiring, and the sign that picks d_i comes straight from a register. The layout of the CORDIC on its own (``make pnr-cordic``) is given in Physical design, Layout results.
 
 .. list-table::
    :header-rows: 1
@@ -315,4 +315,4 @@ Every stage has one adder per rail and registers its result, so the longest path
 Verification
 ------------
 
-``make test-cordic`` (Verilator) and ``make test-cordic-icarus`` run ``dv/unit/cordic/tb_cordic.sv``. ``dv/unit/cordic/gen_vectors.py`` writes 4,359 vectors for each of two instances, one with the default widths and one with ``InW`` = ``OutW`` = 12 where rotated corners saturate. They contain random full-scale vectors and phases in both modes, vectors with magnitudes spread evenly on a logarithmic scale, rotations of the axes and corners at every octant boundary and one step either side, and vectoring of the axes, diagonals, near-axis points and the zero vector. NumPy computes the floating-point results. The testbench presents the vectors with random gaps, checks each result against the bounds above, checks the order and the latency of 25 cycles through the tag, and applies a reset in mid-stream with inputs held valid during it. Both tests pass. The outputs of both instances and the examples above were also compared with the fixed-point model and agreed bit for bit. That model is not part of the repository, and the project's own bit-exact comparison is still to be added.
+``make test-cordic`` (Verilator) and ``make test-cordic-icarus`` run ``dv/unit/cordic/tb_cordic.sv``. ``dv/unit/cordic/gen_vectors.py`` writes 4,359 vectors for each of two instances, one with the default widths and one with ``InW`` = ``OutW`` = 12 where rotated corners saturate. They contain random full-scale vectors and phases in both modes, vectors with magnitudes spread evenly on a logarithmic scale, rotations of the axes and corners at every octant boundary and one step either side, and vectoring of the axes, diagonals, near-axis points and the zero vector. NumPy computes the floating-point results. The testbench presents the vectors with random gaps, checks each result against the bounds above, checks the order and the latency of 25 cycles through the tag, and applies a reset in mid-stream with inputs held valid during it. Both tests passed in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree). The unit test checks the bounds only. The reference model's CORDIC (``ffmodel.cordic``) reproduces the examples above bit for bit (``make test-model-cordic``), and the unit tests of fine sync and the DMRS detector compare results that pass through their CORDIC instances bit for bit with the reference model.
