@@ -222,7 +222,7 @@ Every top-level test runs with assertions on and from random initial state (``--
      - the waveform generator (see Waveforms)
    * - ``top_regs``, ``top_regs_min``
      - default, reduced
-     - reset value of every register but ACTIVE_CYCLES, TOTAL_CYCLES and STATUS.IDLE, read-write fields, PSLVERR for an unmapped address, a read-only register, a partial strobe, a locked register while enabled, out-of-range ring values and SSB_TABLE entries 8 to 63 without FR2, write-to-clear counters, TOTAL_CYCLES and ACTIVE_CYCLES with CG_OVERRIDE, JOB_EMPTY with ``irq_o`` and write one to clear, the timebase against the samples sent
+     - reset value of every register but ACTIVE_CYCLES and TOTAL_CYCLES, STATUS with IDLE set, read-write fields, PSLVERR for an unmapped address, a read-only register, a partial strobe, a locked register while enabled, out-of-range ring values and SSB_TABLE entries 8 to 63 without FR2, write-to-clear counters, TOTAL_CYCLES and ACTIVE_CYCLES with CG_OVERRIDE, JOB_EMPTY with ``irq_o`` and write one to clear, the timebase against the samples sent
    * - ``top_regs_iverilog``
      - default
      - ``top_regs`` in Icarus
@@ -288,7 +288,7 @@ Every top-level test runs with assertions on and from random initial state (``--
      - 64 back-to-back beats just before an SSB: CNT_BEAT_DROP, BEAT_DROP and OVERRUN, the candidate over the bad block ends as dropped, and the timebase counts the dropped beats
    * - ``top_unsupported_min``
      - reduced
-     - a tracking descriptor and a tracking descriptor at 120 kHz complete as unsupported, an SSB index of 9, nine cells and job type 4 as malformed, each against the model
+     - a tracking descriptor, a tracking descriptor at 120 kHz and neighbour descriptors at 120 and 240 kHz complete as unsupported, an SSB index of 9, nine cells and job type 4 as malformed, each against the model
 
 A test that expects records from the model fails when the model has not run or wrote no files.
 
@@ -364,7 +364,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_malformed_cells_wanted``
      - default
      - test
-     - two initial jobs with CELLS_WANTED 0 and 33 and three neighbour jobs with 0, 33 and 255, then a neighbour job at 240 kHz with CELLS_WANTED 1 that ends early after its one cell, and a tracking job with CELLS_WANTED 255, which tracking jobs ignore. The testbench derives the malformed statuses from the descriptors, and every completion and both cell records are checked against the model, with JOB_REJECTED raised. The other search tests set CELLS_WANTED 32, the largest value, because they count every candidate of the job. The case sets SEARCH_DOMINANCE 5 dB, although a model run of it at the reset value of 8 dB, outside the make targets, gives the same completions and records
+     - two initial jobs with CELLS_WANTED 0 and 33 and three neighbour jobs with 0, 33 and 255, then a neighbour job at 240 kHz with CELLS_WANTED 1 that ends early after its one cell, and a tracking job with CELLS_WANTED 255, which tracking jobs ignore. The testbench derives the malformed statuses from the descriptors, and every completion and both cell records are checked against the model, with JOB_REJECTED raised. The other search tests set CELLS_WANTED 32, the largest value, because they count every candidate of the job.
    * - ``top_search_abort``
      - default
      - test

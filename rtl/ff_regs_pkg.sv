@@ -56,7 +56,7 @@ package ff_regs_pkg;
   // reset values
   localparam ff_reg_data_t IdReset = 32'h4646_4353;
   localparam ff_reg_data_t CtrlReset = 32'h0000_0000;
-  localparam ff_reg_data_t StatusReset = 32'h0000_0000;
+  localparam ff_reg_data_t StatusReset = 32'h0000_0010;
   localparam ff_reg_data_t JobBaseLoReset = 32'h0000_0000;
   localparam ff_reg_data_t JobBaseHiReset = 32'h0000_0000;
   localparam ff_reg_data_t JobSizeReset = 32'h0000_0002;

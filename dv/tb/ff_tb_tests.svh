@@ -881,7 +881,7 @@ task automatic test_err_completion();
   repeat (200) @(posedge clk);
   u_apb.check(RegIrqStatus, 32'h0, 32'(1 << IrqJobEmpty), "JOB_EMPTY in the stopped engine");
   hard_reset(4);
-  u_apb.check(RegStatus, 32'h0, 32'hffff_ffef, "STATUS after the hard reset");
+  u_apb.check(RegStatus, 32'h10, 32'hffff_ffff, "STATUS after the hard reset");
   u_apb.check(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the hard reset");
 endtask
 
@@ -1130,7 +1130,7 @@ task automatic test_fatal();
 
   // both jobs again from the start of the stream, against the model's run without the error
   hard_reset(4);
-  u_apb.check(RegStatus, 32'h0, 32'hffff_ffef, "STATUS after the hard reset");
+  u_apb.check(RegStatus, 32'h10, 32'hffff_ffff, "STATUS after the hard reset");
   u_apb.check(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the hard reset");
   u_mem.clear_errors();
   load_expected(plain_dir);
@@ -1175,7 +1175,7 @@ task automatic check_reset_values(input string when);
   u_apb.check(RegId, IdValue, 32'hffff_ffff, {when, "ID"});
   u_apb.check(RegBuild, build, 32'hffff_ffff, {when, "BUILD"});
   u_apb.check(RegCtrl, 32'h0, 32'hffff_ffff, {when, "CTRL reset"});
-  u_apb.check(RegStatus, 32'h0, 32'hffff_ffef, {when, "STATUS reset"});
+  u_apb.check(RegStatus, 32'h10, 32'hffff_ffff, {when, "STATUS reset"});
   u_apb.check(RegJobSize, 32'd2, 32'hffff_ffff, {when, "JOB_SIZE reset"});
   u_apb.check(RegResSize, 32'd2, 32'hffff_ffff, {when, "RES_SIZE reset"});
   u_apb.check(RegThrPssQuality, 32'h0800, 32'hffff_ffff, {when, "THR_PSS_QUALITY reset"});
