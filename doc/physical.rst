@@ -159,7 +159,7 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make -j3 -k synth`` ran from start to end on a clean clone of the release sources in 3 hours 30 minutes, on a machine that ran layouts and simulations at the same time (load 10 to 29 on eight cores), and met the clock at the slow corner with +340.8 ps of setup slack for the whole block.
+``make -j3 -k synth`` ran from start to end on a clean clone of the release sources in 3 hours 30 minutes, on a machine that ran layouts and simulations at the same time (load 10 to 29 on eight cores), and met the clock at the slow corner with +340.8 ps of setup slack for the whole block. The grid of the sequencer's tracking engine then had its term shift reset, which changes ``ff_seq`` alone, so ``make synth-seq`` and ``make sta`` were run again on a copy of that run's netlists, and the figures below are those of the second timing run.
 
 .. list-table:: Whole block (``make synth``)
    :header-rows: 1
@@ -168,15 +168,15 @@ Whole block
    * - Figure
      - Value
    * - cells
-     - 2,031,066 (90 of them in the top level)
+     - 2,031,890 (90 of them in the top level)
    * - area
-     - 286,064.9 µm², of which 23,417.4 µm² in macros
+     - 286,127.6 µm², of which 23,417.4 µm² in macros
    * - worst setup slack
      - 340.8 ps, in fine sync's correlator (``u_fine_sync/cand_q[20]`` to ``u_fine_sync/u_corr/part2_im_q[6][31]``)
    * - worst hold slack
      - 33.3 ps, from ``apb_req_i[36]`` into the register file
    * - worst setup path between two units
-     - 503.0 ps, from ``u_stream_in/timebase_o[32]`` to ``u_ring/u_windows/bad_q[0]``
+     - 503.2 ps, from ``u_stream_in/timebase_o[32]`` to ``u_ring/u_windows/bad_q[0]``
    * - worst hold path between two units
      - 61.3 ps, from the demodulator into the RE buffer
    * - clock gates
@@ -184,7 +184,7 @@ Whole block
    * - RAM macros
      - 16 ``fakeregfile_64x64`` in the FFT engine, 18 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46`` in the PSS search, 20 ``fakeram7_256x32`` in the capture ring, 3 ``fakeram7_256x256`` in the RE buffer
 
-The timing run takes about 8 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 34,002 s, the longest being fine sync (7,920 s), the DMRS detector (6,696 s) and the candidate manager (4,287 s), all on the shared machine. The SSS detector (220,221 cells) and the DMRS detector (386,370 cells) grew by about 121,000 and 93,000 cells with the cell timing stage, the cancellation of the stronger cell's SSS and the own-SSS test of the retry.
+The timing run takes about 6 to 8 minutes in 6.1 GB, ``make synth-seq`` about 5 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 33,864 s, the longest being fine sync (7,920 s), the DMRS detector (6,696 s) and the candidate manager (4,287 s), all on the shared machine. The SSS detector (220,221 cells) and the DMRS detector (386,370 cells) grew by about 121,000 and 93,000 cells with the cell timing stage, the cancellation of the stronger cell's SSS and the own-SSS test of the retry.
 
 Units
 ~~~~~
@@ -214,10 +214,10 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,184.3
      - 33.3
    * - ``ff_seq``
-     - 64,430
-     - 9,019.7
+     - 65,254
+     - 9,082.3
      - 0
-     - 1,060.2
+     - 1,171.6
      - 5.3
    * - ``ff_ingress``
      - 218,384
@@ -313,8 +313,8 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``ssb_offset_o[12]``
    * - ``ff_seq``
      - ``ff_seq``
-     - 1,060.2
-     - ``u_slots/answer_slot_q[1]$_DFF_PN0_/QN``
+     - 1,171.6
+     - ``u_slots/answer_slot_q[2]$_DFF_PN0_/QN``
      - ``g_track.u_track.skipped_o[5]$_DFFE_PN0P_/D``
    * - ``ff_ingress``
      - ``u_nco``

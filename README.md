@@ -87,8 +87,8 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | the same with one antenna | no late window | 0 late | `make perf-earliest` |
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
 | setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit +211.6 ps or more (capture ring +211.6 ps from its timebase input to its bad-window flags, fine sync +340.8 ps) | `make synth-UNIT` |
-| setup slack of the whole block, linked netlists, slow corner | 0 ps | +340.8 ps, in fine sync; +503.0 ps on the worst path between units; hold +33.3 ps | `make synth` |
-| cells and area of the whole block | — | 2,031,066 cells, 286,065 µm² (23,417 µm² of macros) | `make synth` |
+| setup slack of the whole block, linked netlists, slow corner | 0 ps | +340.8 ps, in fine sync; +503.2 ps on the worst path between units; hold +33.3 ps | `make synth` |
+| cells and area of the whole block | — | 2,031,890 cells, 286,128 µm² (23,417 µm² of macros) | `make synth` |
 | power of the whole block, typical corner, initial search at 30 kHz reporting two cells (6.29 ms window) | no budget | 26.57 mW: 14.80 internal, 3.35 switching, 8.43 leakage | `make power` |
 | the same, tracking at 15 kHz with one SSB, average over one 20 ms period | no budget | 15.27 mW: 6.36 internal, 0.44 switching, 8.47 leakage | `make power` |
 | the same, while the tracking datapath runs (0.44 ms of the period) | no budget | 21.84 mW: 11.10 internal, 2.27 switching, 8.46 leakage | `make power` |
