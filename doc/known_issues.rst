@@ -6,9 +6,7 @@ Each line names a failing test, a missed or unmeasured target, a missing check o
 Failing tests
 -------------
 
-``dv/known_failures.txt`` lists no test. One gate-level test outside ``make test`` fails:
-
-- ``gate-seq_track`` fails on the netlist of the layout run ``make pnr-seq_track`` of the release sources, whose layout itself passed its sign-off. ``create_valid_o``, ``done_o`` and ``skipped_o`` of ``ff_seq_track`` turn unknown from cycle 39, a few cycles after the job start, and stay unknown. The same testbench passes on the RTL in Icarus. It fails the same way on a netlist of the sources before the SSB indices were reset, and on one with the late flag of ``ff_seq_reach`` held at zero until its first sample (a trial outside the make targets), so neither change causes or cures it. It passed in an earlier layout run, on sources before ``ff_seq_reach`` took over the timebase compares, which were not run again. The cause is not found. Because the RTL takes an unknown condition as false, an unknown in the netlist can stand for a real dependence on a register that is not reset (the tracking engine's per-cell times, or the grid's constants in their settling cycles), so this can hide a hang or a wrong decision of the tracking engine after reset and is not yet shown to be a simulation artefact.
+``dv/known_failures.txt`` lists no test, and no gate-level test run on the release sources fails.
 
 Cases that can give wrong data or a hang
 ----------------------------------------

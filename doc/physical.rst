@@ -760,7 +760,7 @@ Gate-level simulation
      - netlist of ``make pnr-cordic`` on the release sources, pass
    * - ``ff_seq_track``
      - a tracking job of one cell and one period, the window request, its answer and the candidate end, every control output and the SSB table index known from reset
-     - netlist of ``make pnr-seq_track`` on the release sources, fail (see Known issues). An earlier netlist, on sources before the shared timebase compare, passed
+     - netlist of ``make synth-pnr-seq_track`` on the release sources, passed with ``GATE_NETLIST``, pass. The netlist of ``make pnr-seq_track`` on the sources before the grid's term shift was reset failed (see below)
    * - ``ff_ingress_nco``
      - 134 samples with a gap every third cycle, every control output known, every sample out in order
      - netlist of ``make pnr-ingress_nco`` on the release sources, pass
@@ -770,6 +770,8 @@ Gate-level simulation
    * - ``ff_sss_prod``
      - 16 groups of four words, every control output known, four pairs per group in order with their tags
      - netlist of ``make synth-pnr-sss_prod`` (37,370 cells), passed with ``GATE_NETLIST``, pass
+
+The tracking engine's test failed on the netlists of the sources before the release's last change: ``create_valid_o``, ``done_o`` and ``skipped_o`` turned unknown about 15 cycles after the job start and stayed so, while the RTL passed. A dump of the netlist simulation, traced back from the first unknown flop, led to the term shift of ``ff_seq_grid``, which the period division writes in its first step before it reads it and which was not reset. Synthesis had merged its decode with the operand selection of the grid's shared adder, so its unknown reached the sum in every step, although for any known value of the shift the sum did not depend on it outside the division. The sum latched an unknown threshold, and the unknown spread through the grid's step and the engine state to every cell. The RTL reads the shift only in the division, so the netlist's unknown is a property of the simulation and not of the hardware. The shift is now reset, and the test passes on the netlist of these sources.
 
 Whole block at gate level
 -------------------------

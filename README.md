@@ -102,7 +102,6 @@ Every figure of the table was measured on the release sources by the make target
 
 `doc/known_issues.rst` lists every known issue with its reason. The main ones of release 1.0:
 
-- `gate-seq_track` fails on the layout netlist of the sequencer's tracking engine: three control outputs turn unknown after the job start, while the RTL passes the same test. The cause is not found, so a dependence of the tracking engine on a register that is not reset is not ruled out.
 - Six large units (FFT engine, PSS search, fine sync, demodulator, DMRS detector, measurement unit) have no layout entry below 40,000 cells, and four (sequencer, ingress, candidate manager, SSS detector) are laid out only by the submodule that holds their worst path. Not every entry of `make pnr` has run on the release sources (see the physical design document).
 - The layouts time their ports against one neighbour clock latency at both corners, which no unit's own tree matches at both, so they carry hold buffers for a skew that the block's own tree would not have.
 - `make test` takes about 21 minutes on two cores and `.ci/run` over half an hour, against the ten minutes and the half hour aimed at.
