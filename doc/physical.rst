@@ -714,14 +714,14 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 11.4
      - pass, ``gate-cand_lag`` pass
    * - ``dma``
-     - 19,652
-     - 2,633.9
+     - 21,384
+     - 2,760.2
      - 80.4
-     - 1,025.1
-     - 60.3
-     - 1,355.1
-     - −2.7
-     - fail with the 25 ps margin, on three outputs (``desc_o[631]``, ``desc_o[636]``, ``desc_word0_ok_o``) whose fast-corner tree is 92 ps deep against the neighbour's 150 ps
+     - 1,029.7
+     - 70.7
+     - 1,357.3
+     - 11.5
+     - pass with the 40 ps margin, ``gate-dma`` pass. The first run, with the 25 ps margin, missed by −2.7 ps of fast-corner hold on three outputs (``desc_o[631]``, ``desc_o[636]``, ``desc_word0_ok_o``), whose fast-corner tree was 92 ps deep against the neighbour's 150 ps
 
 Every die is square, and its side is given. Every run routed every net with no router DRC violation.
 
@@ -754,7 +754,7 @@ Gate-level simulation
      - synthesis of ``make pnr-ring`` on the ring before its expiry change, pass. Netlist of ``make synth-pnr-ring`` on the ring with its expiry change and unreset window bounds, fail (the completion of slot 0 unknown in the first cycle after reset). The bounds are reset in the release sources, whose netlist has not been simulated
    * - ``ff_dma``
      - two descriptor fetches from a memory model that returns zero words, every control output known
-     - netlist of ``make synth-pnr-dma``, passed with ``GATE_NETLIST``, pass
+     - netlist of ``make pnr-dma`` on the release sources, pass
    * - ``ff_cordic``
      - rotations and vectoring with unknown data, every control output known
      - netlist of ``make pnr-cordic`` on the release sources, pass
