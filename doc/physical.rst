@@ -722,6 +722,15 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 1,357.3
      - 11.5
      - pass with the 40 ps margin, ``gate-dma`` pass. The first run, with the 25 ps margin, missed by −2.7 ps of fast-corner hold on three outputs (``desc_o[631]``, ``desc_o[636]``, ``desc_word0_ok_o``), whose fast-corner tree was 92 ps deep against the neighbour's 150 ps
+   * - ``sss_prod``
+     - 37,178
+     - 4,990.0
+     - 115.0
+     - 495.8
+     - 79.0
+     - 1,644.3
+     - 9.9
+     - pass, ``gate-sss_prod`` pass
 
 Every die is square, and its side is given. Every run routed every net with no router DRC violation.
 
@@ -769,7 +778,7 @@ Gate-level simulation
      - netlist of ``make pnr-cand_lag`` on the release sources, pass
    * - ``ff_sss_prod``
      - 16 groups of four words, every control output known, four pairs per group in order with their tags
-     - netlist of ``make synth-pnr-sss_prod`` (37,370 cells), passed with ``GATE_NETLIST``, pass
+     - netlist of ``make pnr-sss_prod`` on the release sources, pass
 
 The tracking engine's test failed on the netlists of the sources before the release's last change: ``create_valid_o``, ``done_o`` and ``skipped_o`` turned unknown about 15 cycles after the job start and stayed so, while the RTL passed. A dump of the netlist simulation, traced back from the first unknown flop, led to the term shift of ``ff_seq_grid``, which the period division writes in its first step before it reads it and which was not reset. Synthesis had merged its decode with the operand selection of the grid's shared adder, so its unknown reached the sum in every step, although for any known value of the shift the sum did not depend on it outside the division. The sum latched an unknown threshold, and the unknown spread through the grid's step and the engine state to every cell. The RTL reads the shift only in the division, so the netlist's unknown is a property of the simulation and not of the hardware. The shift is now reset, and the test passes on the netlist of these sources.
 
