@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 66 minutes with four jobs on a shared eight-core machine, and 45 minutes on two cores before the latest tests were added. `make test` took 21 minutes on two cores in the last run there (see Known issues).
+`.ci/run` took 29 minutes with three jobs on an eight-core machine that ran layouts at the same time, and 45 minutes on two cores before the latest tests were added. `make test` took 21 minutes on two cores in the last run there (see Known issues).
 
 ## Measured results
 
