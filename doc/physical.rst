@@ -839,7 +839,7 @@ The report is written to ``build/power/report.txt``. Per scenario it gives the w
 Power results
 ~~~~~~~~~~~~~
 
-``make power`` ran on the netlists of the ``make synth`` run of the release sources. The simulations match 182,196 of the 182,227 register bits of the netlist by name, and the carried-over activity covers 186,412 of 2,035,195 nets (9.2%). OpenSTA propagates the rest.
+``make power`` ran on the netlists of the ``make synth`` run of the release sources, with the sequencer synthesized again after the reset of the grid's term shift (Whole block), and its simulations ran on the final sources. The simulations match 182,196 of the 182,227 register bits of the netlist by name, and the carried-over activity covers 186,412 of 2,036,019 nets (9.2%). OpenSTA propagates the rest. The run took 38 minutes after the simulations (9 minutes with two jobs), with a peak of 6.4 GB.
 
 .. list-table:: Power of the whole block at the typical corner (``make power``)
    :header-rows: 1
@@ -851,7 +851,7 @@ Power results
      - Leakage (mW)
      - Total (mW)
    * - initial search at 30 kHz, two cells, 2,317,799 cycles (6.29 ms), datapath enables in 19.03% of them
-     - 14.80
+     - 14.79
      - 3.35
      - 8.43
      - 26.57
@@ -864,7 +864,7 @@ Power results
      - 11.10
      - 2.27
      - 8.46
-     - 21.84
+     - 21.83
 
 .. list-table:: Power per unit in mW, total of internal, switching and leakage (``make power``)
    :header-rows: 1
@@ -884,7 +884,7 @@ Power results
      - 0.50
    * - ``u_seq``
      - 4.15
-     - 4.17
+     - 4.16
      - 4.17
    * - ``u_ingress``
      - 0.83
