@@ -635,7 +635,7 @@ No single figure fits every tree at both corners. The stream interface needs no 
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock, on the release sources. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. The entries ran two or three at a time on a machine that ran the whole-block synthesis and simulations as well, and each took between 16 and 100 minutes. The hold margin of ``syn/pnr_repair.tcl`` was 25 ps for the runs of the stream interface, the RE buffer, the register file, the CORDIC and the sequencer's tracking engine, and 40 ps for the runs started after the result DMA missed with 25 ps.
+Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock, on the release sources. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. The entries ran two or three at a time on a machine that ran the whole-block synthesis and simulations as well, and each took between 16 and 100 minutes. The hold margin of ``syn/pnr_repair.tcl`` was 25 ps for the runs of the stream interface, the RE buffer, the register file and the CORDIC, and 40 ps for the runs started after the result DMA missed with 25 ps.
 
 .. list-table:: Layout results (``make pnr-ENTRY``)
    :header-rows: 1
@@ -687,14 +687,14 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 0.3
      - pass, ``gate-cordic`` pass
    * - ``seq_track``
-     - 20,483
-     - 2,796.5
-     - 85.0
-     - 1,021.6
-     - 58.0
-     - 1,410.0
-     - 0.5
-     - pass, ``gate-seq_track`` fail (see Known issues)
+     - 21,128
+     - 2,843.0
+     - 85.1
+     - 959.9
+     - 73.6
+     - 1,432.4
+     - 15.7
+     - pass with the 40 ps margin, ``gate-seq_track`` pass. The run on the sources before the reset of the grid's term shift passed its sign-off with the 25 ps margin (BC hold +0.5 ps) and failed ``gate-seq_track``
    * - ``ingress_nco``
      - 21,016
      - 2,686.0
@@ -769,7 +769,7 @@ Gate-level simulation
      - netlist of ``make pnr-cordic`` on the release sources, pass
    * - ``ff_seq_track``
      - a tracking job of one cell and one period, the window request, its answer and the candidate end, every control output and the SSB table index known from reset
-     - netlist of ``make synth-pnr-seq_track`` on the release sources, passed with ``GATE_NETLIST``, pass. The netlist of ``make pnr-seq_track`` on the sources before the grid's term shift was reset failed (see below)
+     - netlist of ``make pnr-seq_track`` on the release sources, pass. The netlist of the same run on the sources before the grid's term shift was reset failed (see below)
    * - ``ff_ingress_nco``
      - 134 samples with a gap every third cycle, every control output known, every sample out in order
      - netlist of ``make pnr-ingress_nco`` on the release sources, pass
