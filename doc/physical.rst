@@ -774,11 +774,66 @@ Gate-level simulation
 Whole block at gate level
 -------------------------
 
-``make gate-top`` and ``make top_track_240k_gate`` simulate the netlist of the top-level run linked with the netlists of every unit run, the design that ``make sta`` times. Neither simulator can take the platform models as 1.8 million module instances. Compiling the result DMA (16,335 cells) took Icarus about 23 kB per cell instance with the timing checks of the models (``-gspecify``), over 40 GB for the whole block, and Verilator about 18 kB per instance even with one-line models of the cells. ``scripts/inline_cells.py`` therefore writes a copy of each netlist in which every standard-cell instance is replaced by the body of its model, with the cell's local nets renamed per instance and its pins replaced by the nets they connect to. Macro instances and the unit modules are left as they are.
+``make gate-top`` and ``make top_track_240k_gate`` simulate the netlist of the top-level run linked with the netlists of every unit run, the design that ``make sta`` times. Neither simulator can take the platform models as 2.0 million module instances. Compiling the result DMA (16,335 cells) took Icarus about 23 kB per cell instance with the timing checks of the models (``-gspecify``), over 40 GB for the whole block, and Verilator about 18 kB per instance even with one-line models of the cells. ``scripts/inline_cells.py`` therefore writes a copy of each netlist in which every standard-cell instance is replaced by the body of its model, with the cell's local nets renamed per instance and its pins replaced by the nets they connect to. Macro instances and the unit modules are left as they are.
 
 For ``make gate-top`` the bodies are those of the platform models, primitives and table primitives unchanged, without the timing part of each model (``// Timing`` to ``endmodule``). The timing checks of the flops drive the delayed copies of data and clock (``delayed_D``, ``delayed_CLK``), which stand for the pins themselves in the inlined copy. The platform files are still read for their table primitives. Inlined, the result DMA compiles in 5 kB per cell and runs in 1.5 kB per cell, and its gate-level test passes as it does on the original netlist.
 
-``make top_track_240k_gate`` runs the top-level testbench with the define ``FF_TB_NETLIST``, under which ``ff_tb_top`` instantiates ``ff_cell_search`` without parameters, because a netlist has none. The bind files are left out, since they reach into RTL internals. Verilator has two states, so this test does not repeat the check from unknown state. ``scripts/gen_cell_models.py`` models every cell from its Liberty file, a combinational output from its ``function``, a flop or latch from its ``ff`` or ``latch`` group and a clock gate as a latch open while the clock is low. These models are inlined in the same way, which brings Verilator to about 8 kB per cell on the result DMA, and each unit is verilated on its own (``--hierarchical``), so that the peak memory is that of the largest unit.
+``make top_track_240k_gate`` runs the top-level testbench with the define ``FF_TB_NETLIST``, under which ``ff_tb_top`` instantiates ``ff_cell_search`` without parameters, because a netlist has none. The bind files are left out, since they reach into RTL internals. Verilator has two states, so this test does not repeat the check from unknown state. ``scripts/gen_cell_models.py`` models every cell from its Liberty file, a combinational output from its ``function``, a flop or latch from its ``ff`` or ``latch`` group and a clock gate as a latch open while the clock is low. These models are inlined in the same way, which brings Verilator to about 8 kB per cell on the result DMA.
+
+Verilator parses every source file it is given before it elaborates, and its hierarchical mode (``--hierarchical``) passes the whole file list to the run of each block, so every one of those runs parsed all the netlists in about 10 GB. Each unit is therefore verilated on its own, from its inlined netlist and the macro models, into a library (``--lib-create``), and the testbench is built over the inlined netlist of the top level, the SystemVerilog wrapper that Verilator writes for each library and the compiled libraries. A lock lets one Verilator process run at a time, also under ``make -j``. The C++ of each unit is compiled with ``GATE_JOBS`` jobs (2 by default) at ``GATE_OPT_FAST`` (``-O0`` by default). On the library of the capture ring, compiled and run by hand, ``-O1`` took 2.3 times as long to compile and evaluated 6 times faster. For one run of the case the compile time dominates, so ``-O0`` is the default.
+
+The wrapper of a unit calls its library through DPI. A change of a data input evaluates the unit at once and returns its outputs, so a path from an input to an output settles in the same cycle, also when it runs through several units. A change of an input that the unit uses as a clock (its clock, its asynchronous reset and, in the FFT engine, the inputs that reach its clock gates) evaluates the flops and latches of the unit. The process that does this also reads every data input, which makes Verilator schedule it before any logic that changes those inputs after the clock edge, so each unit samples its inputs as they were before the edge. The clock gates of the top level drive the clock inputs of the units and are evaluated as in a flat build. Because one call returns every output of a unit from all of its data inputs, Verilator sees a loop wherever an output of a unit reaches a data input of the same unit through the top level, reports it (``UNOPTFLAT``) and settles it by iteration. This was checked by hand on a small design with gated clocks and paths from inputs to outputs through two units, which gave the same outputs in every cycle as a flat build.
+
+A unit named in ``GATE_RTL_UNITS`` is linked from its RTL in place of its netlist, to find the unit behind a failure. Such a run has its own build folder and test name, for example ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync``, and is never a result on the whole-block netlist.
+
+The build of ``make top_track_240k_gate`` on the netlists of the ``make synth`` run of the release sources took 53 minutes from an empty build folder on a shared eight-core machine, with a peak of 3.1 GB for the whole process tree, reached while Verilator read the DMRS detector. The inline step wrote 2,031,003 standard-cell instances.
+
+.. list-table:: Build steps of ``make top_track_240k_gate``
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - Time
+     - Verilator memory
+     - C++ written
+   * - cell models and inlined netlists
+     - 1 min 23 s
+     -
+     -
+   * - DMRS detector (386,370 cells)
+     - 10 min 34 s
+     - 3.0 GB
+     - 183 MB
+   * - fine sync (349,509 cells)
+     - 8 min 49 s
+     - 2.6 GB
+     - 177 MB
+   * - demodulator (216,387 cells)
+     - 6 min 2 s
+     - 1.6 GB
+     - 117 MB
+   * - ingress (218,384 cells)
+     - 4 min 51 s
+     - 1.7 GB
+     - 97 MB
+   * - SSS detector (220,221 cells)
+     - 4 min 28 s
+     - 1.7 GB
+     - 95 MB
+   * - FFT engine (196,891 cells)
+     - 5 min 26 s
+     - 1.5 GB
+     - 98 MB
+   * - the other nine units
+     - 10 min 9 s
+     - 1.0 GB or less
+     - 51 MB or less
+   * - testbench over the top level and the libraries
+     - 36 s
+     - 0.2 GB
+     -
+
+The test fails. The first cell record of the tracking job differs from the model in five words and four soft bytes, and the run stopped at 67 us of simulated time after 36 s. On the same case the RTL test ``make top_track_240k`` passes and ends at 234 us. The netlist of ``ff_fine_sync_cp`` never writes entries 16 and 17 of its CP store (``store_re_q``, ``store_im_q``), where the RTL writes them whenever a CP sample falls there, so the CP correlation and the CFO estimate built from it differ from the RTL. A directed testbench run by hand shows the same on that netlist module in Icarus with the platform's own cell models, and on the module as written by the Yosys front end of the synthesis run (``1_1_yosys_canonicalize.rtlil``), before any mapping. With fine sync from its RTL, ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync`` passed on the netlists of the top level and the fourteen other units. Its records matched the model, it ended at 234 us as the RTL test does, and it ran for 113 s. In a comparison by hand of every port of every unit in every cycle, between the failing run and the RTL test on the same case, the ports were equal up to the first output of fine sync that differs, apart from data whose valid was low.
 
 ``make gate-top`` passed on the netlists of the ``make synth`` run of the release sources: from unknown state every control output of the block was known in every cycle after reset, the ID register read back 0x46464353 and 400 input beats were taken in 400 cycles.
 
@@ -934,5 +989,5 @@ Not run
 -------
 
 - Synthesis of the reduced build.
-- ``make top_track_240k_gate`` on the netlists of the release sources, unless a result is given under Whole block at gate level. Their scripts were tried on the netlists of the result DMA, the RE buffer, the stream interface and the FFT engine.
+- ``make top_track_240k_gate_iverilog`` to its end.
 - ``make pnr`` from start to end. The entries were run one at a time, two or three together, and those not finished on the release sources are listed in Known issues.

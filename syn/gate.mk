@@ -51,12 +51,30 @@ gate-top: $(GATE_TOP)/tables.stamp
 
 # The top-level testbench on the whole-block netlist in Verilator, which is two
 # state. Each cell is modelled from the functions of its Liberty file and
-# inlined, and each unit is verilated on its own, which keeps the peak memory
-# to that of the largest unit. The bind files reach into RTL internals and
-# stay out of this build.
+# inlined. Verilator parses every file it is given before it elaborates, and a
+# hierarchical build hands the whole file list to the run of each block, so
+# each unit is verilated from its own netlist into a library (--lib-create).
+# The testbench is then built over the top's netlist and the wrapper of each
+# library. The bind files reach into RTL internals and stay out of this build.
 GATE_TB := $(TB_OUT)/gate
+GATE_JOBS ?= 2
+GATE_OPT_FAST ?= -O0
 GATE_TB_FLAGS := --timescale 1ps/1ps -Wno-lint -Wno-style -I$(TB_DIR) +define+FF_TB_NETLIST \
-  --hierarchical -MAKEFLAGS OPT_FAST=-O0
+  -MAKEFLAGS OPT_FAST=$(GATE_OPT_FAST)
+GATE_LIB_FLAGS := --cc --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps
+
+# Units named in GATE_RTL_UNITS (for example fine_sync) are linked from their
+# RTL in place of their netlist, to find the unit behind a failure. The build
+# and the test name then carry the names of those units, so that such a run is
+# never taken for one on the whole-block netlist.
+GATE_RTL_UNITS ?=
+GATE_SPACE := $() $()
+GATE_TAG := $(if $(strip $(GATE_RTL_UNITS)),_rtl_$(subst $(GATE_SPACE),_,$(strip $(GATE_RTL_UNITS))))
+GATE_TOP_TB := $(TB_OUT)/gate$(GATE_TAG)
+GATE_LIB_DIR = $(GATE_TB)/$(if $(filter $(1),$(GATE_RTL_UNITS)),rtl,ff)_$(1)
+GATE_LIBS := $(foreach unit,$(SYN_UNITS),$(call GATE_LIB_DIR,$(unit))/lib.stamp)
+GATE_WRAPPERS := $(foreach unit,$(SYN_UNITS),$(call GATE_LIB_DIR,$(unit))/ff_$(unit).sv)
+GATE_ARCHIVES := $(foreach unit,$(SYN_UNITS),$(abspath $(call GATE_LIB_DIR,$(unit)))/libff_$(unit).a)
 
 $(GATE_TB)/cells.v: scripts/gen_cell_models.py
 	@$(SYN_NEED_FLOW)
@@ -70,34 +88,41 @@ $(GATE_TB)/inline.stamp: $(GATE_TB)/cells.v scripts/inline_cells.py $(wildcard $
 	@rm -rf $(GATE_TB)/netlist
 	@$(PYTHON) scripts/inline_cells.py --model $(GATE_TB)/cells.v --out-dir $(GATE_TB)/netlist \
 	  $(GATE_TOP_NETLISTS) > $(GATE_TB)/inline.log 2>&1 || { tail -n 20 $(GATE_TB)/inline.log; exit 1; }
-	@printf '`verilator_config\n' > $(GATE_TB)/hier.vlt
-	@for unit in $(SYN_UNITS); do echo "hier_block -module \"ff_$$unit\"" >> $(GATE_TB)/hier.vlt; done
 	@touch $@
 
-# Built in parallel, the top can link while the library of a unit is still
-# being archived. Then the libraries are archived again from their objects and
-# the top is linked once more.
-$(GATE_TB)/build.stamp: $(GATE_TB)/inline.stamp $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(GATE_PKGS) $(GATE_MACROS)
-	@rm -f $(@D)/Vff_tb_top
-	@echo "$@: building the testbench on the whole-block netlist"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(GATE_TB_FLAGS) $(GATE_TB)/hier.vlt \
-	  $(GATE_PKGS) $(GATE_MACROS) $(sort $(wildcard $(GATE_TB)/netlist/*.v)) $(TB_SRCS) \
-	  --top-module ff_tb_top -Mdir $(@D)/obj -o ../Vff_tb_top >$(@D)/build.log 2>&1 || true
-	@if [ ! -x $(@D)/Vff_tb_top ]; then \
-	  for dir in $(@D)/obj/Vff_*/; do \
-	    prefix=$$(basename $$dir); [ -f $$dir/$$prefix.mk ] || continue; rm -f $$dir/lib*.a; \
-	    $(GATE_SUBMAKE) -C $$dir -f $$prefix.mk VM_PREFIX=$$prefix OPT_FAST=-O0 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1; \
-	  done; \
-	  $(GATE_SUBMAKE) -C $(@D)/obj -f Vff_tb_top.mk OPT_FAST=-O0 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1; \
-	fi
-	@test -x $(@D)/Vff_tb_top || echo "top-level testbench (netlist) did not build, see $(@D)/build.log"
+# One unit into a library, from its inlined netlist (ff_UNIT) or from the RTL
+# (rtl_UNIT). The lock keeps one Verilator process at a time under make -j,
+# while the C++ of another unit compiles.
+define GATE_LIB_RULE
+$(GATE_TB)/$(1)_%/lib.stamp: $(2)
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@echo "$$@: verilating ff_$$*"
+	@flock $(GATE_TB)/verilator.lock $(VERILATOR) $(GATE_LIB_FLAGS) --lib-create ff_$$* --top-module ff_$$* \
+	  -Mdir $$(@D) $(3) > $$(@D)/verilate.log 2>&1 \
+	  || { tail -n 20 $$(@D)/verilate.log; echo "$$@: ff_$$* did not verilate"; exit 1; }
+	@$(GATE_SUBMAKE) -j$(GATE_JOBS) -C $$(@D) -f Vff_$$*.mk libff_$$*.a \
+	  OPT_FAST=$(GATE_OPT_FAST) OPT_SLOW=-O0 > $$(@D)/build.log 2>&1 \
+	  || { tail -n 20 $$(@D)/build.log; echo "$$@: the library of ff_$$* did not build"; exit 1; }
+	@touch $$@
+endef
+
+$(eval $(call GATE_LIB_RULE,ff,$(GATE_TB)/inline.stamp $(GATE_MACROS),$(GATE_MACROS) $$(wildcard $(GATE_TB)/netlist/*_ff_$$*.v)))
+$(eval $(call GATE_LIB_RULE,rtl,$(TB_DEPS),-f $(RTL_DIR)/ff_cell_search.f $(GATE_MACROS)))
+
+$(GATE_TOP_TB)/build.stamp: $(GATE_TB)/inline.stamp $(GATE_LIBS) $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(GATE_PKGS)
+	@mkdir -p $(@D)
+	@rm -rf $(@D)/obj $(@D)/Vff_tb_top
+	@echo "$@: building the testbench on the whole-block netlist$(if $(GATE_TAG), with $(GATE_RTL_UNITS) from RTL)"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(GATE_TB_FLAGS) $(GATE_PKGS) \
+	  $(wildcard $(GATE_TB)/netlist/*_ff_cell_search.v) $(GATE_WRAPPERS) $(TB_SRCS) $(GATE_ARCHIVES) \
+	  --top-module ff_tb_top -Mdir $(@D)/obj -o ../Vff_tb_top >$(@D)/build.log 2>&1 \
+	  || echo "top-level testbench (netlist) did not build, see $(@D)/build.log"
 	@touch $@
 
-$(eval $(call TB_RULE,top_track_240k_gate,gate,track_240k,top_program,model))
+$(eval $(call TB_RULE,top_track_240k_gate$(GATE_TAG),gate$(GATE_TAG),track_240k,top_program,model))
 
 # The same test on the whole-block netlist in Icarus, four-state and with the
-# cell models of make gate-top. It needs about 7 GB to compile, where the
-# Verilator build above needs more than the 24 GB of a shared machine.
+# cell models of make gate-top. It needs about 7 GB to compile.
 GATE_TB_ICARUS := $(TB_OUT)/gate_iverilog
 
 $(GATE_TB_ICARUS)/build.stamp: $(GATE_TOP)/tables.stamp $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(GATE_PKGS) \
