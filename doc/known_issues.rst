@@ -11,16 +11,16 @@ Failing tests
 Cases that can give wrong data or a hang
 ----------------------------------------
 
-None is known.
+- The netlist of fine sync from the ``make synth`` run of the release sources never writes entries 16 and 17 of the CP store of ``ff_fine_sync_cp``, so its CP correlation and CFO estimate differ from the RTL, and ``make top_track_240k_gate`` fails on the whole-block netlist with a cell record that differs from the model in five words and four soft bytes (physical design document, Whole block at gate level). The fault is in the module as the synthesis front end elaborates it, before any mapping, where the store was written with the lane's position as a dynamic index. The RTL now writes each entry of the store on a compare with its own index. The front end with a generic Yosys synthesis of the module alone (one antenna), run outside the make targets with a directed testbench of one CP pass, left entries 16 and 17 unknown on the old form and wrote every entry as the RTL does on the new. ``test-fine-sync``, ``test-fine-sync-rx1``, ``test-fine-sync-icarus``, ``test-chain`` and a set of tracking and search tests of the top level pass with it. Fine sync has not been synthesized again (its Yosys run takes over two hours), so no netlist of the final sources has been shown to be free of the fault, and the front end's fault itself is not understood. A small module with the same kind of write, elaborated by hand, was correct, so other dynamic writes into arrays of the RTL cannot be ruled out. ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync`` passed with fine sync from its RTL and the other fourteen units and the top level from their netlists.
 
 Missing checks
 --------------
 
-- No top-level test has passed on the whole-block netlist. The Verilator build of ``make top_track_240k_gate`` needs more than the 24 GB of the machine it ran on, so ``make top_track_240k_gate_iverilog`` runs the same test in Icarus with the cell models of ``make gate-top``, in about 7 GB to compile. Its run had not ended at the time of writing. ``make gate-top`` passes on the same netlists.
+- No top-level test has passed on the whole-block netlist (see the fault of fine sync above). ``make top_track_240k_gate_iverilog`` runs the same test in Icarus, four-state, but at the rate of ``make gate-top`` (a few cycles per second) its 86,000 cycles take hours, and a run stopped after 46 minutes without a result.
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - The initial-search tests at every numerology, review cases 3 (apart from its two one-period cases), 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - The timing run of ``make synth`` gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout. The layouts time the buffered reset, recovery and removal included.
-- ``make pnr`` has not run to the end on the release sources. Seven entries passed their sign-off (``stream_in``, ``rebuf``, ``csr``, ``cordic``, ``seq_track``, ``ingress_nco``, ``cand_lag``). ``dma`` missed by 2.7 ps of hold at the fast corner with the earlier hold margin of 25 ps, on three outputs. ``ring`` and ``dma`` with the 40 ps margin were still running at the time of writing, and ``sss_prod`` had not started. The entries ran two or three at a time beside the whole-block synthesis.
+- ``make pnr`` has not been run as one target. Each of its ten entries ran with ``make pnr-ENTRY`` and passed its sign-off and its gate-level test, two or three at a time. The capture ring's second run used four router threads, after its first ran out of memory beside two other layouts.
 - Six large units have no layout, because the part that holds the unit's worst path is past 40,000 cells with the smallest parameters it takes (``make synth-pnr-ENTRY``): the FFT engine's twiddle multipliers of the third stage (``ff_fft_twiddle``, 43,813 cells), the PSS search's lag power stage (``ff_pss_lag``, 45,346 cells with one antenna), fine sync's correlator (``ff_fine_sync_corr``, 57,566 cells with one antenna), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 61,149 of its 62,460 cells. Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
 - The sequencer, the ingress, the candidate manager and the SSS detector are laid out only by the submodule that holds their worst path (``seq_track``, ``ingress_nco``, ``cand_lag``, ``sss_prod``). Their other submodules and their own top levels have no layout.
 - Verilator 5.052 samples a net declared inside a generate loop too late when it forms the antecedent of ``|=>``, so the held-input checks of the FFT input buffer fired on correct handshakes while such a net carried their stall condition. A small testbench showed the same with two clients, and the same net declared at module scope was sampled correctly. The input buffer therefore forms its stall flags at module scope, and so does the check of ``ff_cell_search`` that no window opens on the slot of a waiting ring read, which fired on correct traffic in ``top_search_min_30k`` while its wait flag was a generate-block net. A search of every RTL file for properties inside a generate block whose antecedent names a net declared in that block, run with a short script outside the make targets, found no other case. Antecedents that index module-scope nets by a genvar were not shown to be safe in general.

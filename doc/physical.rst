@@ -635,7 +635,7 @@ No single figure fits every tree at both corners. The stream interface needs no 
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock, on the release sources. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. The entries ran two or three at a time on a machine that ran the whole-block synthesis and simulations as well, and each took between 16 and 100 minutes. The hold margin of ``syn/pnr_repair.tcl`` was 25 ps for the runs of the stream interface, the RE buffer, the register file and the CORDIC, and 40 ps for the runs started after the result DMA missed with 25 ps.
+Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock, on the release sources. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. The entries ran two or three at a time on a machine that ran the whole-block synthesis and simulations as well, and each took between 16 and 130 minutes. The hold margin of ``syn/pnr_repair.tcl`` was 25 ps for the runs of the stream interface, the RE buffer, the register file and the CORDIC, and 40 ps for the runs started after the result DMA missed with 25 ps.
 
 .. list-table:: Layout results (``make pnr-ENTRY``)
    :header-rows: 1
@@ -722,6 +722,15 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 1,357.3
      - 11.5
      - pass with the 40 ps margin, ``gate-dma`` pass. The first run, with the 25 ps margin, missed by −2.7 ps of fast-corner hold on three outputs (``desc_o[631]``, ``desc_o[636]``, ``desc_word0_ok_o``), whose fast-corner tree was 92 ps deep against the neighbour's 150 ps
+   * - ``ring``
+     - 41,558
+     - 12,116.0
+     - 174.6
+     - 106.0
+     - 84.1
+     - 1,180.7
+     - 38.3
+     - pass, ``gate-ring`` pass. The first run on the release sources stopped in detailed routing when the machine ran out of memory beside two other layouts. The second ran with four router threads (``NUM_CORES=4``), beside the tracking engine's layout for its first hour, in 2 hours 10 minutes with a peak of about 15.5 GB in detailed routing
    * - ``sss_prod``
      - 37,178
      - 4,990.0
@@ -760,7 +769,7 @@ Gate-level simulation
      - netlist of ``make synth-fft`` with the frame buffers in register-file macros, passed with ``GATE_NETLIST``, pass (the netlist with flop frame buffers passed too)
    * - ``ff_ring``
      - one window of 1,400 samples, eight words read back, every control output known
-     - synthesis of ``make pnr-ring`` on the ring before its expiry change, pass. Netlist of ``make synth-pnr-ring`` on the ring with its expiry change and unreset window bounds, fail (the completion of slot 0 unknown in the first cycle after reset). The bounds are reset in the release sources, whose netlist has not been simulated
+     - netlist of ``make pnr-ring`` on the release sources, pass. A netlist of the ring with its window bounds not yet reset failed (the completion of slot 0 unknown in the first cycle after reset)
    * - ``ff_dma``
      - two descriptor fetches from a memory model that returns zero words, every control output known
      - netlist of ``make pnr-dma`` on the release sources, pass

@@ -71,20 +71,25 @@ module ff_fine_sync_cp #(
   sample_t store_re_q[NumAnt][CpLen];
   sample_t store_im_q[NumAnt][CpLen];
 
+  // Each entry compares its own index. Written with the lane's position as
+  // the index, the synthesis front end left entries 16 and 17 unwritten.
   always_ff @(posedge clk_i) begin
     if (valid_i && cp_mode_i) begin
       for (int i = 0; i < Lanes; i++) begin
         rel_t position;
         rel_t next;
+        logic in_cp;
+        logic in_next;
         position = offset_cur + rel_t'(i);
         next     = position - rel_t'(SymbolLen);
-        for (int a = 0; a < NumAnt; a++) begin
-          if (position >= 0 && position < rel_t'(CpLen) && symbol_cur <= 3'(LastSymbol)) begin
-            store_re_q[a][position[4:0]] <= in_re[a][i];
-            store_im_q[a][position[4:0]] <= in_im[a][i];
-          end else if (next >= 0 && symbol_cur < 3'(LastSymbol)) begin
-            store_re_q[a][next[4:0]] <= in_re[a][i];
-            store_im_q[a][next[4:0]] <= in_im[a][i];
+        in_cp    = position >= 0 && position < rel_t'(CpLen) && symbol_cur <= 3'(LastSymbol);
+        in_next  = next >= 0 && next < rel_t'(CpLen) && symbol_cur < 3'(LastSymbol);
+        for (int e = 0; e < CpLen; e++) begin
+          if ((in_cp && position == rel_t'(e)) || (!in_cp && in_next && next == rel_t'(e))) begin
+            for (int a = 0; a < NumAnt; a++) begin
+              store_re_q[a][e] <= in_re[a][i];
+              store_im_q[a][e] <= in_im[a][i];
+            end
           end
         end
       end

@@ -19,7 +19,7 @@ filefish-ics is a 5G NR cell search subsystem for an always-on handset modem, wr
 
 ## Release 1.0
 
-This is release 1.0 of the block. The BUILD register reads 0x0100 in bits 31:16 (major version 1, minor version 0), as the register header and the interface specification give. The release has every feature below, and no known case gives wrong data or a hang. Its open points are listed under Known issues.
+This is release 1.0 of the block. The BUILD register reads 0x0100 in bits 31:16 (major version 1, minor version 0), as the register header and the interface specification give. The release has every feature below, and no case is known in which the RTL gives wrong data or hangs. The fine-sync netlist of its synthesis carries a fault of the synthesis front end, which the RTL now avoids (see Known issues). Its open points are listed there.
 
 ## Features
 
@@ -92,18 +92,42 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | power of the whole block, typical corner, initial search at 30 kHz reporting two cells (6.29 ms window) | no budget | 26.57 mW: 14.79 internal, 3.35 switching, 8.43 leakage | `make power` |
 | the same, tracking at 15 kHz with one SSB, average over one 20 ms period | no budget | 15.27 mW: 6.36 internal, 0.44 switching, 8.47 leakage | `make power` |
 | the same, while the tracking datapath runs (0.44 ms of the period) | no budget | 21.83 mW: 11.10 internal, 2.27 switching, 8.46 leakage | `make power` |
-| layout of each entry of `make pnr` (units below 40,000 cells whole, the worst-path submodule of a larger unit) with extracted parasitics at the slow and fast corners | every net routed, 0 router DRC violations, setup and hold slack of 0 ps or more | met by the stream interface, the RE buffer, the register file, the CORDIC, the sequencer's tracking engine, the ingress NCO and the candidate manager's lag stage (worst BC hold +0.3 ps, worst WC setup +498.9 ps). The result DMA missed by 2.7 ps of BC hold with the earlier 25 ps hold margin. The capture ring's entry and the result DMA's with the 40 ps margin were still running at the time of writing, and the SSS detector's had not started. `gate-seq_track` fails on its layout netlist (see Known issues). Six large units have no entry below 40,000 cells (see Known issues) | `make pnr-ENTRY` |
+| layout of each entry of `make pnr` (units below 40,000 cells whole, the worst-path submodule of a larger unit) with extracted parasitics at the slow and fast corners | every net routed, 0 router DRC violations, setup and hold slack of 0 ps or more | met by all ten entries, each with its gate-level test passing (worst BC hold +0.3 ps, worst WC setup +106.0 ps in the capture ring, see Layout by unit). Six large units have no entry below 40,000 cells | `make pnr-ENTRY` |
 
 The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart, and every search record waits for the cell timing of the SSS detector. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. The whole block is past 40,000 cells, so `make pnr` lays it out entry by entry from one configuration and constraint file, each large unit by the submodule that holds its worst path, and the physical design document lists the entries, their parameters and their results.
 
-Every figure of the table was measured on the release sources by the make target in its row: `make latency`, `make top-long`, `make perf-earliest`, `make perf-quant`, `make perf-detect` and `make perf-rtl-exact` in one clone, `make -j3 -k synth` in another (3 hours 30 minutes on a shared machine), the layouts one entry at a time, and coverage, formal and the mutants by `.ci/run`. `make gate-top` passed in Icarus on the whole-block netlists of that synthesis run, with every control output known after reset from unknown state, and the tracking test on the same netlists had not ended at the time of writing (see Known issues). `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 132 tests passed, 99.1% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 66 minutes with four jobs on an eight-core machine that ran synthesis and layouts at the same time.
+### Layout by unit
+
+Each unit below 40,000 cells is laid out whole, and a larger unit by the submodule that holds its worst synthesis path, with the parameters its unit passes. Cells after layout include the clock tree and the hold and repair buffers, and area includes macros. The six units marked none have no part below 40,000 cells that holds their worst path, so they have no layout (see Known issues). The physical design document gives each entry's die, its gate-level test and the hold margin of its run.
+
+| Unit | Laid out | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| stream interface | `ff_stream_in`, whole | 2,331 | 246.2 | +1,493.8 / +48.8 | +1,557.7 / +14.0 | `make pnr-stream_in` |
+| register file | `ff_csr`, whole | 15,082 | 1,839.4 | +727.7 / +53.2 | +1,169.0 / +1.1 | `make pnr-csr` |
+| sequencer | tracking engine `ff_seq_track`, which holds the worst path | 21,128 | 2,843.0 | +959.9 / +73.6 | +1,432.4 / +15.7 | `make pnr-seq_track` |
+| ingress | NCO `ff_ingress_nco`, `NumAnt` 2, which holds the worst path | 21,016 | 2,686.0 | +660.1 / +74.0 | +1,413.5 / +18.8 | `make pnr-ingress_nco` |
+| capture ring | `ff_ring`, whole | 41,558 | 12,116.0 | +106.0 / +84.1 | +1,180.7 / +38.3 | `make pnr-ring` |
+| FFT engine | none: the twiddle stage that holds the worst path has 43,813 cells | — | — | — | — | `make synth-pnr-fft_twiddle PNR_PARAMS.fft_twiddle='Stage 2'` |
+| PSS search | none: the lag stage that holds the worst path has 45,346 cells with one antenna | — | — | — | — | `make synth-pnr-pss_lag PNR_PARAMS.pss_lag='Cfg 3'` |
+| candidate manager | lag stage `ff_cand_lag`, which holds the worst path | 17,805 | 2,144.7 | +498.9 / +67.4 | +1,421.9 / +11.4 | `make pnr-cand_lag` |
+| fine sync | none: the correlator that holds the worst path has 57,566 cells with one antenna | — | — | — | — | `make synth-pnr-fine_sync_corr PNR_PARAMS.fine_sync_corr='NumAnt 1'` |
+| CORDIC (shared) | `ff_cordic`, whole | 17,304 | 2,452.1 | +1,383.9 / +61.5 | +1,746.2 / +0.3 | `make pnr-cordic` |
+| demodulator | none: the RE extraction that holds the worst path has 90,716 cells | — | — | — | — | `make synth-pnr-demod_extract` |
+| RE buffer | `ff_rebuf`, whole, with its macros | 7,683 | 9,437.7 | +1,482.8 / +77.1 | +1,779.1 / +50.6 | `make pnr-rebuf` |
+| SSS detector | product stage `ff_sss_prod`, `TagW` 1, which holds the worst path | 37,178 | 4,990.0 | +495.8 / +79.0 | +1,644.3 / +9.9 | `make pnr-sss_prod` |
+| DMRS detector | none: the channel estimate that holds the worst path has 62,234 cells | — | — | — | — | `make synth-pnr-dmrs_chan` |
+| measurement unit | none: its top level holds 61,149 of its 62,460 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
+| result DMA | `ff_dma`, whole | 21,384 | 2,760.2 | +1,029.7 / +70.7 | +1,357.3 / +11.5 | `make pnr-dma` |
+
+Every figure of the table was measured by the make target in its row. `make latency`, `make top-long`, `make perf-earliest`, `make perf-quant`, `make perf-detect` and `make perf-rtl-exact` ran in one clone of the release sources before their last three changes (the reset of the tracking grid's term shift, the STATUS reset value with IDLE set in the register header and package, and the search descriptors added to `top_unsupported_min`), and were not run again. Those changes leave the datapath and the records as they were. `make -j3 -k synth` ran on the same sources (3 hours 30 minutes on a shared machine), and `make synth-seq`, `make sta` and `make power` then ran on the final sources with the other units' netlists of that run, whose RTL is unchanged. The layout of the tracking engine ran on the final sources, and the other entries on sources that differ from them only outside the entry. `make gate-top` passed in Icarus on the whole-block netlists, with every control output known after reset from unknown state. `make top_track_240k_gate` (Verilator, one library per unit netlist) fails on the same netlists, because fine sync's netlist leaves two entries of its CP store unwritten, a fault of the synthesis front end. With fine sync linked from its RTL the test passes, and the RTL now avoids the construct, but fine sync has not been synthesized again (see Known issues). `.ci/run` passed on a clean clone of the final sources with an empty HOME: 6 steps and 132 tests passed, 99.1% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 29 minutes with three jobs on an eight-core machine that ran layouts at the same time.
 
 ## Known issues
 
 `doc/known_issues.rst` lists every known issue with its reason. The main ones of release 1.0:
 
-- Six large units (FFT engine, PSS search, fine sync, demodulator, DMRS detector, measurement unit) have no layout entry below 40,000 cells, and four (sequencer, ingress, candidate manager, SSS detector) are laid out only by the submodule that holds their worst path. Not every entry of `make pnr` has run on the release sources (see the physical design document).
+- The fine-sync netlist of the release synthesis leaves entries 16 and 17 of its CP store unwritten, a fault of the synthesis front end, so the top-level test on the whole-block netlist fails. The RTL now writes the store in a form the front end reads correctly in a run on that module, but fine sync has not been synthesized again, so no top-level test has passed on a whole-block netlist and other faults of this kind are not ruled out.
+- Six large units (FFT engine, PSS search, fine sync, demodulator, DMRS detector, measurement unit) have no layout entry below 40,000 cells, and four (sequencer, ingress, candidate manager, SSS detector) are laid out only by the submodule that holds their worst path.
 - The layouts time their ports against one neighbour clock latency at both corners, which no unit's own tree matches at both, so they carry hold buffers for a skew that the block's own tree would not have.
-- `make test` takes about 21 minutes on two cores and `.ci/run` over half an hour, against the ten minutes and the half hour aimed at.
+- `make test` takes about 21 minutes on two cores and `.ci/run` about 45 minutes there, against the ten minutes and the half hour aimed at (`.ci/run` took 29 minutes with three jobs on eight cores).
 - The weaker of two cells of one N_ID2 is retried only when it ranks second on the shared channel estimate, and its PBCH soft bits share their resource elements with the stronger cell.
 - Tracking with one antenna is tested only at unit level.
