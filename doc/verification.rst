@@ -796,7 +796,7 @@ On the RTL before the change, which measured only the retry, a candidate with SE
 Runs on the release tree
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were made on clean clones of the release sources, with the RTL, the model and the tests of release 1.0. ``.ci/run`` ran with an empty HOME and ``CI_JOBS=3`` on an eight-core machine that ran layouts at the same time. Its row is that of the final sources, with the grid's term shift reset, the STATUS reset value with IDLE set and the two neighbour descriptors of ``top_unsupported_min``. The other rows were run on the sources before those changes, apart from the tests named in the paragraph below the table. ``make latency`` and ``make top-long`` ran with two jobs in another clone.
+The runs below were made on clean clones of the release sources, with the RTL, the model and the tests of release 1.0. ``.ci/run`` ran with an empty HOME and ``CI_JOBS=6`` on an eight-core machine with no other run. Its row is that of the final sources, with the grid's term shift reset, the STATUS reset value with IDLE set, the two neighbour descriptors of ``top_unsupported_min`` and fine sync's CP store written by a compare per entry. The other rows were run on the sources before those changes, apart from the tests named in the paragraph below the table. ``make latency`` and ``make top-long`` ran with two jobs in another clone.
 
 .. list-table::
    :header-rows: 1
@@ -807,7 +807,7 @@ The runs below were made on clean clones of the release sources, with the RTL, t
      - Measured
    * - ``.ci/run``
      - passed
-     - 6 steps passed and 0 failed, 132 tests passed and 0 failed, 29.3 minutes (lint 0.4, elab 6.6, formal 9.9, test 22.6, coverage 0.1 and mutants 6.7, the steps overlapping). Line coverage 99.1% (7,753 of 7,827), branch coverage 97.2% (2,930 of 3,013), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent. An earlier run on the sources before those changes, with four jobs beside the whole-block synthesis, passed with the same counts in 65.7 minutes
+     - 6 steps passed and 0 failed, 132 tests passed and 0 failed, 12.7 minutes (lint 0.2, elab 2.3, formal 3.9, test 9.7, coverage 0.1 and mutants 3.0, the steps overlapping). Line coverage 99.1% (7,755 of 7,829), branch coverage 97.2% (2,929 of 3,012), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent. A run before the change of fine sync, with three jobs beside two layouts, passed with the same counts in 29.3 minutes, and one before all four changes, with four jobs beside the whole-block synthesis, in 65.7 minutes
    * - ``make latency``
      - passed
      - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz, 11.5 minutes
@@ -829,7 +829,7 @@ The runs below were made on clean clones of the release sources, with the RTL, t
 
 The search latencies are about 1,000 to 2,700 cycles above those of the runs before every passing search candidate was measured, because each record now waits for the timing stage of the SSS detector.
 
-After the reset of the grid's term shift, ``test-seq``, ``test-seq-icarus``, ``test-seq-formal``, the tracking tests of ``make test`` at every numerology (``top_track_15k`` to ``top_track_240k_eight``, ``top_wrap_track``, ``top_track_abort_window``, ``top_track_abort_decision``), ``top_latency_30k``, ``top_search_neighbour``, ``top_wrap_search``, ``top_search_same_nid2_early_weak``, ``top_search_iverilog`` and ``top_regs_iverilog`` were run again and passed. After the change of the STATUS reset value and its check, ``test-regs-header``, ``test-csr``, the register, reset and bus-error tests of the top level in both builds and the changed ``top_malformed_cells_wanted`` and ``top_unsupported_min`` passed, and then ``.ci/run`` above. ``make latency``, ``make top-long`` and ``make perf`` were not run again on the final sources.
+After the reset of the grid's term shift, ``test-seq``, ``test-seq-icarus``, ``test-seq-formal``, the tracking tests of ``make test`` at every numerology (``top_track_15k`` to ``top_track_240k_eight``, ``top_wrap_track``, ``top_track_abort_window``, ``top_track_abort_decision``), ``top_latency_30k``, ``top_search_neighbour``, ``top_wrap_search``, ``top_search_same_nid2_early_weak``, ``top_search_iverilog`` and ``top_regs_iverilog`` were run again and passed. After the change of the STATUS reset value and its check, ``test-regs-header``, ``test-csr``, the register, reset and bus-error tests of the top level in both builds and the changed ``top_malformed_cells_wanted`` and ``top_unsupported_min`` passed. After the change of fine sync's CP store, ``test-fine-sync``, ``test-fine-sync-rx1``, ``test-fine-sync-icarus``, ``test-chain``, ``top_track_15k``, ``top_track_30k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_neighbour``, ``top_wrap_search``, ``top_search_same_nid2_early_weak`` and ``top_search_iverilog`` passed, and then ``.ci/run`` above. ``make latency``, ``make top-long`` and ``make perf`` were not run again on the final sources.
 
 The first run of ``make perf-rtl-exact`` on these sources failed 74 of 100 trials on the testbench side. The chain testbench still expected fine sync's timing in the SSS detector's result, which carries the cell timing of every measured candidate, and the search jobs of the input streams asked for CELLS_WANTED 0, which a search job may no longer give. The chain testbench now checks the cell timing as a field of its own, and the performance trials ask for 32 cells, which leaves the candidate manager's model as it was for trials of one cell. The calibration of the second run gave the same thresholds (1,803, 1,735 and 829) and the same dispatch share (37.93%) as the run of ``make perf-quant`` above, so the ``perf-quant`` and ``perf-detect`` figures were not measured again. ``test-chain`` and ``test-chain-icarus`` passed with the changed testbench.
 

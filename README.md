@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 29 minutes with three jobs on an eight-core machine that ran layouts at the same time, and 45 minutes on two cores before the latest tests were added. `make test` took 21 minutes on two cores in the last run there (see Known issues).
+`.ci/run` took 13 minutes with six jobs on an otherwise idle eight-core machine, 29 minutes with three jobs beside two layouts, and 45 minutes on two cores before the latest tests were added. `make test` took 21 minutes on two cores in the last run there (see Known issues).
 
 ## Measured results
 
@@ -119,7 +119,7 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | measurement unit | none: its top level holds 61,149 of its 62,460 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
 | result DMA | `ff_dma`, whole | 21,384 | 2,760.2 | +1,029.7 / +70.7 | +1,357.3 / +11.5 | `make pnr-dma` |
 
-Every figure of the table was measured by the make target in its row. `make latency`, `make top-long`, `make perf-earliest`, `make perf-quant`, `make perf-detect` and `make perf-rtl-exact` ran in one clone of the release sources before their last three changes (the reset of the tracking grid's term shift, the STATUS reset value with IDLE set in the register header and package, and the search descriptors added to `top_unsupported_min`), and were not run again. Those changes leave the datapath and the records as they were. `make -j3 -k synth` ran on the same sources (3 hours 30 minutes on a shared machine), and `make synth-seq`, `make sta` and `make power` then ran on the final sources with the other units' netlists of that run, whose RTL is unchanged. The layout of the tracking engine ran on the final sources, and the other entries on sources that differ from them only outside the entry. `make gate-top` passed in Icarus on the whole-block netlists, with every control output known after reset from unknown state. `make top_track_240k_gate` (Verilator, one library per unit netlist) fails on the same netlists, because fine sync's netlist leaves two entries of its CP store unwritten, a fault of the synthesis front end. With fine sync linked from its RTL the test passes, and the RTL now avoids the construct, but fine sync has not been synthesized again (see Known issues). `.ci/run` passed on a clean clone of the final sources with an empty HOME: 6 steps and 132 tests passed, 99.1% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 29 minutes with three jobs on an eight-core machine that ran layouts at the same time.
+Every figure of the table was measured by the make target in its row. `make latency`, `make top-long`, `make perf-earliest`, `make perf-quant`, `make perf-detect` and `make perf-rtl-exact` ran in one clone of the release sources before their last three changes (the reset of the tracking grid's term shift, the STATUS reset value with IDLE set in the register header and package, and the search descriptors added to `top_unsupported_min`), and were not run again. Those changes leave the datapath and the records as they were. `make -j3 -k synth` ran on the same sources (3 hours 30 minutes on a shared machine), and `make synth-seq`, `make sta` and `make power` then ran on the final sources with the other units' netlists of that run, whose RTL is unchanged. The layout of the tracking engine ran on the final sources, and the other entries on sources that differ from them only outside the entry. `make gate-top` passed in Icarus on the whole-block netlists, with every control output known after reset from unknown state. `make top_track_240k_gate` (Verilator, one library per unit netlist) fails on the same netlists, because fine sync's netlist leaves two entries of its CP store unwritten, a fault of the synthesis front end. With fine sync linked from its RTL the test passes, and the RTL now avoids the construct, but fine sync has not been synthesized again (see Known issues). `.ci/run` passed on a clean clone of the final sources with an empty HOME: 6 steps and 132 tests passed, 99.1% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 13 minutes with six jobs on an eight-core machine with no other run.
 
 ## Known issues
 
@@ -128,6 +128,6 @@ Every figure of the table was measured by the make target in its row. `make late
 - The fine-sync netlist of the release synthesis leaves entries 16 and 17 of its CP store unwritten, a fault of the synthesis front end, so the top-level test on the whole-block netlist fails. The RTL now writes the store in a form the front end reads correctly in a run on that module, but fine sync has not been synthesized again, so no top-level test has passed on a whole-block netlist and other faults of this kind are not ruled out.
 - Six large units (FFT engine, PSS search, fine sync, demodulator, DMRS detector, measurement unit) have no layout entry below 40,000 cells, and four (sequencer, ingress, candidate manager, SSS detector) are laid out only by the submodule that holds their worst path.
 - The layouts time their ports against one neighbour clock latency at both corners, which no unit's own tree matches at both, so they carry hold buffers for a skew that the block's own tree would not have.
-- `make test` takes about 21 minutes on two cores and `.ci/run` about 45 minutes there, against the ten minutes and the half hour aimed at (`.ci/run` took 29 minutes with three jobs on eight cores).
+- `make test` takes about 21 minutes on two cores and `.ci/run` about 45 minutes there, against the ten minutes and the half hour aimed at (`.ci/run` took 13 minutes with six jobs on eight cores).
 - The weaker of two cells of one N_ID2 is retried only when it ranks second on the shared channel estimate, and its PBCH soft bits share their resource elements with the stronger cell.
 - Tracking with one antenna is tested only at unit level.
