@@ -1010,4 +1010,5 @@ Not run
 
 - Synthesis of the reduced build.
 - ``make top_track_240k_gate_iverilog`` to its end.
-- ``make pnr`` from start to end. The entries were run one at a time, two or three together, and those not finished on the release sources are listed in Known issues.
+- ``make pnr`` from start to end. Each entry was run with ``make pnr-ENTRY``, two or three together.
+- ``make synth-fine_sync`` on the final sources, with fine sync's CP store written by a compare per entry, and ``make top_track_240k_gate`` on the netlist it gives. The whole-block figures above come from the netlist of fine sync before that change.
