@@ -119,7 +119,7 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | measurement unit | none: its top level holds 61,149 of its 62,460 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
 | result DMA | `ff_dma`, whole | 21,384 | 2,760.2 | +1,029.7 / +70.7 | +1,357.3 / +11.5 | `make pnr-dma` |
 
-Every figure of the table was measured by the make target in its row. `make latency`, `make top-long`, `make perf-earliest`, `make perf-quant`, `make perf-detect` and `make perf-rtl-exact` ran in one clone of the release sources before their last three changes (the reset of the tracking grid's term shift, the STATUS reset value with IDLE set in the register header and package, and the search descriptors added to `top_unsupported_min`), and were not run again. Those changes leave the datapath and the records as they were. `make -j3 -k synth` ran on the same sources (3 hours 30 minutes on a shared machine), and `make synth-seq`, `make sta` and `make power` then ran on the final sources with the other units' netlists of that run, whose RTL is unchanged. The layout of the tracking engine ran on the final sources, and the other entries on sources that differ from them only outside the entry. `make gate-top` passed in Icarus on the whole-block netlists, with every control output known after reset from unknown state. `make top_track_240k_gate` (Verilator, one library per unit netlist) fails on the same netlists, because fine sync's netlist leaves two entries of its CP store unwritten, a fault of the synthesis front end. With fine sync linked from its RTL the test passes, and the RTL now avoids the construct, but fine sync has not been synthesized again (see Known issues). `.ci/run` passed on a clean clone of the final sources with an empty HOME: 6 steps and 132 tests passed, 99.1% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 13 minutes with six jobs on an eight-core machine with no other run.
+Every figure of the table was measured by the make target in its row. `make latency`, `make top-long`, `make perf-earliest`, `make perf-quant`, `make perf-detect` and `make perf-rtl-exact` ran in one clone of the release sources before their last four changes (the reset of the tracking grid's term shift, the STATUS reset value with IDLE set in the register header and package, the search descriptors added to `top_unsupported_min`, and fine sync's CP store written by a compare per entry), and were not run again. Those changes leave the records as they were in the tests run on both. `make -j3 -k synth` ran on the same sources (3 hours 30 minutes on a shared machine), and `make synth-seq`, `make sta` and `make power` then ran with the sequencer of the final sources and the other units' netlists of that run. Of those units only fine sync has changed since, and it has not been synthesized again. The layout of the tracking engine ran on the final sources, and the other entries on sources that differ from them only outside the entry. `make gate-top` passed in Icarus on the whole-block netlists, with every control output known after reset from unknown state. `make top_track_240k_gate` (Verilator, one library per unit netlist) fails on the same netlists, because fine sync's netlist leaves two entries of its CP store unwritten, a fault of the synthesis front end. With fine sync linked from its RTL the test passes, and the RTL now avoids the construct, but fine sync has not been synthesized again (see Known issues). `.ci/run` passed on a clean clone of the final sources with an empty HOME: 6 steps and 132 tests passed, 99.1% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 13 minutes with six jobs on an eight-core machine with no other run.
 
 ## Known issues
 
