@@ -11,7 +11,7 @@ Failing tests
 Cases that can give wrong data or a hang
 ----------------------------------------
 
-- The netlist of fine sync from the ``make synth`` run of the release sources never writes entries 16 and 17 of the CP store of ``ff_fine_sync_cp``, so its CP correlation and CFO estimate differ from the RTL, and ``make top_track_240k_gate`` fails on the whole-block netlist with a cell record that differs from the model in five words and four soft bytes (physical design document, Whole block at gate level). The fault is in the module as the synthesis front end elaborates it, before any mapping, where the store was written with the lane's position as a dynamic index. The RTL now writes each entry of the store on a compare with its own index. The front end with a generic Yosys synthesis of the module alone (one antenna), run outside the make targets with a directed testbench of one CP pass, left entries 16 and 17 unknown on the old form and wrote every entry as the RTL does on the new. ``test-fine-sync``, ``test-fine-sync-rx1``, ``test-fine-sync-icarus``, ``test-chain`` and a set of tracking and search tests of the top level pass with it. Fine sync has not been synthesized again (its Yosys run takes over two hours), so no netlist of the final sources has been shown to be free of the fault, and the front end's fault itself is not understood. A small module with the same kind of write, elaborated by hand, was correct, so other dynamic writes into arrays of the RTL cannot be ruled out. ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync`` passed with fine sync from its RTL and the other fourteen units and the top level from their netlists.
+- The netlist of fine sync from the ``make synth`` run of the release sources never writes entries 16 and 17 of the CP store of ``ff_fine_sync_cp``, so its CP correlation and CFO estimate differ from the RTL, and ``make top_track_240k_gate`` fails on the whole-block netlist with a cell record that differs from the model in five words and four soft bytes (physical design document, Whole block at gate level). The fault is in the module as the synthesis front end elaborates it, before any mapping, where the store was written with the lane's position as a dynamic index. The RTL now writes each entry of the store on a compare with its own index. The front end with a generic Yosys synthesis of the module alone (one antenna), run outside the make targets with a directed testbench of one CP pass, left entries 16 and 17 unknown on the old form and wrote every entry as the RTL does on the new, and so did the netlist of ``make synth-pnr-fine_sync_cp`` of the new form with the platform's cell models in Icarus, with the same testbench. ``test-fine-sync``, ``test-fine-sync-rx1``, ``test-fine-sync-icarus``, ``test-chain`` and a set of tracking and search tests of the top level pass with it. Fine sync as a whole has not been synthesized again (its Yosys run takes over two hours), so no whole-block netlist of the final sources has been shown to be free of the fault, and the front end's fault itself is not understood. A small module with the same kind of write, elaborated by hand, was correct, so other dynamic writes into arrays of the RTL cannot be ruled out. ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync`` passed with fine sync from its RTL and the other fourteen units and the top level from their netlists.
 
 Missing checks
 --------------
