@@ -27,6 +27,8 @@ module ff_tb_axis_source #(
   int seed = 1;
 
   int unsigned flood_left = 0;
+  bit flood_restarts_rate = 0;
+  longint unsigned flood_last_cycle = 0;
   bit presenting = 0;
 
   // deterministic random numbers from this model's own seed
@@ -89,6 +91,16 @@ module ff_tb_axis_source #(
     flood_left = count;
   endtask
 
+  // back-to-back beats, after which the next beat follows the last one by the full interval
+  task automatic burst(input int unsigned count);
+    flood_left = count;
+    flood_restarts_rate = 1;
+  endtask
+
+  function automatic bit flooding();
+    return flood_left != 0;
+  endfunction
+
   task automatic rewind();
     next_beat = 0;
     credit = 0;
@@ -129,6 +141,11 @@ module ff_tb_axis_source #(
       if (credit < interval * depth) credit = credit + 1;
       if ((!presenting || take) && running && next_beat < num_beats && flood_left > 0) begin
         flood_left = flood_left - 1;
+        if (flood_left == 0 && flood_restarts_rate) begin
+          credit = 0;
+          flood_restarts_rate = 0;
+          flood_last_cycle = cycle_i + 1;
+        end
         presenting   <= 1;
         req_o.tvalid <= 1'b1;
         req_o.tdata  <= beats[next_beat];

@@ -41,6 +41,10 @@ longint unsigned jump_by[MaxJumps];
 longint unsigned jumps_made = 0;
 longint unsigned event_at = 0;
 longint unsigned event_hold = 0;
+// aborts at several events, one per job, named abort_0, abort_1, ... in the case
+localparam int unsigned MaxAbortEvents = 64;
+int unsigned num_abort_events = 0;
+longint unsigned abort_event[MaxAbortEvents];
 
 // cells a search job must report, one entry per expected record
 localparam int unsigned MaxExpectCells = 64;
@@ -147,6 +151,7 @@ task automatic load_program(input string path);
   num_jobs = 0;
   num_jumps = 0;
   num_expect_cells = 0;
+  num_abort_events = 0;
   for (int j = 0; j < MaxJobs; j++) begin
     expect_cells_listed[j] = 0;
     expect_point[j] = -1;
@@ -193,6 +198,8 @@ task automatic load_program(input string path);
       code = $fscanf(fd, "%s %d", keyword, a);
       if (keyword == "at") event_at = a;
       else if (keyword == "hold") event_hold = a;
+      else if (keyword == $sformatf("abort_%0d", num_abort_events) && num_abort_events < MaxAbortEvents)
+        abort_event[num_abort_events++] = a;
       else tb_error($sformatf("program %s: unknown event '%s'", path, keyword));
     end else if (keyword == "expect_job") begin
       code = $fscanf(fd, "%d", a);

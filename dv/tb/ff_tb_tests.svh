@@ -1168,6 +1168,145 @@ task automatic test_beat_drop();
   if (rec_dropped(completion_record[0]) == 0) tb_error("the completion counts no dropped candidate");
 endtask
 
+// a burst of back-to-back beats in the first job's window, then the stream at its rate again: drops only within
+// the bound after the burst, the first job completes with its candidates over the bad blocks dropped, and the
+// second job, whose window lies after the overload, matches the model
+task automatic test_overload();
+  localparam int unsigned BurstBeats = 40;
+  localparam int unsigned FifoDepth = 8;
+  // from a dropped beat to CNT_BEAT_DROP, allowed generously
+  localparam int unsigned CountLatency = 16;
+  logic [31:0] value;
+  longint unsigned burst_end;
+  longint unsigned limit;
+  int unsigned read_interval;
+  int unsigned drops_settled;
+  int unsigned drops_first;
+  int unsigned drops_least;
+  int unsigned drops_most;
+  int unsigned after_most;
+  int unsigned dropped;
+
+  // the model runs the stream without the drops, so the first job is checked by rule
+  job_mode[0] = ModeRule;
+  job_status[0] = StatusDone;
+  job_status[1] = StatusDone;
+  irq_forbidden = (1 << IrqBusError) | (1 << IrqFatal);
+  if (event_at == 0 || num_jobs != 2) tb_error("the case must give the burst event and two jobs");
+  if (!$value$plusargs("complete_within=%d", limit)) limit = 0;
+  if (limit == 0) tb_error("no cycle limit for the first job's completion after the burst (+complete_within)");
+  if (errors != 0) return;
+
+  // R(D) of the ingress, and the beats of the stream's rate that may be dropped after the burst: those arriving
+  // less than 7 R + 23 cycles after its last beat
+  case (job_words[0][1][6:4])
+    3'd0: read_interval = 12;
+    3'd1: read_interval = 6;
+    default: read_interval = 3;
+  endcase
+  after_most = (7 * read_interval + 22) / stream_interval;
+
+  // the FIFO fills with at least 8 beats less the one it may hold, and the reader takes one every R cycles at most
+  drops_least = BurstBeats - FifoDepth - 1 - (BurstBeats + read_interval - 1) / read_interval;
+  drops_most = BurstBeats - FifoDepth + 1 + after_most;
+
+  hard_reset(8);
+  start_session();
+  u_stream.wait_samples(event_at);
+  u_stream.burst(BurstBeats);
+  while (u_stream.flooding()) @(posedge clk);
+  @(posedge clk);
+  burst_end = u_stream.flood_last_cycle;
+  tb_info($sformatf("burst of %0d beats up to cycle %0d, sample %0d", BurstBeats, burst_end,
+                    u_stream.samples_sent()));
+
+  // no beat may be dropped after the bound
+  while (cycle < burst_end + 7 * read_interval + 23 + CountLatency) @(posedge clk);
+  u_apb.read(RegCntBeatDrop, value);
+  drops_settled = value;
+
+  // a job that hangs on the overload fails here
+  while (sb_completions == 0 && errors == 0 && cycle - burst_end < limit) @(posedge clk);
+  if (errors != 0) return;
+  if (sb_completions == 0) begin
+    report_progress();
+    u_apb.read(RegCntBeatDrop, value);
+    tb_error($sformatf("the first job did not complete within %0d cycles of the burst, %0d beats dropped", limit,
+                       value));
+    return;
+  end
+  u_apb.read(RegCntBeatDrop, value);
+  drops_first = value;
+  tb_info($sformatf("first job complete %0d cycles after the burst, %0d beats dropped", cycle - burst_end,
+                    drops_first));
+  finish_session(0);
+  while (!u_stream.finished()) @(posedge clk);
+  repeat (50) @(posedge clk);
+  u_apb.check(RegTimebaseLo, 32'(u_stream.samples_sent()), 32'hffff_ffff, "timebase counts dropped beats");
+
+  u_apb.read(RegCntBeatDrop, value);
+  $display("DROPS %0d beats dropped by a burst of %0d at one beat every %0d cycles, %0d to %0d allowed", value,
+           BurstBeats, stream_interval, drops_least, drops_most);
+  if (value < drops_least || value > drops_most)
+    tb_error($sformatf("%0d beats dropped by a burst of %0d, expected %0d to %0d", value, BurstBeats, drops_least,
+                       drops_most));
+  if (value != drops_settled)
+    tb_error($sformatf("%0d beats dropped more than %0d cycles after the burst, %0d before", value - drops_settled,
+                       7 * read_interval + 23 + CountLatency, drops_settled));
+  if (value != drops_first)
+    tb_error($sformatf("%0d beats dropped after the first job had completed with %0d", value - drops_first,
+                       drops_first));
+
+  // the candidates over the bad blocks end as dropped, and the second job drops none
+  dropped = rec_dropped(completion_record[0]) + rec_dropped(completion_record[1]);
+  u_apb.check(RegCntOverrun, 32'(dropped), 32'hffff_ffff, "overruns against the dropped candidates");
+  if (rec_dropped(completion_record[0]) == 0) tb_error("the first job counts no dropped candidate");
+  if (rec_reported(completion_record[0]) != 0 || rec_skipped(completion_record[0]) != 0)
+    tb_error("the first job reports a candidate or skips an occurrence over the overload");
+  if (desc_type(job_words[0]) == JobTracking && rec_created(completion_record[0]) != desc_num_cells(job_words[0]))
+    tb_error($sformatf("the first job creates %0d candidates for %0d cells", rec_created(completion_record[0]),
+                       desc_num_cells(job_words[0])));
+  if (rec_dropped(completion_record[1]) != 0) tb_error("the second job drops a candidate");
+  if (!irq_seen[IrqBeatDrop] || !irq_seen[IrqOverrun]) tb_error("BEAT_DROP or OVERRUN cause not raised");
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
+endtask
+
+// ABORT in each of a row of tracking jobs of one entry, at its own event while fine sync or the demodulator
+// reads the window: every job aborted with its candidate, against the model run with every abort
+task automatic test_abort_sweep();
+  logic [31:0] value;
+  record_t completion;
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqOverrun) | (1 << IrqBusError) | (1 << IrqFatal);
+  if (num_abort_events == 0 || num_abort_events != num_jobs)
+    tb_error($sformatf("the case gives %0d abort events for %0d jobs", num_abort_events, num_jobs));
+  for (int j = 0; j < num_jobs; j++) begin
+    job_status[j] = StatusAborted;
+    if (desc_type(job_words[j]) != JobTracking || desc_num_cells(job_words[j]) != 1)
+      tb_error("the case must post tracking jobs of one entry");
+  end
+  if (errors != 0) return;
+
+  hard_reset(8);
+  start_session();
+  for (int j = 0; j < num_jobs && errors == 0; j++) begin
+    u_stream.wait_samples(abort_event[j]);
+    if (sb_completions != j) tb_error($sformatf("abort point of job %0d missed: %0d jobs complete", j, sb_completions));
+    u_apb.read(RegCgStatus, value);
+    u_apb.write(RegCtrl, 32'h3);
+    tb_info($sformatf("job %0d: abort in cycle %0d at sample %0d, %0d after the event, clock-gate enables 0x%03h", j,
+                      cycle, u_stream.samples_sent(), u_stream.samples_sent() - abort_event[j], value[9:0]));
+    wait_completions(j + 1);
+    if (errors != 0) break;
+    completion = completion_record[j];
+    if (rec_created(completion) != 1 || rec_aborted(completion) != 1 || rec_reported(completion) != 0)
+      tb_error($sformatf("job %0d completion: created %0d, reported %0d, aborted %0d, expected its one candidate aborted",
+                         j, rec_created(completion), rec_reported(completion), rec_aborted(completion)));
+  end
+  finish_session(1);
+  check_model_registers();
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
+endtask
+
 // every register at its reset value, as far as the ports can show it
 task automatic check_reset_values(input string when);
   logic [31:0] build;
@@ -1514,6 +1653,10 @@ task automatic run_test(input string name);
     test_fatal();
   end else if (name == "top_beat_drop") begin
     test_beat_drop();
+  end else if (name == "top_overload") begin
+    test_overload();
+  end else if (name == "top_abort_sweep") begin
+    test_abort_sweep();
   end else if (name == "top_search_timing") begin
     test_search_timing();
   end else begin

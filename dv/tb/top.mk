@@ -137,6 +137,17 @@ $(eval $(call TB_TEST,top_reset_alone_min,min,regs_min,top_reset_alone,))
 $(eval $(call TB_TEST,top_ring_stop,default,ring_stop_240k,top_program,model))
 $(eval $(call TB_TEST,top_meas_key_age,default,meas_key_age_240k,top_program,model))
 
+# 40 back-to-back beats in the first job's window at the sustained input rate, one beat every 6 or 3 cycles,
+# with a cycle limit on that job's completion after the burst
+$(eval $(call TB_TEST,top_overload_track_d1,default,overload_track_240k_d1,top_overload,model,+max_cycles=300000 +complete_within=40000))
+$(eval $(call TB_TEST,top_overload_track_d2,default,overload_track_240k_d2,top_overload,model,+max_cycles=300000 +complete_within=40000))
+$(eval $(call TB_TEST,top_overload_neighbour_min_d4,min,overload_neighbour_min_30k_d4,top_overload,model,+max_cycles=1200000 +complete_within=200000))
+$(eval $(call TB_TEST,top_overload_neighbour_min_d5,min,overload_neighbour_min_30k_d5,top_overload,model,+max_cycles=1200000 +complete_within=200000))
+
+# ABORT while fine sync or the demodulator reads the window, one tracking job per abort point
+TB_ABORT_SWEEP := $(foreach point,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15,--abort abort_$(point))
+$(eval $(call TB_TEST,top_track_abort_sweep,default,track_abort_sweep_240k,top_abort_sweep,model,+max_cycles=1500000,$(TB_ABORT_SWEEP)))
+
 # search jobs whose dwell covers whole 5 ms periods
 $(eval $(call TB_LONG_TEST,top_search_15k,default,search_15k,top_latency,model,+max_cycles=8000000))
 $(eval $(call TB_LONG_TEST,top_search_30k,default,search_30k,top_latency,model,+max_cycles=8000000))
