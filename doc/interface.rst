@@ -79,7 +79,28 @@ Sample stream
 
 Each beat carries two consecutive complex samples per antenna. Antenna 0 occupies ``tdata[63:0]`` and antenna 1 ``tdata[127:64]``. Within an antenna, the earlier sample is in bits 31:0 and the later in bits 63:32. Each sample holds I in its low 16 bits and Q in its high 16 bits, as signed two's complement.
 
-``tready`` is high in every cycle in which the block is out of reset, so the stream is never stalled. The stream must carry the input rate of the active job, 256 × SCS × 2^D samples per second and antenna (two samples per beat), which is at most one beat every three cycles. The block sustains that rate and absorbs bursts of up to 8 back-to-back beats around it. A beat that finds the input FIFO full is dropped: the drop counter increments, cause BEAT_DROP is set, and the capture ring block that the beat would have filled is marked bad.
+``tready`` is high in every cycle in which the block is out of reset, so the stream is never stalled. The stream must carry the input rate of the active job, 256 × SCS × 2^D samples per second and antenna (two samples per beat), which is at most one beat every three cycles. The block sustains that rate and absorbs bursts of up to 8 back-to-back beats around it.
+
+A beat that finds the input FIFO full is dropped, and so is every later beat until the FIFO has drained and the ingress can take the next beat at once. Every dropped beat increments the drop counter, sets cause BEAT_DROP and marks bad the capture ring block that it would have filled. When the stream returns to the job's input rate after a burst, every beat dropped after the last beat of the burst arrives less than 7 × R + 23 cycles after that beat, where R is the beat interval at the highest input rate of the job's D. At that rate this bounds the number of beats dropped after the burst as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - D
+     - R, cycles
+     - beats dropped after the burst, at most
+   * - 0
+     - 12
+     - 8
+   * - 1
+     - 6
+     - 10
+   * - 2 to 6
+     - 3
+     - 14
+
+Once the first beat after the drops has been taken, no beat is dropped while the stream keeps the job's rate, and bursts of up to 8 back-to-back beats are absorbed again.
 
 The timebase counts input samples from reset: beat number b (counting from 0 after reset) carries input samples 2b and 2b+1. Dropped beats advance the timebase. The timebase is 48 bits wide and is readable in TIMEBASE_LO and TIMEBASE_HI. All timing in descriptors and records is in input samples of this timebase.
 

@@ -64,22 +64,33 @@ module ff_ingress #(
   } search_hb_meta_t;
 
   logic [2:0] dec_stages;
+  logic [FifoCountW-1:0] fifo_count;
+  logic [SinceW-1:0] since_q;
 
   assign dec_stages = job_i.dec_stages;
 
   // input FIFO writer
   logic accept;
   logic push;
+  logic drop;
   logic fifo_in_ready;
   logic awake_q;
   logic stopped_q;
+  logic overload_q;
+  logic drained;
   ff_pkg::ff_time_t expected_q;
   logic drop_q;
   beat_t beat_in;
 
+  // The beat after a drop is fresh and waits for the gap guard, which the reader cannot make up
+  // at the job's rate. Once a beat is dropped, every beat is dropped until the FIFO is empty and
+  // the guard has passed, so the guard is paid once per overload and the next beat is read at once.
+  assign drained = fifo_count == '0 && since_q >= SinceW'(GuardCycles - 1);
+
   // the FIFO takes no beat in the first cycle after reset
   assign accept = beat_valid_i && run_i && awake_q;
-  assign push   = accept && fifo_in_ready;
+  assign push = accept && fifo_in_ready && (!overload_q || drained);
+  assign drop = accept && !push;
 
   always_comb begin
     beat_in.data  = beat_data_i;
@@ -92,15 +103,23 @@ module ff_ingress #(
     if (!rst_ni) begin
       awake_q    <= 1'b0;
       stopped_q  <= 1'b1;
+      overload_q <= 1'b0;
       expected_q <= '0;
       drop_q     <= 1'b0;
     end else begin
       awake_q <= 1'b1;
-      drop_q  <= accept && !fifo_in_ready;
+      drop_q  <= drop;
       if (!run_i) begin
         stopped_q <= 1'b1;
       end else if (push) begin
         stopped_q <= 1'b0;
+      end
+      if (!run_i) begin
+        overload_q <= 1'b0;
+      end else if (drop) begin
+        overload_q <= 1'b1;
+      end else if (drained) begin
+        overload_q <= 1'b0;
       end
       if (push) begin
         expected_q <= beat_index_i + SamplesPerBeat;
@@ -109,10 +128,9 @@ module ff_ingress #(
   end
 
   // input FIFO
-  logic fifo_out_valid;
-  logic pop;
+  logic  fifo_out_valid;
+  logic  pop;
   beat_t head;
-  logic [FifoCountW-1:0] fifo_count;
 
   ff_fifo #(
       .T    (beat_t),
@@ -131,7 +149,6 @@ module ff_ingress #(
   );
 
   // reader: pacing, gap guard and serialization
-  logic [SinceW-1:0] since_q;
   logic [SinceW-1:0] interval;
   logic [SinceW-1:0] spacing;
   logic second_pending_q;
@@ -466,12 +483,28 @@ module ff_ingress #(
 `ifndef __ICARUS__
   a_drop_only_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && !fifo_in_ready |-> fifo_count == FifoCountW'(FifoDepth))
+      drop |-> overload_q || fifo_count == FifoCountW'(FifoDepth))
   else $error("beat dropped while the FIFO had room");
 
   a_no_beat_lost :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !push |=> drop_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop |=> drop_q)
   else $error("accepted beat neither written nor dropped");
+
+  a_overload_after_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop |=> overload_q)
+  else $error("drop without an overload");
+
+  a_overload_drops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push && overload_q |-> drained)
+  else $error("beat written before the FIFO drained from an overload");
+
+  a_overload_read_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push && overload_q |=> pop)
+  else $error("first beat after an overload waited in the FIFO");
+
+  a_overload_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push && overload_q |-> beat_in.fresh)
+  else $error("first beat after an overload not marked fresh");
 
   // A run's samples must leave with the parameters they entered with. The
   // clock of this unit stops in the cycle it becomes idle, so the next edge

@@ -91,6 +91,8 @@ Input FIFO and run control
 
 A beat is accepted in a cycle in which ``beat_valid_i`` and ``run_i`` are both high, except in the first cycle after reset. An accepted beat is written into an 8-entry FIFO. When the FIFO is full the beat is dropped instead and ``drop_o`` pulses for one cycle. Beats presented while ``run_i`` is low are ignored and are not counted. A beat is *received* when it is written into the FIFO.
 
+A dropped beat starts an overload, in which every accepted beat is dropped with its own pulse of ``drop_o``, even when the FIFO has room. The overload ends in the first cycle in which the FIFO is empty and at least 11 cycles have passed since the reader took its last beat, or when ``run_i`` is low. The beat received after an overload is fresh, and because its guard (below) has already passed while the FIFO drained, the reader takes it in the cycle after it is written. The FIFO therefore starts empty again with its whole depth for bursts. A fresh beat written behind other beats would instead hold the reader for the guard while the stream kept coming at the reader's own rate, so the FIFO would stay full.
+
 Every received beat is classed by the writer:
 
 - It is a *start* when it is the first beat received after reset, or the first after a cycle in which ``run_i`` was low.
@@ -98,7 +100,7 @@ Every received beat is classed by the writer:
 
 The reader takes one beat from the FIFO every R(D) cycles at most, which is the highest sustained beat rate for D (12 cycles for D = 0, 6 for D = 1 and 3 for D from 2 to 6). A fresh beat is held until 12 cycles after the previous beat was read. This guard keeps the samples that one stage combines far enough apart in time for its shared multipliers, and the stages then need no other hazard logic. The reader passes the two samples of a beat to the NCO one after the other, the earlier first, spaced by 6 cycles for D = 0, 3 for D = 1 and 1 for D from 2 to 6.
 
-The FIFO absorbs bursts of up to 8 back-to-back beats at a sustained rate of one beat every R(D) cycles. A longer overload drops beats.
+The FIFO absorbs bursts of up to 8 back-to-back beats at a sustained rate of one beat every R(D) cycles. When a longer burst fills it, the reader empties the 8 entries within 7 × R(D) + 12 cycles of the last beat of the burst, allowing for one start among them that the guard holds, and the overload ends 11 cycles after the last read. Every beat dropped after the burst therefore arrives less than 7 × R(D) + 23 cycles after its last beat.
 
 NCO
 ---
@@ -282,7 +284,7 @@ When ``run_i`` rises the first received beat is a start. The stages compute from
 
 When ``run_i`` falls, later beats are ignored. The beats already in the FIFO are processed and every SSB-rate sample that they complete is presented, so the last presented sample is the last one whose newest input sample was received. The last block is normally presented only in part. ``idle_o`` rises when the FIFO and all stages are empty and ``run_i`` has been low for a cycle. The sequencer must keep the clock enabled until then, and it changes no field of ``job_i`` that the ingress reads (D, NCO_STEP and EXP_FLOOR) while ``run_i`` is high or ``idle_o`` is low, so every sample of a run is computed and filed with the run's own parameters. A new start always goes through the warm-up, even when its first beat continues the previous index.
 
-A dropped beat while running makes the following beat fresh. The chain keeps its timing because every stage selects samples by index, and the outputs whose span contains the dropped samples are presented with ``bad`` set, as is the first output after the gap. The capture ring marks their blocks bad.
+The beat received after an overload is fresh. The chain keeps its timing because every stage selects samples by index, and the outputs whose span contains the dropped samples are presented with ``bad`` set, as is the first output after the gap. The capture ring marks their blocks bad.
 
 Resources
 ---------

@@ -21,6 +21,14 @@ BLOCK = 256
 FIRST_BLOCK = 0x1234_56
 MAX_LEAD = 2 * 700
 
+# highest beat rate per D in cycles per beat, and the time after the last beat of a burst
+# within which every beat dropped after it arrives (interface specification, Sample stream)
+READ_INTERVAL = (12, 6, 3, 3, 3, 3, 3)
+
+
+def overload_cycles(dec):
+    return 7 * READ_INTERVAL[dec] + 23
+
 
 class Scenario:
     def __init__(self, name, dec, interval, blocks, seed, **options):
@@ -36,6 +44,8 @@ class Scenario:
         self.levels = options.get("levels", (0.02, 0.05, 0.01, 0.08))
         self.run_from = options.get("run_from", 0)
         self.bursts = options.get("bursts", ())
+        # the stream slows to half its rate after a burst unless it keeps the job's rate
+        self.keep_rate = options.get("keep_rate", False)
         self.pause = options.get("pause")
         self.burst_pattern = options.get("burst_pattern", False)
         self.expect_drop = options.get("expect_drop", False)
@@ -58,6 +68,14 @@ SCENARIOS = [
     Scenario("drop_d2", 2, 3, 3.2, 11, bursts=((1500, 30),), expect_drop=True),
     Scenario("drop_d0", 0, 12, 3.3, 12, bursts=((500, 40),), expect_drop=True),
     Scenario("stop_restart", 1, 6, 5.0, 13, pause=(700, 300), expect_exp_change=False),
+    # 40 beats back to back at the job's rate, and a burst of 8 after the recovery
+    Scenario("overload_d1", 1, 6, 3.2, 15, bursts=((600, 40), (900, 8)), keep_rate=True,
+             expect_drop=True),
+    Scenario("overload_d2", 2, 3, 3.2, 16, bursts=((1200, 40), (1700, 8)), keep_rate=True,
+             expect_drop=True),
+    # the reader is faster than the stream
+    Scenario("overload_d4", 4, 6, 3.2, 17, bursts=((3300, 40), (4500, 8)), keep_rate=True,
+             expect_drop=True),
     Scenario("saturation", 2, 3, 3.2, 14, headroom=0, levels=(0.01, 0.9, 0.9, 0.05),
              expect_saturation=True),
 ]
@@ -108,7 +126,8 @@ def schedule(scenario, beats):
         if burst_left:
             idle = 0
             burst_left -= 1
-        elif any(start + length <= beat < start + 3 * length for start, length in scenario.bursts):
+        elif not scenario.keep_rate and any(start + length <= beat < start + 3 * length
+                                            for start, length in scenario.bursts):
             idle = 2 * scenario.interval - 1
         if scenario.burst_pattern:
             idle = 0 if beat % 8 else 16 + 2
@@ -127,7 +146,7 @@ def pack(values, num_ant, beat):
     return word
 
 
-QUICK = ("d2_240k", "drop_d2", "saturation")
+QUICK = ("d2_240k", "drop_d2", "overload_d2", "saturation")
 
 
 def plain(sample):
@@ -206,6 +225,40 @@ def parse_log(path, num_ant):
     return runs
 
 
+def overload_problems(scenario, run, base):
+    """Drops of a stream that keeps the job's rate around its bursts: one unbroken run of
+    beats from a beat of the first burst, ending within the overload time after that burst,
+    and a clean whole block after it."""
+    name = scenario.name
+    dropped = sorted((index - base) // 2 for index, (taken, _) in run["beats"].items() if not taken)
+    if not dropped:
+        return [f"{name}: no beat dropped"]
+    problems = []
+    start, length = scenario.bursts[0]
+    last = start + length - 1
+    if dropped != list(range(dropped[0], dropped[-1] + 1)):
+        problems.append(f"{name}: dropped beats {dropped[0]} to {dropped[-1]} are not one run "
+                        f"({len(dropped)} drops)")
+    if not start <= dropped[0] <= last:
+        problems.append(f"{name}: first drop at beat {dropped[0]}, "
+                        f"outside the burst {start} to {last}")
+    late = (dropped[-1] - last) * scenario.interval
+    if late >= overload_cycles(scenario.dec):
+        problems.append(f"{name}: beat {dropped[-1]} dropped {late} cycles after the burst, "
+                        f"limit {overload_cycles(scenario.dec)}")
+    print(f"{name}: {len(dropped)} beats dropped, {max(0, dropped[-1] - last)} after the burst")
+    blocks = {}
+    for sample in run["ssb"]:
+        blocks.setdefault(sample[0] >> 8, []).append(sample[2])
+    whole = [b for b, flags in blocks.items() if len(flags) == BLOCK]
+    recovered = (base + 2 * dropped[-1] + 2) >> scenario.dec
+    if not whole or max(whole) << 8 <= recovered:
+        problems.append(f"{name}: no whole block presented after the overload")
+    elif any(blocks[max(whole)]):
+        problems.append(f"{name}: bad sample in block {max(whole):x} after the overload")
+    return problems
+
+
 def compare(name, kind, got, want):
     if len(got) != len(want):
         return f"{name}: {len(got)} {kind} samples, expected {len(want)}"
@@ -257,6 +310,8 @@ def check(folder, log, num_ant, quick):
             failures.append(f"{scenario.name}: no bad sample after the drop")
         if not scenario.expect_drop and any(s[2] for s in run["ssb"]):
             failures.append(f"{scenario.name}: bad sample without a drop")
+        if scenario.keep_rate:
+            failures.extend(overload_problems(scenario, run, base))
         if scenario.expect_saturation and run["saturated"] == 0:
             failures.append(f"{scenario.name}: no saturation")
         exps = {s[1] for s in run["ssb"]}
