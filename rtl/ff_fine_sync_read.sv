@@ -308,8 +308,9 @@ module ff_fine_sync_read #(
 
   assign req_stalled = rd_req_valid_o && !rd_req_ready_i && !flush_i;
 
+  // a kill in the next cycle withdraws the request, which the ring's arbiter has not recorded
   a_req_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stalled |=> rd_req_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_stalled |=> rd_req_valid_o || flush_i)
   else $error("ring request withdrawn before it was taken");
 
   a_req_kept :

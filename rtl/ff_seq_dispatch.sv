@@ -481,9 +481,10 @@ module ff_seq_dispatch (
 
   // Icarus 13 cannot parse an implication and checks no concurrent assertion
 `ifndef __ICARUS__
+  // a new point or search wipes the manager, which withdraws its offer in the next cycle
   a_dispatch_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dispatch_valid_i && !dispatch_ready_o |=> dispatch_valid_i)
+      dispatch_valid_i && !dispatch_ready_o && !point_i |=> dispatch_valid_i)
   else $error("dispatch withdrawn before it was taken");
 `endif
 
