@@ -280,12 +280,21 @@ Every top-level test runs with assertions on and from random initial state (``--
    * - ``top_track_abort_decision``
      - default
      - 16 tracking jobs of one entry, on SSB indices 0, 4, ... 60 of one cell at 240 kHz, with every memory response 16 cycles after its request. The APB write of ABORT for job j starts 12 + j cycles after the address of its last cell record is accepted, with firmware kept off the APB bus, so that the writes sweep across the cycle in which the job decides its completion. Each completion must be done with every record (the abort discarded), aborted with its last candidate aborted and that record not visible, or aborted with every record visible and ABORTED 0. Once an abort has been discarded, every later one must be, and the sweep must end on both sides of the decision. The visible records are checked against the model's run without the abort, and the test log gives how many jobs ended each way on its DECISION line
+   * - ``top_track_abort_sweep``
+     - default
+     - 16 tracking jobs of one entry on SSB indices 0, 4, ... 60 of one cell at 240 kHz and 20 dB SNR, job j aborted at the case event ``abort_j``, 1,000 + 40j SSB-rate samples after its PSS. The aborts fall while the window waits in the ring, while fine sync or the demodulator reads it with ring requests waiting for the read engine, and while the SSS and DMRS detectors hold the candidate (the clock-gate enables read at each abort are in the log). No assertion may fire, and every job must complete aborted with its one candidate aborted, against the model run with every abort, with the model's final registers and every clock-gate enable low at the end
    * - ``top_track_err_record``
      - default
      - the case of ``top_err_record`` against the model run with ``--bus-error record:1``: the first record visible, status bus error with CREATED 3, REPORTED 1 and ABORTED 2, the rejected job after it, and the final registers
    * - ``top_beat_drop``
      - default
      - 64 back-to-back beats just before an SSB: CNT_BEAT_DROP, BEAT_DROP and OVERRUN, the candidate over the bad block ends as dropped, and the timebase counts the dropped beats
+   * - ``top_overload_track_d1``, ``top_overload_track_d2``
+     - default
+     - a tracking job of one cell at 240 kHz and 20 dB SNR with D = 1 and 2, on a stream at the job's rate (one beat every I = 6 or 3 cycles) that sends 40 back-to-back beats from 300 × 2^D input samples after the PSS and then goes on at its rate, its next beat I cycles after the last of the burst. With R the R(D) of the ingress, CNT_BEAT_DROP must lie between 31 − ⌈40 / R⌉, which the FIFO depth forces, and 33 + ⌊(7R + 22) / I⌋, the burst less the FIFO depth plus the beats that the interface specification (Sample stream) lets drop after it. It must not rise after 7R + 39 cycles from the last beat of the burst (the bound plus 16 cycles for the counter) nor after the first job. That job must complete within 40,000 cycles of the burst with its one candidate dropped, CNT_OVERRUN must equal the dropped candidates, BEAT_DROP and OVERRUN must be raised, and the timebase must count the dropped beats. A second job, on SSB index 6 of the cell after the overload, must match the model
+   * - ``top_overload_neighbour_min_d4``, ``top_overload_neighbour_min_d5``
+     - reduced
+     - the same burst inside the SSB of a cell in a neighbour job at 30 kHz with one antenna and D = 4 and 5 (one beat every 6 or 3 cycles), with the checks of ``top_overload_track_d1``: no cell record, at least one candidate dropped, completion within 200,000 cycles of the burst, and a second neighbour job, whose window lies after the overload, against the model
    * - ``top_unsupported_min``
      - reduced
      - a tracking descriptor, a tracking descriptor at 120 kHz and neighbour descriptors at 120 and 240 kHz complete as unsupported, an SSB index of 9, nine cells and job type 4 as malformed, each against the model
