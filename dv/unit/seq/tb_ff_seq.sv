@@ -28,6 +28,8 @@ module tb_ff_seq;
   localparam int PlanBusError = 8;
   localparam int PlanBadBlock = 9;
   localparam int PlanRefuse = 10;
+  // DMRS failure that ends after later candidates have left the SSS detector
+  localparam int PlanDmrsLate = 11;
 
   // candidate units modelled here
   localparam int UnitFine = 0;
@@ -461,7 +463,12 @@ module tb_ff_seq;
   logic stopping;
   int slot_entry[8];
   logic dup_expected[8];
+  logic dup_at_once[8];
   int dup_since[8];
+  // earlier slots whose end decides a deferred duplicate
+  logic [7:0] dup_defer[8];
+  int deferred_kills;
+  int deferred_releases;
 
   // claims and reported cells of the job, as the duplicate rule reads them
   logic claim_valid[8];
@@ -908,6 +915,33 @@ module tb_ff_seq;
   ff_slot_t stage_slot[NumUnits];
   int stage_timer[NumUnits];
   logic demod_released;
+  // DMRS decisions held back past the transfer of later candidates
+  logic late_wait[8];
+  int late_timer[8];
+  int late_delay;
+  longint snoop_order[8];
+  longint snoop_count;
+  logic late_any_q;
+  logic dmrs_end_sent;
+
+  function automatic logic late_any();
+    logic any;
+    any = 1'b0;
+    for (int s = 0; s < 8; s++) begin
+      any = any || late_wait[s];
+    end
+    return any;
+  endfunction
+
+  // results leave the DMA in the order the candidates left the SSS detector
+  function automatic logic late_ahead(input int slot);
+    logic ahead;
+    ahead = 1'b0;
+    for (int s = 0; s < 8; s++) begin
+      ahead = ahead || (late_wait[s] && (snoop_order[s] < snoop_order[slot]));
+    end
+    return ahead;
+  endfunction
 
   function automatic int stage_gate(input int u);
     case (u)
@@ -954,6 +988,7 @@ module tb_ff_seq;
     fine_slot_q   <= stage_slot[UnitFine];
     fine_timing_q <= slot_fine[stage_slot[UnitFine]][31:0];
     ring_holds_q  <= holds;
+    late_any_q    <= late_any();
     cand_due_q    <= search_valid && (due_entry() >= 0);
   endtask
 
@@ -974,6 +1009,7 @@ module tb_ff_seq;
     end_dmrs      <= '0;
     end_dma       <= '0;
     rec_bus_error <= 1'b0;
+    dmrs_end_sent = 1'b0;
 
     // a unit discards a killed candidate
     for (int u = 0; u < NumUnits; u++) begin
@@ -981,6 +1017,9 @@ module tb_ff_seq;
         stage_valid[u] = 1'b0;
       end
       busy_at_start[u] = stage_valid[u];
+    end
+    for (int s = 0; s < 8; s++) begin
+      if (late_wait[s] && kill[s]) late_wait[s] = 1'b0;
     end
 
     // later stages first, a stage freed in this cycle takes nothing before the next
@@ -992,8 +1031,22 @@ module tb_ff_seq;
           end else begin
             stage_timer[u] = stage_timer[u] - 1;
           end
-        end else if ((u == NumUnits - 1) || !busy_at_start[u+1]) begin
+        end else if ((u == NumUnits - 1) ? !late_ahead(int'(stage_slot[u])) :
+                     !busy_at_start[u+1]) begin
           stage_finish(u);
+        end
+      end
+    end
+
+    // a held DMRS decision ends on a cycle the DMRS stand-in has no other end
+    for (int s = 0; s < 8; s++) begin
+      if (late_wait[s] && stage_clocked(UnitDmrs)) begin
+        if (late_timer[s] > 0) begin
+          late_timer[s]--;
+        end else if (!dmrs_end_sent) begin
+          end_dmrs <= make_end(ff_slot_t'(s), EndDmrsFail);
+          dmrs_end_sent = 1'b1;
+          late_wait[s]  = 1'b0;
         end
       end
     end
@@ -1021,6 +1074,8 @@ module tb_ff_seq;
         ring_open[stage_slot[u]] = 1'b0;
       end
       if ((u == UnitSss) && search_valid) begin
+        snoop_order[stage_slot[u]] = snoop_count;
+        snoop_count++;
         search_snoop(int'(stage_slot[u]));
       end
     end
@@ -1058,11 +1113,16 @@ module tb_ff_seq;
         end
       end
       UnitDmrs: begin
-        if (search_valid && dup_expected[slot]) begin
+        if (search_valid && dup_at_once[slot]) begin
           fail($sformatf("slot %0d reached the DMRS decision as a duplicate", slot));
         end
         if (plan == PlanDmrsFail) begin
           end_dmrs <= make_end(slot, EndDmrsFail);
+          dmrs_end_sent = 1'b1;
+          stage_valid[u] = 1'b0;
+        end else if (plan == PlanDmrsLate) begin
+          late_wait[slot] = 1'b1;
+          late_timer[slot] = late_delay;
           stage_valid[u] = 1'b0;
         end else begin
           stage_pass(u);
@@ -1177,6 +1237,13 @@ module tb_ff_seq;
         case (e.code)
           EndReported: begin
             seen_reported++;
+            if (search_valid && dup_expected[s]) begin
+              fail($sformatf("slot %0d reported as a duplicate", s));
+            end
+            if (search_valid && (dup_defer[s] != '0)) begin
+              fail($sformatf("slot %0d reported before the earlier candidates it matched ended",
+                             s));
+            end
             // the search ends early with the record of the last wanted cell
             if (search_valid) begin
               search_reports++;
@@ -1212,7 +1279,7 @@ module tb_ff_seq;
     for (int u = 0; u < NumUnits; u++) begin
       busy = busy || stage_valid[u];
     end
-    return busy;
+    return busy || late_any();
   endfunction
 
   // one ordered process for the stand-ins and the scoreboard
@@ -1239,6 +1306,11 @@ module tb_ff_seq;
         stage_valid[u] = 1'b0;
         stage_done[u]  = 1'b0;
       end
+      for (int s = 0; s < 8; s++) begin
+        late_wait[s] = 1'b0;
+        snoop_order[s] = 0;
+      end
+      snoop_count = 0;
       win_open_ok    <= 1'b0;
       win_open_stale <= 1'b0;
       win_complete   <= '0;
@@ -1343,7 +1415,7 @@ module tb_ff_seq;
     unit_idle[GateFineSync] = !stage_valid_q[UnitFine];
     unit_idle[GateDemod] = !stage_valid_q[UnitDemod];
     unit_idle[GateSss] = !stage_valid_q[UnitSss];
-    unit_idle[GateDmrs] = !stage_valid_q[UnitDmrs];
+    unit_idle[GateDmrs] = !stage_valid_q[UnitDmrs] && !late_any_q;
     unit_idle[GateMeas] = 1'b1;
     unit_idle[GatePss] = !pss_run && (pss_drain == 0);
     // like the real manager, idle may rise before the counts have settled

@@ -27,6 +27,7 @@ task automatic set_defaults();
   cmpl_ready_pct = 60;
   cmpl_latency = 8;
   half_range = 16;
+  late_delay = 0;
   cg_override = '0;
   terminate_expected = 1'b0;
   latency_low = '{10, 10, 10, 10, 5};
@@ -859,6 +860,54 @@ task automatic case_search_neighbour();
   if (refusals_seen != 3) fail($sformatf("%0d refusals, expected 3", refusals_seen));
 endtask
 
+// Later candidates that leave the SSS detector with the cell of an earlier one
+// still in flight: after its DMRS failure the later one is reported, after its
+// record the later one ends as a duplicate, and a chain of three does both.
+// The DMA is slow, so an early kill falls well before the earlier record.
+task automatic case_search_deferred();
+  job_t j;
+  start_phase("deferred duplicates", 32'h5eac_0005);
+  search_defaults();
+  latency_low  = '{10, 10, 10, 40, 100};
+  latency_high = '{40, 30, 30, 60, 150};
+  late_delay   = 300;
+  enable_block();
+  j = search_base(16'hb40, 1, 1);
+  j.start = longint'(timebase) + 4000;
+  entry_add(0, 2400, 2000, 620, PlanDmrsLate);
+  entry_add(0, 2410, 2004, 620, PlanReport);
+  entry_add(0, 6400, 6000, 630, PlanReport);
+  entry_add(0, 6410, 6003, 630, PlanReport);
+  entry_add(0, 10400, 10000, 640, PlanDmrsLate);
+  entry_add(0, 10410, 10002, 640, PlanReport);
+  entry_add(0, 10420, 10006, 640, PlanReport);
+  post_job(j);
+  wait_completions(1, 200000);
+  wait_idle(2000);
+  if ((e_code[0] != EndDmrsFail) || (e_code[1] != EndReported)) begin
+    fail($sformatf("N_ID 620 ends %0d %0d, expected a DMRS failure and a record", e_code[0],
+                   e_code[1]));
+  end
+  if ((e_code[2] != EndReported) || (e_code[3] != EndDuplicate)) begin
+    fail($sformatf("N_ID 630 ends %0d %0d, expected a record and a duplicate", e_code[2],
+                   e_code[3]));
+  end
+  if ((e_code[4] != EndDmrsFail) || (e_code[5] != EndReported) ||
+      (e_code[6] != EndDuplicate)) begin
+    fail($sformatf("N_ID 640 ends %0d %0d %0d, expected a DMRS failure, a record and a duplicate",
+                   e_code[4], e_code[5], e_code[6]));
+  end
+  if ((deferred_kills != 2) || (deferred_releases != 2)) begin
+    fail($sformatf("%0d deferred kills and %0d releases, expected 2 and 2", deferred_kills,
+                   deferred_releases));
+  end
+  if ((last_counts[0] != 7) || (last_counts[1] != 3) || (last_counts[2] != 2) ||
+      (last_duplicate != 2)) begin
+    fail($sformatf("counts c%0d r%0d f%0d u%0d, expected c7 r3 f2 u2", last_counts[0],
+                   last_counts[1], last_counts[2], last_duplicate));
+  end
+endtask
+
 initial begin
   errors = 0;
   cycle = 0;
@@ -921,6 +970,8 @@ initial begin
       case_search_abort();
       set_defaults();
       case_search_neighbour();
+      set_defaults();
+      case_search_deferred();
     end
     set_defaults();
     case_fatal();

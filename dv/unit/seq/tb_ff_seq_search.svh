@@ -326,6 +326,8 @@ task automatic search_window_open(input int s, input logic [31:0] first, input l
   ring_input_last[s] = ring_last[s] << cur_dec;
   ring_complete_sent[s] = 1'b0;
   dup_expected[s] = 1'b0;
+  dup_at_once[s] = 1'b0;
+  dup_defer[s] = '0;
   if (e_plan[found] == PlanStale) begin
     win_open_stale <= 1'b1;
     e_state[found] = EntryStale;
@@ -356,34 +358,40 @@ task automatic check_search_candidate(input ff_cand_t c);
   end
 endtask
 
-// the SSS result of a search candidate, and the duplicate rule applied to it
+function automatic logic dup_match(input int nid, input longint t, input int other_nid,
+                                   input longint other_t);
+  longint e;
+  e = fold(t - other_t, search_period_ssb(search_job));
+  return (nid == other_nid) && (e <= DupSpan) && (e >= -DupSpan);
+endfunction
+
+// The SSS result of a search candidate and the duplicate rule applied to it.
+// A match with a reported cell kills at once. A match with earlier claims
+// waits for their ends, and the candidate claims its own cell meanwhile.
 task automatic search_snoop(input int s);
   int e;
   longint t;
-  longint period_ssb;
   logic duplicate;
   e = slot_entry[s];
   t = e_c[e] + e_fine[e];
-  period_ssb = search_period_ssb(search_job);
   e_snooped[e] = 1'b1;
   duplicate = 1'b0;
+  dup_defer[s] = '0;
   for (int r = 0; r < report_count; r++) begin
-    if ((report_nid[r] == e_nid[e]) && (fold(t - report_timing[r], period_ssb) <= DupSpan) &&
-        (fold(t - report_timing[r], period_ssb) >= -DupSpan)) begin
-      duplicate = 1'b1;
-    end
-  end
-  for (int o = 0; o < 8; o++) begin
-    if (claim_valid[o] && (claim_nid[o] == e_nid[e]) &&
-        (fold(t - claim_timing[o], period_ssb) <= DupSpan) &&
-        (fold(t - claim_timing[o], period_ssb) >= -DupSpan)) begin
+    if (dup_match(e_nid[e], t, report_nid[r], report_timing[r])) begin
       duplicate = 1'b1;
     end
   end
   if (duplicate) begin
     dup_expected[s] = 1'b1;
+    dup_at_once[s] = 1'b1;
     dup_since[s] = 0;
   end else begin
+    for (int o = 0; o < 8; o++) begin
+      if (claim_valid[o] && dup_match(e_nid[e], t, claim_nid[o], claim_timing[o])) begin
+        dup_defer[s][o] = 1'b1;
+      end
+    end
     claim_valid[s]  = 1'b1;
     claim_nid[s]    = e_nid[e];
     claim_timing[s] = t;
@@ -409,8 +417,24 @@ task automatic search_end(input int s, input int code);
     report_timing[report_count] = claim_timing[s];
     report_count++;
   end
+  // a reported end decides the candidates that wait for it, any other end releases them
+  for (int x = 0; x < 8; x++) begin
+    if (dup_defer[x][s]) begin
+      if (code == EndReported) begin
+        dup_expected[x] = 1'b1;
+        dup_since[x] = 0;
+        dup_defer[x] = '0;
+        deferred_kills++;
+      end else begin
+        dup_defer[x][s] = 1'b0;
+        if (dup_defer[x] == '0) deferred_releases++;
+      end
+    end
+  end
   claim_valid[s]  = 1'b0;
   dup_expected[s] = 1'b0;
+  dup_at_once[s]  = 1'b0;
+  dup_defer[s]    = '0;
 endtask
 
 task automatic search_begin(input job_t j);
@@ -427,9 +451,13 @@ task automatic search_begin(input job_t j);
   refusals_seen = 0;
   report_count = 0;
   stopping = 1'b0;
+  deferred_kills = 0;
+  deferred_releases = 0;
   for (int s = 0; s < 8; s++) begin
     claim_valid[s]  = 1'b0;
     dup_expected[s] = 1'b0;
+    dup_at_once[s]  = 1'b0;
+    dup_defer[s]    = '0;
   end
 endtask
 
