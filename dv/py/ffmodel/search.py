@@ -370,6 +370,8 @@ class Simulation:
         self.stage_free = {"fine": 0, "demod": 0, "sss": 0, "sss_time": 0, "sss_out": 0, "dmrs": 0, "record": 0}
         self.table = []
         self.claims = {}
+        # later candidates whose duplicate decision waits for the end of an earlier one
+        self.waiters = {}
         self.reported = 0
         self.early = False
         self.point = None
@@ -669,11 +671,19 @@ class Simulation:
         nid = out["sss"]["nid"]
         fine = candidate.extra["coarse"] + signed32(out["sync"]["fine_timing"] - candidate.extra["coarse"])
         phase = self.phase(fine)
-        for other_nid, other_phase in self.table + list(self.claims.values()):
-            distance = abs(phase - other_phase)
-            if other_nid == nid and min(distance, search.period_ssb - distance) <= SYMBOL:
-                self.push(now + 1, "end", (candidate, cand.END_DUPLICATE))
-                return
+
+        def same_cell(other):
+            distance = abs(phase - other[1])
+            return other[0] == nid and min(distance, search.period_ssb - distance) <= SYMBOL
+
+        if any(same_cell(cell) for cell in self.table):
+            self.push(now + 1, "end", (candidate, cand.END_DUPLICATE))
+            return
+        # a match with earlier candidates in flight is decided by their ends
+        waits = {key for key, claim in self.claims.items() if same_cell(claim)}
+        candidate.extra["waits"] = waits
+        for key in waits:
+            self.waiters.setdefault(key, []).append(candidate)
         self.claims[id(candidate)] = (nid, phase)
         free = self.stage_free
         dmrs_end = max(now, free["dmrs"]) + self.cycles(self.timing.dmrs)
@@ -700,7 +710,19 @@ class Simulation:
         out = candidate.extra.get("out", {})
         counts = self.result.counts
         claim = self.claims.pop(id(candidate), None)
+        for later in self.waiters.pop(id(candidate), []):
+            if later.extra.get("ended"):
+                continue
+            if code == cand.END_REPORTED:
+                later.extra["waits"] = set()
+                later.extra["deferred"] = True
+                self.push(now + 1, "end", (later, cand.END_DUPLICATE))
+            else:
+                later.extra["waits"].discard(id(candidate))
         if code == cand.END_REPORTED:
+            if candidate.extra.get("waits"):
+                raise SearchError(f"job {self.job.job_id}: tag {candidate.extra['tag']} reported before the "
+                                  f"earlier candidates it matched ended")
             counts["reported"] += 1
             self.reported += 1
             # the duplicate table holds every reported cell, at most CELLS_WANTED + 7 of them
@@ -714,6 +736,9 @@ class Simulation:
             self.measured(candidate, out, "report")
         elif code == cand.END_DUPLICATE:
             counts["duplicate"] += 1
+            # a deferred kill after the DMRS end may find the measurement already taken
+            if candidate.extra.get("deferred") and now >= candidate.extra.get("dmrs_end", now + 1):
+                self.measured(candidate, out, "maybe")
         elif code == cand.END_DROPPED:
             counts["dropped"] += 1
             self.result.overrun += 1

@@ -364,6 +364,66 @@ class PieceTest(unittest.TestCase):
         with self.assertRaises(search.SearchError):
             simulation.end(0, extra, cand.END_REPORTED)
 
+    def test_duplicate_waits_for_earlier_end(self):
+        job = types.SimpleNamespace(retry=1, cells_wanted=32, job_id=1)
+        owner = types.SimpleNamespace(job=job, cfar=0x0C00, dispatch=0x1000, dominance=10, merge=15,
+                                      period_ssb=19200, delay=0, stages=0, ratio=0, samples=lambda count: count)
+        simulation = search.Simulation(owner, search.FAST, 0, 0)
+        simulation.grid_origin = 0
+        simulation.manager = types.SimpleNamespace(outcome=lambda *args, **fields: None)
+        point = types.SimpleNamespace(number=0)
+
+        def candidate(timing, tag):
+            out = {"end": chain.END_REPORTED, "sync": {"fine_timing": timing, "cfo": 0},
+                   "sss": {"nid": 603, "sss_metric": 4096, "second_metric": 0, "second_valid": 0, "second_nid1": 0},
+                   "dmrs": {"issb": 0, "residual_cfo": 0}}
+            return chain.Candidate(coarse_timing=timing, nid2=0,
+                                   extra={"out": out, "coarse": timing, "slot": tag % 8, "tag": tag, "point": point})
+
+        def duplicates():
+            found = [event[3][0] for event in simulation.events
+                     if event[2] == "end" and event[3][1] == cand.END_DUPLICATE]
+            simulation.events.clear()
+            return found
+
+        # the earlier candidate fails: the later one goes on and is reported
+        failed, later = candidate(5000, 0), candidate(5004, 1)
+        simulation.sss_exit(0, failed)
+        simulation.sss_exit(10, later)
+        self.assertEqual(duplicates(), [])
+        simulation.end(20, failed, cand.END_DMRS)
+        self.assertEqual(duplicates(), [])
+        simulation.end(30, later, cand.END_REPORTED)
+        self.assertEqual(simulation.result.counts["reported"], 1)
+
+        # the earlier candidate is reported: the later one ends as a duplicate after it
+        first, second = candidate(9000, 2), candidate(9003, 3)
+        simulation.sss_exit(40, first)
+        simulation.sss_exit(50, second)
+        self.assertEqual(duplicates(), [])
+        with self.assertRaises(search.SearchError):
+            simulation.end(55, second, cand.END_REPORTED)
+        second.extra["ended"] = False
+        simulation.result.counts["reported"] = 1
+        simulation.end(60, first, cand.END_REPORTED)
+        self.assertEqual(duplicates(), [second])
+
+        # a chain of three: the first fails, the second is reported, the third is its duplicate
+        chain_head, chain_middle, chain_tail = candidate(13000, 4), candidate(13002, 5), candidate(13005, 6)
+        for number, item in enumerate((chain_head, chain_middle, chain_tail)):
+            simulation.sss_exit(100 + number, item)
+        self.assertEqual(duplicates(), [])
+        simulation.end(110, chain_head, cand.END_IDENTITY)
+        self.assertEqual(duplicates(), [])
+        self.assertEqual(chain_tail.extra["waits"], {id(chain_middle)})
+        simulation.end(120, chain_middle, cand.END_REPORTED)
+        self.assertEqual(duplicates(), [chain_tail])
+
+        # a reported cell still kills at once
+        again = candidate(5010, 7)
+        simulation.sss_exit(130, again)
+        self.assertEqual(duplicates(), [again])
+
     def test_dominance_ratio(self):
         self.assertEqual(search.dominance_ratio(0), 65536)
         self.assertEqual(search.dominance_ratio(3), 32846)
