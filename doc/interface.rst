@@ -639,7 +639,13 @@ m_2 is measured after the SSS of the best N_ID1 has been removed from the produc
 Duplicates
 ^^^^^^^^^^
 
-When a candidate of a search job leaves the SSS detector with N_ID n and timing t, its phase x(t) is compared with every cell the job has reported and every earlier candidate of the job that has left the SSS detector and has not ended. If one of them has N_ID n and a phase within one symbol, min(e, P_s − e) ≤ 274 with e = \|x(t) − x'\|, the candidate is killed and ends as a duplicate. The comparison spans every period and raster point of the job and holds every cell the job reports, which is at most CELLS_WANTED + 7 (see Early end). Tracking jobs have no duplicate rule.
+When a candidate of a search job leaves the SSS detector with N_ID n and timing t, its phase x(t) is compared with every cell the job has reported and with every earlier candidate of the job that has left the SSS detector and has not ended. A cell or candidate matches when it has N_ID n and a phase x' within one symbol, min(e, P_s − e) ≤ 274 with e = \|x(t) − x'\|.
+
+A match with a cell the job has reported kills the candidate at once, and it ends as a duplicate. A match with earlier candidates defers the decision, and the candidate goes on. It is killed and ends as a duplicate when one of those earlier candidates is reported. When every one of them has ended otherwise (a failure, a duplicate, dropped or aborted), the candidate goes on as if it had matched none of them. Every candidate that goes on, deferred or not, counts as an earlier candidate for those that leave the SSS detector after it.
+
+Candidates pass the DMRS detector and the measurement and have their records written in the order in which they left the SSS detector, and at most one record becomes visible per cycle, in ring order. An earlier candidate therefore ends before a later one can be reported. The kill of a deferred candidate takes effect in the cycle after the one in which the earlier candidate's record became visible, which is the first cycle in which the later record could become visible, and it wins over any end of the candidate in that cycle. An end of the deferred candidate in the cycle of that record stands. A cell is thus reported at most once, and a cell whose earlier candidate failed is still reported.
+
+The comparison spans every period and raster point of the job and holds every cell the job reports, which is at most CELLS_WANTED + 7 (see Early end). Tracking jobs have no duplicate rule.
 
 Early end and point end
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -689,7 +695,7 @@ A candidate is one attempt to process one SSB occurrence. It holds one of 8 slot
    * - duplicate
      - 4
      - DUPLICATE
-     - search jobs only: N_ID equals that of a cell reported by the job, or of an earlier candidate past the SSS detector, within one symbol of timing phase (see Duplicates)
+     - search jobs only: N_ID and timing phase within one symbol of a cell reported by the job, or of an earlier candidate past the SSS detector that is reported while this one is in flight (see Duplicates). A candidate whose matched earlier candidates all end otherwise is counted under its own end
    * - dropped
      - 5
      - DROPPED

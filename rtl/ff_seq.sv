@@ -118,6 +118,7 @@ module ff_seq #(
   ff_slot_mask_t capturing;
   ff_end_e [NumSlots-1:0] end_code;
   ff_slot_mask_t free_slots;
+  ff_slot_mask_t owned_slots;
   ff_slot_mask_t dup_kill;
 
   // search path
@@ -229,7 +230,7 @@ module ff_seq #(
     assign skipped            = '0;
 
     logic unused_track;
-    assign unused_track = ^{ssb_offset_i, sync_snoop_valid_i, sync_snoop_i, track_start, reported};
+    assign unused_track = ^{ssb_offset_i, sync_snoop_valid_i, sync_snoop_i, track_start};
   end
 
   // the active job is a search job that passed its decode
@@ -340,6 +341,8 @@ module ff_seq #(
   // an early end waits for the next start, so none is taken outside a point.
   assign take_allow = gate_en_o[GateCand] && taking && !early_end && !cand_start_o && !cand_clear_o;
 
+  assign owned_slots = ~free_slots;
+
   ff_seq_dup u_dup (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -351,7 +354,8 @@ module ff_seq #(
       .snoop_valid_i         (sss_snoop_valid_i),
       .snoop_i               (sss_snoop_i),
       .ended_i               (ended),
-      .end_code_i            (end_code),
+      .reported_i            (reported),
+      .owned_i               (owned_slots),
       .dup_kill_o            (dup_kill),
       .info_valid_o          (info_valid),
       .info_slot_o           (info_slot),

@@ -1,25 +1,26 @@
 module ff_seq_dup (
-    input  logic                                         clk_i,
+    input  logic                        clk_i,
     // verilator lint_off SYNCASYNCNET
     // the assertions sample the reset, no flop takes it as data
-    input  logic                                         rst_ni,
+    input  logic                        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                         start_i,
-    input  logic                                         search_i,
-    input  logic                  [                 7:0] dominance_i,
-    input  ff_pkg::ff_sidx_t                             grid_i,
-    input  ff_pkg::ff_sidx_t                             period_i,
-    input  logic                                         snoop_valid_i,
-    input  ff_pkg::ff_sss_res_t                          snoop_i,
-    input  ff_pkg::ff_slot_mask_t                        ended_i,
-    input  ff_pkg::ff_end_e       [ff_pkg::NumSlots-1:0] end_code_i,
-    output ff_pkg::ff_slot_mask_t                        dup_kill_o,
-    output logic                                         info_valid_o,
-    output ff_pkg::ff_slot_t                             info_slot_o,
-    output logic                  [                 8:0] info_nid1_o,
-    output logic                                         info_second_valid_o,
-    output logic                  [                 8:0] info_second_nid1_o,
-    output logic                                         info_second_dominant_o
+    input  logic                        start_i,
+    input  logic                        search_i,
+    input  logic                  [7:0] dominance_i,
+    input  ff_pkg::ff_sidx_t            grid_i,
+    input  ff_pkg::ff_sidx_t            period_i,
+    input  logic                        snoop_valid_i,
+    input  ff_pkg::ff_sss_res_t         snoop_i,
+    input  ff_pkg::ff_slot_mask_t       ended_i,
+    input  ff_pkg::ff_slot_mask_t       reported_i,
+    input  ff_pkg::ff_slot_mask_t       owned_i,
+    output ff_pkg::ff_slot_mask_t       dup_kill_o,
+    output logic                        info_valid_o,
+    output ff_pkg::ff_slot_t            info_slot_o,
+    output logic                  [8:0] info_nid1_o,
+    output logic                        info_second_valid_o,
+    output logic                  [8:0] info_second_nid1_o,
+    output logic                        info_second_dominant_o
 );
 
   import ff_pkg::*;
@@ -73,9 +74,17 @@ module ff_seq_dup (
   ff_slot_mask_t confirm;
   ff_slot_t confirm_slot;
   logic table_full;
+  ff_slot_mask_t ended_q;
+  ff_slot_mask_t confirm_q;
+  ff_slot_mask_t claim_reported;
+  ff_slot_mask_t matched;
   logic duplicate;
   logic dup_kill_valid_q;
   ff_slot_t dup_kill_slot_q;
+
+  // earlier claims each deferred candidate matched, per slot
+  ff_slot_mask_t pending_q[NumSlots];
+  ff_slot_mask_t deferred_kill;
 
   // a candidate that ends while in the pipeline leaves it
   always_comb begin
@@ -175,8 +184,12 @@ module ff_seq_dup (
     end
   end
 
-  // stage 6, a duplicate is killed, any other candidate claims its cell
-  assign duplicate = (table_match_q != '0) || (claim_match_q != '0);
+  // stage 6, a match with a reported cell kills, any other candidate claims its cell
+  // and waits on the earlier claims it matched. A claim reported during the
+  // compare reaches the table too late for it, so its report is kept a cycle.
+  assign claim_reported = claim_match_q & (confirm_q | confirm);
+  assign duplicate = (table_match_q != '0) || (claim_reported != '0);
+  assign matched = claim_match_q & ~ended_q & ~ended_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,10 +208,20 @@ module ff_seq_dup (
     confirm = '0;
     confirm_slot = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      confirm[s] = ended_i[s] && claim_valid_q[s] && (end_code_i[s] == EndReported);
+      confirm[s] = reported_i[s] && claim_valid_q[s];
       if (confirm[s]) begin
         confirm_slot = SlotW'(s);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q   <= '0;
+      confirm_q <= '0;
+    end else begin
+      ended_q   <= ended_i;
+      confirm_q <= confirm;
     end
   end
 
@@ -234,8 +257,37 @@ module ff_seq_dup (
     end
   end
 
+  // pending masks, cleared by the ends of the slots they name
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        pending_q[s] <= '0;
+      end
+    end else if (start_i) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        pending_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        pending_q[s] <= ended_i[s] ? '0 : pending_q[s] & ~ended_i;
+      end
+      if (live_stage[NumStages-1] && !duplicate) begin
+        pending_q[slot_q[NumStages-1]] <= matched;
+      end
+    end
+  end
+
+  // The kill of a deferred candidate goes out in the cycle of the report, so
+  // the slots end it in the next cycle. That is the earliest cycle in which
+  // its own record could become visible, and the kill wins there.
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      deferred_kill[s] = (pending_q[s] & reported_i) != '0;
+    end
+  end
+
   // outputs
-  assign dup_kill_o = dup_kill_valid_q ? NumSlots'(1) << dup_kill_slot_q : '0;
+  assign dup_kill_o = (dup_kill_valid_q ? NumSlots'(1) << dup_kill_slot_q : '0) | deferred_kill;
   assign info_valid_o = live_stage[2];
   assign info_slot_o = slot_q[2];
   assign info_nid1_o = nid1_q;
@@ -268,6 +320,22 @@ module ff_seq_dup (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(live_stage[NumStages-1] && !duplicate) || !claim_valid_q[slot_q[NumStages-1]])
   else $error("second claim for one slot");
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_pending_checks
+    a_pending_report :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !reported_i[s] || (pending_q[s] == '0))
+    else $error("slot reported while an earlier candidate it matched has not ended");
+
+    a_pending_claims :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ((pending_q[s] & ~claim_valid_q) == '0) && !pending_q[s][s] &&
+        ((pending_q[s] == '0) || claim_valid_q[s]))
+    else $error("pending mask names a slot without a claim");
+  end
+
+  a_claim_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (claim_valid_q & ~owned_i) == '0)
+  else $error("claim held by a slot that is not owned");
 
   a_phase_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -24,7 +24,7 @@ The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the w
    * - ``ff_seq_dispatch``
      - dispatch intake, admission and coverage checks, search candidates, outcomes
    * - ``ff_seq_dup``
-     - duplicate rule, reported cells and claims, second N_ID1 dominance
+     - duplicate rule, reported cells, claims and pending masks, second N_ID1 dominance
    * - ``ff_seq_gate``
      - ingress run and clock-gate enables
    * - ``ff_seq_pkg``
@@ -363,7 +363,13 @@ A slot stays owned by its dispatch until the outcome has left, so a slot that en
 Duplicates
 ----------
 
-``ff_seq_dup`` watches the transfer from the SSS detector to the DMRS detector in search jobs. A candidate passes a six-stage pipeline, one candidate at a time (the SSS detector needs far longer per candidate): its phase x(t) from the fine timing and g', the match range x ± 274 folded into the period, and a parallel compare with a table of 40 reported cells and with the claims of the 8 slots. A match kills the slot through ``ff_seq_slots``, which ends it as a duplicate. Otherwise the slot claims its N_ID and phase until it ends, and a reported end moves the claim into the table. The table and claims are cleared at the job start. A candidate that ends while in the pipeline leaves it.
+``ff_seq_dup`` watches the transfer from the SSS detector to the DMRS detector in search jobs. A candidate passes a six-stage pipeline, one candidate at a time (the SSS detector needs far longer per candidate): its phase x(t) from the fine timing and g', the match range x ± 274 folded into the period, and a parallel compare with a table of 40 reported cells and with the claims of the 8 slots. In the last stage, a match with the table kills the slot through ``ff_seq_slots``, which ends it as a duplicate. So does a matched claim whose slot is reported in that cycle or in the cycle of the compare, because its table entry is written too late for the compare. Otherwise the slot claims its N_ID and phase until it ends, and a reported end moves the claim into the table. The table and claims are cleared at the job start. A candidate that ends while in the pipeline leaves it.
+
+A slot that claims its cell also keeps a pending mask, the slots whose claims it matched and that have not ended. Every end clears its slot's bit in all masks and the slot's own mask. When a slot named in a pending mask is reported, ``dup_kill_o`` names the waiting slot in that cycle, so the kill mask of the next cycle holds it and it ends as a duplicate, whatever unit end it meets there. A slot whose mask has emptied goes on with its claim alone. The masks are cleared at the job start.
+
+The next cycle is early enough because the candidate path keeps its order. Candidates leave the SSS detector, pass the DMRS detector and the measurement engine and reach the result DMA one after another, and records become visible one per cycle in ring order, so a waiting slot cannot be reported before the slots in its mask have ended. The kill also never aborts a younger record. The DMA starts the next record only once the waiting candidate's record has been sent, which needs the responses of its soft-bit writes, and these return after the response that made the earlier record visible.
+
+Assertions check that no slot is reported while its pending mask names a slot, that a pending mask names only slots that hold a claim, and that every claim belongs to an owned slot.
 
 The table is sized for every cell a search job can report. The early end is reached when REPORTED equals CELLS_WANTED (1 to 32), which is from the cycle after the record of the last wanted cell became visible. From then on no dispatch is taken, a dispatch under evaluation is refused and the search is cut short. The candidate manager raises ``cand_done_i`` for the same cell some cycles later, after its outcome, and the sequencer does not wait for it. At most the other 7 slots still hold candidates, so a job reports at most CELLS_WANTED + 7 = 39 cells, and the table never fills. An assertion checks that no reported cell finds it full.
 
@@ -376,7 +382,7 @@ A slot is free, opening (the open is requested or awaits its answer), live, or w
 
 Queued candidates are issued in the order in which their windows completed, and windows completing in the same cycle go lowest slot first. An age matrix over the queued slots selects the oldest, leaving out any slot that ends in that cycle. ``cand_o`` and ``cand_valid_o`` come from a register that is held until the transfer, except that an end of its slot, normally a kill, empties it.
 
-Ends are taken from the four unit inputs and from kills. A unit end counts under its code. A slot in the kill mask of a cycle ends in that cycle, as dropped if the kill came from a ring drop and as aborted otherwise, and any unit end for it in that cycle is ignored. The kill mask of a cycle holds the live slots that the ring dropped in the previous cycle and, while the job is terminating, all live slots. A unit end in the cycle of the drop pulse is counted under its own code, and no kill is then sent for that slot. When a ring drop and an abort meet, the candidate counts as dropped.
+Ends are taken from the four unit inputs and from kills. A unit end counts under its code. A slot in the kill mask of a cycle ends in that cycle, as dropped if the kill came from a ring drop, as a duplicate if it came from ``ff_seq_dup`` and as aborted otherwise, and any unit end for it in that cycle is ignored. The kill mask of a cycle holds the live slots that the ring dropped or ``ff_seq_dup`` killed in the previous cycle and, while the job is terminating, all live slots. A unit end in the cycle of the drop pulse or of ``dup_kill_o`` is counted under its own code, and no kill is then sent for that slot. When a ring drop meets a duplicate kill or an abort, the candidate counts as dropped, and when a duplicate kill meets an abort, as a duplicate.
 
 The sequencer closes the window of a candidate that ends by a kill or by fine sync, one close per cycle in slot order, and the slot becomes free once its close is sent. The ring ignores a close for a slot it does not hold, which is the case after a drop. Ends from the SSS detector, the DMRS detector and the DMA come after the demodulator's release and need no close.
 
@@ -415,7 +421,7 @@ Each enable follows the rule of the microarchitecture specification. The sequenc
 Verification
 ------------
 
-``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress, the candidate units, the PSS search and the candidate manager, and a reference model of the tracking and search schedules written from this section. Each stand-in advances only in cycles in which its enable is high. As in the real units, the stand-in manager can report idle before its counts have settled, and the stand-in ring trails the timebase by a few samples and writes whole words of 8 samples only, so a stopped run leaves its last partial word unwritten. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, that every valid or kill into a unit finds its enable high, and that D, NCO_STEP and EXP_FLOOR of ``job_o`` change only after a cycle in which the stand-in ingress was idle and not running. The stand-in ingress takes 12 cycles to drain, and the stand-in ring completes no window after a change of D until samples of the new D arrive. In search jobs it also checks the start of every point on the START grid, the on and off times of every search interval, the NCO step and symbol phase of every point, one outcome per dispatch with its identity fields, the refusals and the duplicate rule against its own table of reported cells, and the manager's rules on start, clear, run and dispatch.
+``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress, the candidate units, the PSS search and the candidate manager, and a reference model of the tracking and search schedules written from this section. Each stand-in advances only in cycles in which its enable is high. As in the real units, the stand-in manager can report idle before its counts have settled, and the stand-in ring trails the timebase by a few samples and writes whole words of 8 samples only, so a stopped run leaves its last partial word unwritten. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, that every valid or kill into a unit finds its enable high, and that D, NCO_STEP and EXP_FLOOR of ``job_o`` change only after a cycle in which the stand-in ingress was idle and not running. The stand-in ingress takes 12 cycles to drain, and the stand-in ring completes no window after a change of D until samples of the new D arrive. In search jobs it also checks the start of every point on the START grid, the on and off times of every search interval, the NCO step and symbol phase of every point, one outcome per dispatch with its identity fields, the refusals and the duplicate rule against its own table of reported cells and claims, including that no candidate is reported while an earlier one it matched is in flight, and the manager's rules on start, clear, run and dispatch.
 
 .. list-table::
    :header-rows: 1
@@ -424,7 +430,7 @@ Verification
    * - Target
      - Content
    * - ``test-seq``
-     - Verilator: rejected descriptors through a ring of 4 entries (among them search descriptors with CELLS_WANTED 0 and 33), one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end in a job with CELLS_WANTED 255, abort with candidates in flight and at the completion decision, an abort while a window captures with a prefetched job of another D, NCO step and exponent floor behind it, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, a completion write failure with STATUS, the kill mask and JOB_EMPTY checked for 1,500 cycles after it, and four search cases: an initial job of three raster points with every end, duplicates within a period, across periods and across points, and retries pending at each point end; an early end after two cells, whose interval and refusal checks stop with the record of the second; an abort with candidates in flight and a dispatch under evaluation; and a neighbour job with peaks inside and outside its window and dispatches after the ingress stopped
+     - Verilator: rejected descriptors through a ring of 4 entries (among them search descriptors with CELLS_WANTED 0 and 33), one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end in a job with CELLS_WANTED 255, abort with candidates in flight and at the completion decision, an abort while a window captures with a prefetched job of another D, NCO step and exponent floor behind it, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, a completion write failure with STATUS, the kill mask and JOB_EMPTY checked for 1,500 cycles after it, and five search cases: an initial job of three raster points with every end, duplicates within a period, across periods and across points, and retries pending at each point end; an early end after two cells, whose interval and refusal checks stop with the record of the second; an abort with candidates in flight and a dispatch under evaluation; a neighbour job with peaks inside and outside its window and dispatches after the ingress stopped; and deferred duplicates, a later candidate reported after the DMRS failure of the earlier one it matched, one killed by the earlier one's record and a chain of three
    * - ``test-seq-power``
      - Verilator: one 20 ms period of one cell at 15 kHz with D = 0 at the real sample rate
    * - ``test-seq-icarus``
