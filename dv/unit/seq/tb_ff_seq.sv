@@ -467,6 +467,7 @@ module tb_ff_seq;
   int dup_since[8];
   // earlier slots whose end decides a deferred duplicate
   logic [7:0] dup_defer[8];
+  longint snoop_cycle[8];
   int deferred_kills;
   int deferred_releases;
 
@@ -1365,6 +1366,10 @@ module tb_ff_seq;
         if (search_valid && dup_expected[s] && slot_live[s]) begin
           dup_since[s]++;
           if (dup_since[s] == 16) fail($sformatf("duplicate in slot %0d not killed", s));
+          // a deferred kill follows the earlier record by one cycle
+          if (!dup_at_once[s] && (dup_since[s] == 2)) begin
+            fail($sformatf("deferred duplicate in slot %0d not killed in the cycle after the record", s));
+          end
         end
       end
       if ((kill != '0) || end_fine.valid || end_sss.valid || end_dmrs.valid || end_dma.valid ||

@@ -375,6 +375,7 @@ task automatic search_snoop(input int s);
   e = slot_entry[s];
   t = e_c[e] + e_fine[e];
   e_snooped[e] = 1'b1;
+  snoop_cycle[s] = cycle;
   duplicate = 1'b0;
   dup_defer[s] = '0;
   for (int r = 0; r < report_count; r++) begin
@@ -422,6 +423,8 @@ task automatic search_end(input int s, input int code);
     if (dup_defer[x][s]) begin
       if (code == EndReported) begin
         dup_expected[x] = 1'b1;
+        // a record that meets the compare pipeline of the later candidate kills it from there
+        dup_at_once[x] = (cycle < snoop_cycle[x] + 8);
         dup_since[x] = 0;
         dup_defer[x] = '0;
         deferred_kills++;
