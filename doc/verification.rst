@@ -345,6 +345,10 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - review case 7: a cell 30 dB above a weak cell of another N_ID2 4,000 SSB-rate samples later, on the three-path channel; exactly the two cells reported, no sidelobe or leakage record
+   * - ``top_search_duplicate``
+     - default
+     - test
+     - eight cells at 20 dB SNR with no channel in a neighbour job at 240 kHz with LMAX 8, SSB indices 0 to 7 with their PSS 1,400 SSB-rate samples apart at phases 300 to 10,100, offsets within ±0.5 subcarrier, a window of 12,000 samples from offset 100 and the reset search registers (seed 24). LMAX is set in the descriptor, and the stream places the eight SSBs at their case E positions. Every record and the completion must match the model, and each cell must be reported exactly once. The model's run creates 17 candidates with one duplicate, which under its middle and latest timing matches the claim of an earlier candidate of the same cell and ends when that candidate is reported. The cycle limit is 200,000
    * - ``top_search_hold``
      - default
      - top-long
