@@ -881,6 +881,9 @@ task automatic case_search_deferred();
   entry_add(0, 10400, 10000, 640, PlanDmrsLate);
   entry_add(0, 10410, 10002, 640, PlanReport);
   entry_add(0, 10420, 10006, 640, PlanReport);
+  // the later candidate leaves the SSS detector in the cycle after the earlier one's DMRS failure
+  entry_add(0, 14400, 14000, 650, PlanDmrsFail);
+  entry_add(0, 14410, 14005, 650, PlanReport);
   post_job(j);
   wait_completions(1, 200000);
   wait_idle(2000);
@@ -897,13 +900,17 @@ task automatic case_search_deferred();
     fail($sformatf("N_ID 640 ends %0d %0d %0d, expected a DMRS failure, a record and a duplicate",
                    e_code[4], e_code[5], e_code[6]));
   end
+  if ((e_code[7] != EndDmrsFail) || (e_code[8] != EndReported)) begin
+    fail($sformatf("N_ID 650 ends %0d %0d, expected a DMRS failure and a record", e_code[7],
+                   e_code[8]));
+  end
   if ((deferred_kills != 2) || (deferred_releases != 2)) begin
     fail($sformatf("%0d deferred kills and %0d releases, expected 2 and 2", deferred_kills,
                    deferred_releases));
   end
-  if ((last_counts[0] != 7) || (last_counts[1] != 3) || (last_counts[2] != 2) ||
+  if ((last_counts[0] != 9) || (last_counts[1] != 4) || (last_counts[2] != 3) ||
       (last_duplicate != 2)) begin
-    fail($sformatf("counts c%0d r%0d f%0d u%0d, expected c7 r3 f2 u2", last_counts[0],
+    fail($sformatf("counts c%0d r%0d f%0d u%0d, expected c9 r4 f3 u2", last_counts[0],
                    last_counts[1], last_counts[2], last_duplicate));
   end
 endtask
