@@ -643,7 +643,7 @@ When a candidate of a search job leaves the SSS detector with N_ID n and timing 
 
 A match with a cell the job has reported kills the candidate at once, and it ends as a duplicate. A match with earlier candidates defers the decision, and the candidate goes on. It is killed and ends as a duplicate when one of those earlier candidates is reported. When every one of them has ended otherwise (a failure, a duplicate, dropped or aborted), the candidate goes on as if it had matched none of them. Every candidate that goes on, deferred or not, counts as an earlier candidate for those that leave the SSS detector after it.
 
-Candidates pass the DMRS detector and the measurement and have their records written in the order in which they left the SSS detector, and at most one record becomes visible per cycle, in ring order. An earlier candidate therefore ends before a later one can be reported. The kill of a deferred candidate takes effect in the cycle after the one in which the earlier candidate's record became visible, which is the first cycle in which the later record could become visible, and it wins over any end of the candidate in that cycle. An end of the deferred candidate in the cycle of that record stands. A cell is thus reported at most once, and a cell whose earlier candidate failed is still reported.
+Candidates pass the DMRS detector and the measurement and have their records written in the order in which they left the SSS detector, and at most one record becomes visible per cycle, in ring order. An earlier candidate therefore ends before a later one can be reported. The kill of a deferred candidate takes effect in the cycle after the one in which the earlier candidate's record became visible, which is the first cycle in which the later record could become visible, and it wins over any end of the candidate in that cycle. An end of the deferred candidate in the cycle of that record stands. A cell is thus reported at most once, and a cell whose earlier candidate failed is still reported. A deferred candidate that is killed after the measurement engine has passed its SSB to the result DMA has entered the measurement average of its cell (microarchitecture specification, Measurement engine, Table). This happens only when the soft-bit and record writes of the earlier candidate take longer than the DMRS detection and measurement of the later one.
 
 The comparison spans every period and raster point of the job and holds every cell the job reports, which is at most CELLS_WANTED + 7 (see Early end). Tracking jobs have no duplicate rule.
 
