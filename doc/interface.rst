@@ -961,7 +961,7 @@ Where two requests meet on one register, index or resource in the same cycle, th
    * - the capture ring overwrites a block in the cycle a candidate's window over it opens
      - the window is checked against the block being overwritten and the candidate is not created
    * - a unit ends a candidate in the cycle the sequencer kills it
-     - the kill wins and the candidate ends as dropped or aborted
+     - the kill wins and the candidate ends as dropped, aborted or duplicate
    * - firmware clears and sets CTRL.ENABLE again while a descriptor read is outstanding
      - the descriptor is discarded when it arrives and is fetched again
    * - the ring drops a candidate's window in the cycle an abort kills it

@@ -16,6 +16,9 @@ Cases that can give wrong data or a hang
 Missing checks
 --------------
 
+- ``top_search_duplicate`` (eight clean cells at 240 kHz) passes on the duplicate rule before its deferral as well. In about 1,200 draws of its geometry on the model with the earlier rule and 450 on the earlier RTL none lost a cell, because the earlier candidate ended before the later one was compared. The case of an earlier candidate that fails after a later one has matched it is tested only in the sequencer's testbench (``test-seq``, deferred duplicates). Draws with about 46 candidates per window, and draws in which a deferred candidate's own DMRS failure can come before or after the earlier record, are refused by the model as dependent on cycle timing.
+- In 16 of about 450 runs of that geometry on the earlier RTL (seeds 46, 57, 1534 and 1560 among them), the model predicted another SLOT than the RTL wrote, with every other field equal. The model does not mask SLOT.
+- The overload tests of the default build show a clean window only in a second tracking job, after the ingress has stopped and restarted. Recovery within one ingress run is shown by the two neighbour jobs of the reduced build (``top_overload_neighbour_min_d4`` and ``_d5``), whose search interval runs about 118,000 cycles past the burst.
 - No top-level test has passed on the whole-block netlist (see the fault of fine sync above). ``make top_track_240k_gate_iverilog`` runs the same test in Icarus, four-state, but at the rate of ``make gate-top`` (a few cycles per second) its 86,000 cycles take hours, and a run stopped after 46 minutes without a result.
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - The initial-search tests at every numerology, review cases 3 (apart from its two one-period cases), 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
@@ -36,8 +39,11 @@ Missing checks
 Weaknesses of figure
 --------------------
 
+- A deferred duplicate (interface specification, Duplicates) that is killed after the measurement engine has passed its SSB on has entered its cell's measurement average, so MEAS_COUNT of that cell counts the SSB twice and its RSRP, RSSI and SINR weigh it twice. It happens only when the earlier candidate's soft-bit and record writes take longer than the later candidate's DMRS detection and measurement, and no test produces it.
+- After an input FIFO overflow the ingress drops every beat until the FIFO has drained (interface specification, Sample stream), so up to 8, 10 and 14 beats after a burst are dropped at D of 0, 1 and 2 to 6. This keeps the whole FIFO depth for later bursts, where stopping the drops earlier would leave beats standing in the FIFO for the rest of the run at the job's rate.
 - In ``make power`` the units that are never gated dominate tracking: over the 20 ms period the sequencer (4.13 mW), the result DMA (1.30 mW) and the register file (0.47 mW) take 5.9 of the 6.4 mW of internal power, because their flops are clocked in every cycle. The macros' leakage (8.1 mW) comes from the Liberty files of the platform's stand-in RAMs, which are not those of a real memory compiler. Only 9.2% of the nets carry simulated activity, and OpenSTA propagates the rest.
 - Every search candidate that passes THR_SSS takes the cell timing of the SSS detector (microarchitecture specification, SSS detector, Cell timing), and no rule holds that timing to the timing tolerance of the reported cell. Only model runs do. In 200 model runs of the geometry of ``top_search_same_nid2_far`` over one period, each with its own draw of the channel and the noise, none of the 203 records lay outside the tolerance of its own first path. The runs are seeds 1 to 200 of ``dv/py/tests/sweep_same_nid2.py``, run outside the make targets. Under the earlier rule, which measured only the retry, a candidate with SECOND_VALID set and a fine lag at an end of the half range, the same script found 2 records outside in 404 runs with N_ID 42 4 to 8 dB below N_ID 231. The runs were seeds 1 to 40 with its first path 15 samples ahead at 4, 5, 6, 7 and 8 dB and 16 samples ahead at 4 and 6 dB, where the model refused one run as dependent on cycle timing, and seeds 1 to 25 at 4 dB with the path 18, 22, 26 and 30 samples ahead and 12 samples behind. The two records lay 15 samples ahead of their first path (5 dB and 15 samples, seed 29) and 16 samples ahead (4 dB and 16 samples, seed 15). ``top_search_same_nid2_early_weak`` is the second draw. With every passing candidate measured, seeds 1 to 40 of those two geometries left none of their 77 records outside.
+- In draw 1711 of the geometry of ``top_search_duplicate`` (eight clean cells at 20 dB, run outside the make targets) a record of N_ID 677 was written, a cell that the stream does not hold, and the model predicts the same record.
 - In one of those model runs (seed 7 of ``dv/py/tests/sweep_same_nid2.py`` with ``--power-db 4 --delay 12``) a candidate of N_ID2 2, 150 samples after the SSB of the pair, passed with an SSS metric of 2,139 and a DMRS metric of 1,856 and was reported as N_ID 959, a cell that the stream does not hold. That is the same with both rules of the cell timing. The case was not run on the RTL, where the testbench's check of every record against an SSB of the stream would fail it.
 - CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores, by default as many jobs as the machine has cores. On a clean clone with an empty HOME, on an eight-core machine shared with layouts, ``.ci/run`` took 12.7 minutes with ``CI_JOBS=6`` and 132 tests on the final sources with no other run, 29.3 minutes with three jobs beside two layouts, and 65.7 minutes with four jobs beside the whole-block synthesis. The last run on two cores took 45.3 minutes, before the ten abort and bus-error tests of the top level and the tests added since were in the suite, and its 84 minutes of CPU time kept it above 42 minutes there.
 - ``make test`` took 20.7 minutes with two jobs on two cores of a shared machine, whose load was 15 to 22 on its eight cores, before the same ten tests were added. That is above the ten minutes aimed at. It used 33.3 minutes of CPU time, 13.5 of them in builds and 18.9 in test runs (8.3 in Icarus), so on two cores it cannot end below about 17 minutes. Before the unit testbenches were built as one C++ file and slow model code at -O0, a run on the same cores at a load of 10 to 13 took 24.5 minutes and 37.3 minutes of CPU time, 18.3 of them in builds.
@@ -55,6 +61,5 @@ Weaknesses of figure
 - A lone cell is measured like every other search candidate, so its record takes the cell timing of its own SSS and not its fine timing. In 100 model runs of a lone cell on the three-path channel over one period at 20 dB and 100 at 0 dB (seeds 1 to 100 of ``dv/py/tests/sweep_same_nid2.py`` with ``--lone``, run outside the make targets), none of the 100 and 93 records lay outside the timing tolerance of the first path, and every record lay at the first path or one sample ahead of it. The other 7 runs at 0 dB reported no cell.
 - The cell timing searches 64 SSB-rate samples on either side of the fine timing. Two cells of one entry lie within one bin of 64 samples unless SEARCH_MERGE is above 64, which merges peaks of different bins that lie farther apart.
 - In model probes of ``top_search_two_cells`` run outside the make targets, both cells were reported with the three-path channel in place of the single path (6 and 20 samples apart). With the single path 40 samples apart the weaker cell was not reported. It ranked second in the first candidate, but its second metric (1,537) stayed below THR_SSS, so no retry was made. These probes were not run on the RTL.
-- A search candidate that matches the N_ID and timing phase of an earlier candidate still in flight past the SSS detector ends as a duplicate, even when that earlier candidate later fails. Its entry is dispatched again at its next peak, so the cell is found one period later, or not at all when the raster point has no further period.
 - The SSS detector takes 1,467 cycles per candidate in ``test-sss``, 33 cycles inside its budget of 1,500. Every passing search candidate is then measured. Its timing stage starts at the decision and takes up to 1,145 cycles, inside its own budget of 1,500, and its result leaves up to 1,145 cycles after the correlator's end, which delays its record, and records queued behind it, by up to that much. The DMRS detector frees the buffer of that retry after 1,454 cycles in ``test-dmrs``, 46 cycles inside its budget.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
