@@ -27,7 +27,7 @@ Ports
    * - ``test_mode_i``
      - in
      - static
-     - forces every clock gate open, for scan
+     - forces every clock gate open and bypasses the reset synchronizer, for scan; low in functional operation
    * - ``s_axis_req_i``
      - in
      - ``ff_axis_req_t``
@@ -314,12 +314,26 @@ Access types: RO read-only, RW read-write, W1C write one to clear, WO write-only
 
 The ID and BUILD registers identify the block and its options to firmware. BUILD gives the release as a major and a minor version number, so release 1.0 reads 0x0100 in bits 31:16. STATUS.IDLE is set when no job is active, no descriptor is prefetched, no descriptor read is in flight, and the result DMA holds no record and has no bus transaction outstanding. After a failed completion write, STATUS reads as given under Errors. SSB_TABLE, FINE_SYNC and the thresholds are read by the block while a job runs, so firmware must change them only while no job is active. JOB_CI and RES_PI are advanced by the block and written by firmware only to resume a ring after a hard reset. A new JOB_SIZE or RES_SIZE is not checked against the current indices, so firmware must bring every index of a ring below its size before it sets ENABLE. The thresholds are in the metric formats of the microarchitecture specification.
 
+Access rules
+~~~~~~~~~~~~
+
+The register file follows these rules, besides the PSLVERR cases of APB4 (an address that is not word-aligned, and the range check of the whole written word of JOB_SIZE, RES_SIZE, JOB_PI, JOB_CI, RES_PI and RES_CI).
+
+- Reserved bits are ignored on writes and read as zero.
+- A write of any value to a counter of access RO, WC clears it. TOTAL_CYCLES, TIMEBASE_LO and TIMEBASE_HI are read-only and refuse writes with PSLVERR.
+- A firmware write of JOB_CI or RES_PI takes effect over an advance by the block in the same cycle.
+- CNT_OVERRUN can add up to 15 in one cycle and CNT_SATURATION up to 7, when several candidates are dropped or several samples saturate in that cycle.
+- ``irq_o`` rises in the cycle in which the cause bit first reads as set in IRQ_STATUS, with its enable set, because it is registered from the next-state values of IRQ_STATUS and IRQ_ENABLE.
+- IRQ_RAW bit 3 is CTRL.ENABLE AND STATUS.IDLE AND an empty job ring.
+
 Search settings
 ~~~~~~~~~~~~~~~
 
 The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search. They serve isolated cells, and the weaker of two cells of one N_ID2 3 dB apart wherever the detectors can tell it apart on the shared PSS channel estimate. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 9 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. The test of the second N_ID1 (Fallback) compares the best metric with the second one, which is formed after the stronger cell's SSS is cancelled. For a cell 3 dB weaker than a cell of the same N_ID2 the second metric lies about 3 to 5 dB below the best, inside the ratio. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting in Performance, Thresholds (PSS quality 1,803, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380, ``make perf-quant``), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
 
 Where several strong cells, or the beams of one cell, have SSBs that overlap or follow each other within about one SSB, the SSS and PBCH symbols of all of them pass a mask of 8 dB and their candidates fill the eight slots and the lists (44 to 48 candidates for the four cells of ``top_search_queue_120k`` in one neighbour window at 120 kHz, in a model run outside the make targets). Firmware should then lower SEARCH_DOMINANCE to 5 dB, which still holds the second metric of a cell 3 dB weaker than a cell of the same N_ID2.
+
+The settings serve streams in which nothing but SSBs stands above the noise within about four symbols of an SSB. They are not calibrated for a cell that sends data in the symbols around its SSB, as PDCCH and PDSCH can. Such data symbols correlate with the PSS, and their peaks pass the CFAR test and the dominance mask like those of a cell, so they are dispatched as candidates that hold the slots and mostly fail. In such a stream a cell can be missed in a period, and a candidate on data symbols can pass THR_SSS and THR_DMRS and be reported as a cell that the stream does not hold. No setting of the search registers has been measured on such streams.
 
 .. list-table::
    :header-rows: 1
@@ -331,6 +345,8 @@ Where several strong cells, or the beams of one cell, have SSBs that overlap or 
      - reset values
    * - several strong cells, or beams of one cell, whose SSBs overlap or follow each other within about one SSB
      - reset values, with SEARCH_DOMINANCE 5
+   * - cells that send data in the symbols around their SSBs
+     - none measured (see above)
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
@@ -383,7 +399,7 @@ Job ring
 
 The job ring holds JOB_SIZE descriptors of 128 bytes at JOB_BASE + 128 × index. It is empty when JOB_PI equals JOB_CI. Firmware writes a descriptor, then advances JOB_PI, and must keep at least one entry free. The block fetches the descriptor at JOB_CI while the previous job is active, so one job is active and one is prefetched. JOB_CI advances, modulo JOB_SIZE, when the job's completion record has been written and its write response has returned. Firmware may reuse a descriptor slot only after JOB_CI has passed it.
 
-The block fetches a job only while CTRL.ENABLE is set. Clearing ENABLE lets the active job run to its completion and starts no further job. A descriptor that was prefetched while ENABLE is clear and no job is active is discarded, and it is fetched again after ENABLE is set because JOB_CI has not passed it.
+The block fetches a job only while CTRL.ENABLE is set. Clearing ENABLE lets the active job run to its completion and starts no further job. A descriptor that was prefetched while ENABLE is clear and no job is active is discarded, and it is fetched again after ENABLE is set because JOB_CI has not passed it. A descriptor read already requested when ENABLE is cleared is still issued and is then treated as an outstanding read (Concurrent requests).
 
 Result ring
 ~~~~~~~~~~~
@@ -507,7 +523,7 @@ A descriptor is 32 little-endian 32-bit words. Words 0 to 5 are common to every 
    * - 10 + 3c
      - 31:16
      - CELL_CFO
-     - signed carrier frequency offset of cell c in units of 2^-12 subcarrier
+     - signed carrier frequency offset of cell c in units of 2^-12 subcarrier. It must lie within ±0.25 subcarrier of the cell's actual offset, the range around its coarse CFO that fine sync is designed and tested for
 
 .. list-table:: Initial job, words 6 to 31
    :header-rows: 1
@@ -906,7 +922,7 @@ There is no soft reset. The hard reset (``rst_ni`` low) clears every register to
 
 The AXI4 manager must not see a response to a transaction that it issued before a reset. The integrator must therefore either reset the block together with its interconnect and memory, or assert ``rst_ni`` only while no transaction is outstanding. Firmware ensures the latter by clearing CTRL.ENABLE, letting the active job complete or aborting it, and waiting until STATUS.IDLE reads 1. With ENABLE clear and IDLE set the block starts no further transaction. After a failed completion write, IDLE reading 1 is enough. A response that arrives with no transaction outstanding is flagged by an assertion of the manager in simulation.
 
-Deassertion of ``rst_ni`` is synchronized inside the block. While the block is in reset, and for the two cycles after ``rst_ni`` rises, ``tready`` and ``pready`` are low and the AXI manager drives no valid. An APB transfer that starts in the first cycle after that completes normally.
+Deassertion of ``rst_ni`` is synchronized inside the block. With ``test_mode_i`` low, while the block is in reset and for the two cycles after ``rst_ni`` rises, ``tready`` and ``pready`` are low and the AXI manager drives no valid. An APB transfer that starts in the first cycle after that completes normally.
 
 Concurrent requests
 -------------------

@@ -41,16 +41,7 @@ Register file
      - flop
      - OR of the enabled causes
 
-The interface specification leaves the following open, and the register file resolves it as stated.
-
-- An address with ``paddr[1:0]`` not zero is outside the register map and gets PSLVERR.
-- Reserved bits are ignored on writes and read as zero.
-- The range check of JOB_SIZE, RES_SIZE, JOB_PI, JOB_CI, RES_PI and RES_CI applies to the whole 32-bit write value, so a value with a reserved bit set is out of range. A new JOB_SIZE or RES_SIZE is not checked against the current indices.
-- A counter (RO, WC) accepts any write value and clears. TOTAL_CYCLES, TIMEBASE_LO and TIMEBASE_HI are read-only and refuse writes.
-- A firmware write of JOB_CI or RES_PI wins over an advance by the block in the same cycle.
-- CNT_OVERRUN adds up to 15 and CNT_SATURATION up to 7 per cycle, as ``stat_i`` reports them.
-- ``irq_o`` is registered from the next-state values of IRQ_STATUS and IRQ_ENABLE, so it rises in the cycle in which the cause bit first reads as set.
-- IRQ_RAW bit 3 is CTRL.ENABLE AND ``stat_i.idle`` AND ``stat_i.job_ring_empty``.
+The register file applies the access rules of the interface specification (Registers, Access rules): reserved bits, counter writes, firmware writes that meet an advance by the block, counter increments per cycle, the cycle in which ``irq_o`` rises and IRQ_RAW bit 3.
 
 AXI4 manager
 ------------
