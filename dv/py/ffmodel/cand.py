@@ -188,6 +188,7 @@ class CandModel:
         self.waiting = None
         self.tails = [None] * NUM_NID2
         self.history = []
+        self.survivors = []
         self.broken = True
 
     # counts
@@ -238,6 +239,7 @@ class CandModel:
             for number in range(BINS):
                 maxima[number] = max(maxima[number], self.level(self.power_type(tops[number]), exp))
         self.history.extend(maxima)
+        self.survivors.extend([0] * BINS)
 
         if self.waiting is not None:
             self._judge(self.waiting, len(self.history))
@@ -299,19 +301,24 @@ class CandModel:
     def _judge(self, block, known):
         """Dominance test of a block's peaks and the list updates of the survivors."""
         position = block["position"]
-        survivors = []
-        for nid2 in range(NUM_NID2):
-            for number in range(BINS):
+        passed = [[None] * BINS for _ in range(NUM_NID2)]
+
+        # bins in order, so the survivor maxima before bin q are known when it is judged
+        for number in range(BINS):
+            q = position + number
+            low = max(0, q - WINDOW_BEFORE)
+            high = min(known, q + WINDOW_AFTER + 1)
+            window = max(self.history[q:high] + self.survivors[low:q])
+            for nid2 in range(NUM_NID2):
                 peak = block["bins"][nid2][number]
                 if peak is None:
                     continue
-                q = position + number
-                low = max(0, q - WINDOW_BEFORE)
-                high = min(known, q + WINDOW_AFTER + 1)
-                window = max(self.history[low:high])
                 peak_level = self.level(peak.power, peak.exp)
                 if peak_level + self.level_per_db * self.dominance >= window:
-                    survivors.append((peak, peak_level))
+                    passed[nid2][number] = (peak, peak_level)
+                    self.survivors[q] = max(self.survivors[q], peak_level)
+
+        survivors = [kept for row in passed for kept in row if kept is not None]
         self.peaks = survivors
         for peak, peak_level in survivors:
             self._update(block, peak, peak_level)

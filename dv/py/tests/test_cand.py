@@ -146,6 +146,30 @@ class ListTest(unittest.TestCase):
         self.assertGreater(model.lists[0][0].metric, 100)
 
 
+STRONG = 2 * (128 * 10 + 20) - 27
+SYMBOL = 274
+
+
+class DominanceTest(unittest.TestCase):
+    # a strong PSS with its SSS and PBCH symbols 9 to 15 dB under it in two lists, weak cells
+    # before and inside its SSB and one 1,500 samples after its PSS
+    CELLS = [(0, STRONG, 10000.0, 2), (2, STRONG - 100, 40.0, 2), (1, STRONG + 400, 40.0, 2),
+             (1, STRONG + 1500, 40.0, 2)]
+    CELLS += [(nid2, STRONG + k * SYMBOL, (1250.0 if k == 2 else 1000.0) / (nid2 + 1), 2)
+              for k in (1, 2, 3) for nid2 in (0, 2)]
+
+    def check(self, model, float_model):
+        run(model, np.random.default_rng(8), range(4, 24), self.CELLS, float_model=float_model)
+        timings = sorted((d["nid2"], d["coarse_timing"]) for d in model.dispatched)
+        self.assertEqual(timings, [(0, STRONG), (1, STRONG + 1500)])
+
+    def test_shadow_ends_with_the_ssb(self):
+        self.check(cand.CandModel(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0), False)
+
+    def test_shadow_ends_with_the_ssb_float(self):
+        self.check(cand.CandFloat(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0), True)
+
+
 class FloatTest(unittest.TestCase):
     def test_same_dispatches(self):
         cells = [(0, 3001, 30.0, 1), (1, 4201, 60.0, 3), (2, 5001, 200.0, 2)]
