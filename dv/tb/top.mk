@@ -88,6 +88,9 @@ $(eval $(call TB_TEST,top_reset_min,min,reset_min,top_reset_resume,model))
 # search jobs, timebase wrap and gating
 $(eval $(call TB_TEST,top_search_neighbour,default,search_neighbour_240k,top_program,model,+max_cycles=400000))
 $(eval $(call TB_TEST,top_search_dominance,default,search_dominance_240k,top_program,model))
+# a weak cell 1,500 SSB-rate samples after a cell 30 dB stronger, four jobs with new cells each
+$(eval $(call TB_TEST,top_search_weak_after_strong_240k,default,search_weak_after_strong_240k,top_program,model,+max_cycles=900000))
+$(eval $(call TB_TEST,top_search_weak_after_strong_min_30k,min,search_weak_after_strong_min_30k,top_program,model,+max_cycles=2500000))
 $(eval $(call TB_TEST,top_search_stale,default,search_stale_120k,top_stale_window,model))
 $(eval $(call TB_TEST,top_malformed_window,default,malformed_window_240k,top_malformed_window,model))
 $(eval $(call TB_TEST,top_search_abort,default,search_abort_240k,top_abort_in_flight,model,+max_cycles=1000000,--abort at))
