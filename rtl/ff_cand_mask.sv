@@ -37,21 +37,20 @@ module ff_cand_mask (
 
   localparam int unsigned Buffers = 2;
   localparam int unsigned PeakW = $clog2(BlockPeaks);
-  localparam int unsigned CommonFirst = 3;
-  localparam int unsigned CommonLast = 21;
+  localparam int unsigned MaximaBins = 2 * BinsPerBlock;
   localparam int unsigned PartCount = 4;
-  localparam int unsigned PartLen = 5;
   localparam int unsigned MuW = LevelW + 2;
   localparam int unsigned RawPhaseW = PhaseW + 2;
   localparam int unsigned ExpandW = 2 * MetricW;
-  localparam logic [PeakW-1:0] LastPeak = PeakW'(BlockPeaks - 1);
+  localparam logic [BinW-1:0] LastBin = BinW'(BinsPerBlock - 1);
   localparam ff_cand_metric_t MetricMax = '1;
 
   typedef enum logic [2:0] {
     MaskIdle,
     MaskTree,
-    MaskCommon,
     MaskWindow,
+    MaskJudge,
+    MaskSurvive,
     MaskPeak,
     MaskPush,
     MaskScan
@@ -62,6 +61,15 @@ module ff_cand_mask (
 
   function automatic ff_cand_level_t level_max(ff_cand_level_t a, ff_cand_level_t b);
     return (a > b) ? a : b;
+  endfunction
+
+  function automatic ff_cand_level_t level_max4(ff_cand_level_t a, ff_cand_level_t b,
+                                                ff_cand_level_t c, ff_cand_level_t d);
+    return level_max(level_max(a, b), level_max(c, d));
+  endfunction
+
+  function automatic logic [PeakW-1:0] slot(logic [Nid2W-1:0] nid2, logic [BinW-1:0] bin);
+    return PeakW'(nid2) * PeakW'(BinsPerBlock) + PeakW'(bin);
   endfunction
 
   // block buffers
@@ -101,15 +109,24 @@ module ff_cand_mask (
   logic flush_q;
   logic buf_q;
   ff_pkg::ff_sidx_t scan_index_q;
-  logic [PeakW-1:0] peak_index_q;
-  ff_cand_level_t [HistoryBins-1:0] history_q;
-  ff_cand_level_t [PartCount-1:0] part_q;
-  ff_cand_level_t common_q;
-  ff_cand_level_t [BinsPerBlock-1:0] window_q;
+  logic [BinW-1:0] bin_q;
   logic [LevelW:0] dominance_level_q;
 
-  // peak under test, first stage
-  logic keep_q;
+  // dominance history
+  ff_cand_level_t [MaximaBins-1:0] maxima_q;
+  ff_cand_level_t [WindowBefore-1:0] survivors_q;
+  ff_cand_level_t [BinsPerBlock-2:0] block_survivors_q;
+  ff_cand_level_t [PartCount-1:0] part_q;
+  ff_cand_level_t [BinsPerBlock-1:0] edge_q;
+  ff_cand_level_t [BinsPerBlock-1:0] window_q;
+
+  // dominance test
+  logic [BlockPeaks-1:0] survive_q;
+  ff_cand_level_t [NumNid2-1:0] kept_level_q;
+
+  // peak under operation, first stage
+  logic [Nid2W-1:0] select_nid2_q;
+  logic [BinW-1:0] select_bin_q;
   logic [Nid2W-1:0] op_nid2_q;
   mu_t mu_q;
   raw_phase_t raw_phase_q;
@@ -124,51 +141,90 @@ module ff_cand_mask (
 
   assign event_ready_o = state_q == MaskIdle;
 
-  // the history holds the newest bin first
-  ff_cand_level_t [HistoryBins-1:0] history_next;
-  assign history_next = {
-    history_q[HistoryBins-1-BinsPerBlock:0],
-    event_bins_i[0],
-    event_bins_i[1],
-    event_bins_i[2],
-    event_bins_i[3]
+  // the maxima hold the newest bin first, so bin j of the block under test sits
+  // at position 7 - j and bin j of the next block at 3 - j
+  ff_cand_level_t [MaximaBins-1:0] maxima_next;
+  assign maxima_next = {
+    maxima_q[BinsPerBlock-1:0], event_bins_i[0], event_bins_i[1], event_bins_i[2], event_bins_i[3]
   };
 
-  // window maxima, bin j of the block under test sits at history position 7 - j
+  // survivors_q[0] is the bin just before the block under test
+  ff_cand_level_t [WindowBefore-1:0] survivors_next;
+  ff_cand_level_t block_survivor;
+
+  assign block_survivor = level_max(level_max(kept_level_q[0], kept_level_q[1]), kept_level_q[2]);
+  assign survivors_next = {
+    survivors_q[WindowBefore-1-BinsPerBlock:0],
+    block_survivors_q[0],
+    block_survivors_q[1],
+    block_survivors_q[2],
+    block_survivor
+  };
+
+  // window of bin j: maxima 3 - j to 7 - j and survivors 0 to 16 - j, of which
+  // maxima 3 and 4 and survivors 0 to 13 are common to all four bins
   ff_cand_level_t [PartCount-1:0] part_next;
-  ff_cand_level_t [BinsPerBlock-1:0] window_next;
+  ff_cand_level_t [BinsPerBlock-1:0] edge_next;
+  ff_cand_level_t common;
 
   always_comb begin
-    for (int unsigned p = 0; p < PartCount; p++) begin
-      part_next[p] = '0;
-      for (int unsigned i = 0; i < PartLen; i++) begin
-        if (CommonFirst + PartLen * p + i <= CommonLast) begin
-          part_next[p] = level_max(part_next[p], history_q[CommonFirst+PartLen*p+i]);
+    part_next[0] = level_max4(survivors_q[0], survivors_q[1], survivors_q[2], survivors_q[3]);
+    part_next[1] = level_max4(survivors_q[4], survivors_q[5], survivors_q[6], survivors_q[7]);
+    part_next[2] = level_max4(survivors_q[8], survivors_q[9], survivors_q[10], survivors_q[11]);
+    part_next[3] = level_max4(survivors_q[12], survivors_q[13], maxima_q[3], maxima_q[4]);
+    edge_next[0] = level_max4(maxima_q[5], maxima_q[6], maxima_q[7], survivors_q[14]);
+    edge_next[0] = level_max(edge_next[0], level_max(survivors_q[15], survivors_q[16]));
+    edge_next[1] = level_max(level_max4(maxima_q[2], maxima_q[5], maxima_q[6], survivors_q[14]),
+                             survivors_q[15]);
+    edge_next[2] = level_max4(maxima_q[1], maxima_q[2], maxima_q[5], survivors_q[14]);
+    edge_next[3] = level_max(level_max(maxima_q[0], maxima_q[1]), maxima_q[2]);
+  end
+
+  assign common = level_max4(part_q[0], part_q[1], part_q[2], part_q[3]);
+
+  // the peaks of one bin are judged together, against the window and the
+  // survivor maxima of the block's earlier bins, which are still 0 from bin_q on
+  ff_cand_peak_t [NumNid2-1:0] judged;
+  logic [NumNid2-1:0] judged_keep;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNid2; n++) begin
+      logic [LevelW:0] sum;
+      judged[n] = peak_q[buf_q][n][bin_q];
+      sum = (LevelW + 1)'(judged[n].level) + dominance_level_q;
+      judged_keep[n] = judged[n].valid && (sum >= (LevelW + 1)'(window_q[bin_q]));
+      for (int unsigned j = 0; j < BinsPerBlock - 1; j++) begin
+        judged_keep[n] = judged_keep[n] && (sum >= (LevelW + 1)'(block_survivors_q[j]));
+      end
+    end
+  end
+
+  // the survivors leave in the order of N_ID2, then bin
+  logic next_valid;
+  logic [Nid2W-1:0] next_nid2;
+  logic [BinW-1:0] next_bin;
+
+  always_comb begin
+    next_valid = 1'b0;
+    next_nid2  = '0;
+    next_bin   = '0;
+    for (int n = NumNid2 - 1; n >= 0; n--) begin
+      for (int j = BinsPerBlock - 1; j >= 0; j--) begin
+        if (survive_q[BinsPerBlock*n+j]) begin
+          next_valid = 1'b1;
+          next_nid2  = Nid2W'(n);
+          next_bin   = BinW'(j);
         end
       end
     end
-    window_next[0] =
-        level_max(level_max(common_q, history_q[22]), level_max(history_q[23], history_q[24]));
-    window_next[1] =
-        level_max(level_max(common_q, history_q[2]), level_max(history_q[22], history_q[23]));
-    window_next[2] =
-        level_max(level_max(common_q, history_q[1]), level_max(history_q[2], history_q[22]));
-    window_next[3] =
-        level_max(level_max(common_q, history_q[0]), level_max(history_q[1], history_q[2]));
   end
 
-  // peak under test
-  logic [Nid2W-1:0] peak_nid2;
-  logic [BinW-1:0] peak_bin;
-  ff_cand_peak_t peak;
+  // peak under operation
+  ff_cand_peak_t  peak;
   ff_cand_level_t peak_floor;
-  logic [LevelW:0] peak_sum;
 
-  assign peak_nid2  = Nid2W'(peak_index_q / BinsPerBlock);
-  assign peak_bin   = BinW'(peak_index_q % BinsPerBlock);
-  assign peak       = peak_q[buf_q][peak_nid2][peak_bin];
-  assign peak_floor = floor_level_q[buf_q][peak_nid2];
-  assign peak_sum   = (LevelW + 1)'(peak.level) + dominance_level_q;
+  assign peak       = peak_q[buf_q][select_nid2_q][select_bin_q];
+  assign peak_floor = floor_level_q[buf_q][select_nid2_q];
 
   // second stage: metric, phase wrap and the operation
   ff_cand_metric_t metric;
@@ -210,7 +266,11 @@ module ff_cand_mask (
     end
   end
 
-  assign op_push = ((state_q == MaskPush) && keep_q) || (state_q == MaskScan);
+  assign op_push = (state_q == MaskPush) || (state_q == MaskScan);
+
+  // after the last survivor or the last bin, a flush ends without a scan
+  state_e state_done;
+  assign state_done = state_e'(flush_q ? MaskIdle : MaskScan);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,21 +278,29 @@ module ff_cand_mask (
       flush_q           <= 1'b0;
       buf_q             <= 1'b0;
       scan_index_q      <= '0;
-      peak_index_q      <= '0;
-      history_q         <= '0;
-      part_q            <= '0;
-      common_q          <= '0;
-      window_q          <= '0;
+      bin_q             <= '0;
       dominance_level_q <= '0;
-      keep_q            <= 1'b0;
+      maxima_q          <= '0;
+      survivors_q       <= '0;
+      block_survivors_q <= '0;
+      part_q            <= '0;
+      edge_q            <= '0;
+      window_q          <= '0;
+      survive_q         <= '0;
+      kept_level_q      <= '0;
+      select_nid2_q     <= '0;
+      select_bin_q      <= '0;
       op_nid2_q         <= '0;
       mu_q              <= '0;
       raw_phase_q       <= '0;
       occurrence_q      <= '0;
       hyp_q             <= '0;
     end else if (clear_i) begin
-      state_q   <= MaskIdle;
-      history_q <= '0;
+      state_q           <= MaskIdle;
+      maxima_q          <= '0;
+      survivors_q       <= '0;
+      block_survivors_q <= '0;
+      survive_q         <= '0;
     end else begin
       dominance_level_q <= (LevelW + 1)'(dominance_i) * (LevelW + 1)'(DbToLevel);
 
@@ -242,8 +310,8 @@ module ff_cand_mask (
             flush_q      <= event_flush_i;
             buf_q        <= event_buf_i;
             scan_index_q <= event_index_i;
-            history_q    <= history_next;
-            peak_index_q <= '0;
+            maxima_q     <= maxima_next;
+            bin_q        <= '0;
             if (event_eval_i) begin
               state_q <= MaskTree;
             end else begin
@@ -254,22 +322,51 @@ module ff_cand_mask (
 
         MaskTree: begin
           part_q  <= part_next;
-          state_q <= MaskCommon;
-        end
-
-        MaskCommon: begin
-          common_q <= level_max(level_max(part_q[0], part_q[1]), level_max(part_q[2], part_q[3]));
-          state_q  <= MaskWindow;
+          edge_q  <= edge_next;
+          state_q <= MaskWindow;
         end
 
         MaskWindow: begin
-          window_q <= window_next;
-          state_q  <= MaskPeak;
+          for (int unsigned j = 0; j < BinsPerBlock; j++) begin
+            window_q[j] <= level_max(common, edge_q[j]);
+          end
+          state_q <= MaskJudge;
+        end
+
+        MaskJudge: begin
+          for (int unsigned n = 0; n < NumNid2; n++) begin
+            survive_q[slot(Nid2W'(n), bin_q)] <= judged_keep[n];
+            kept_level_q[n]                   <= judged_keep[n] ? judged[n].level : '0;
+          end
+          state_q <= MaskSurvive;
+        end
+
+        MaskSurvive: begin
+          bin_q <= bin_q + 1'b1;
+          if (bin_q != LastBin) begin
+            block_survivors_q[bin_q] <= block_survivor;
+            state_q <= MaskJudge;
+          end else begin
+            block_survivors_q <= '0;
+            if (flush_q) begin
+              maxima_q    <= '0;
+              survivors_q <= '0;
+            end else begin
+              survivors_q <= survivors_next;
+            end
+            if (next_valid) begin
+              select_nid2_q <= next_nid2;
+              select_bin_q <= next_bin;
+              survive_q[slot(next_nid2, next_bin)] <= 1'b0;
+              state_q <= MaskPeak;
+            end else begin
+              state_q <= state_done;
+            end
+          end
         end
 
         MaskPeak: begin
-          keep_q <= peak.valid && (peak_sum >= (LevelW + 1)'(window_q[peak_bin]));
-          op_nid2_q <= peak_nid2;
+          op_nid2_q <= select_nid2_q;
           mu_q <= mu_t'(peak.level) - mu_t'(peak_floor) + mu_t'(MetricOffset);
           raw_phase_q  <= raw_phase_t'(phase_q[buf_q]) + raw_phase_t'(2 * peak.lag) -
               raw_phase_t'(PssDelay);
@@ -280,15 +377,14 @@ module ff_cand_mask (
         end
 
         MaskPush: begin
-          if (!keep_q || op_ready) begin
-            peak_index_q <= peak_index_q + 1'b1;
-            if (peak_index_q != LastPeak) begin
+          if (op_ready) begin
+            if (next_valid) begin
+              select_nid2_q <= next_nid2;
+              select_bin_q <= next_bin;
+              survive_q[slot(next_nid2, next_bin)] <= 1'b0;
               state_q <= MaskPeak;
-            end else if (flush_q) begin
-              history_q <= '0;
-              state_q   <= MaskIdle;
             end else begin
-              state_q <= MaskScan;
+              state_q <= state_done;
             end
           end
         end
@@ -340,5 +436,37 @@ module ff_cand_mask (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(state_q != MaskIdle && (region_write_i || block_write_i)))
   else $error("block record written during an evaluation");
+
+  logic state_before_judge;
+  assign state_before_judge = (state_q == MaskIdle) || (state_q == MaskTree) ||
+      (state_q == MaskWindow);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_before_judge || state_q == MaskScan) || (survive_q == '0))
+  else $error("survivor left over from an evaluation");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !state_before_judge || (block_survivors_q == '0))
+  else $error("survivor maxima of the block not cleared");
+
+  for (genvar j = 0; j < BinsPerBlock - 1; j++) begin : gen_block_survivor
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(state_q == MaskJudge && BinW'(j) >= bin_q) || (block_survivors_q[j] == '0))
+    else $error("survivor maximum of a bin set before its test");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_q == MaskPeak) || (peak.valid && !survive_q[slot(
+      select_nid2_q, select_bin_q
+  )]))
+  else $error("operation of a peak that did not survive");
+
+  for (genvar n = 0; n < NumNid2; n++) begin : gen_survive_valid
+    for (genvar j = 0; j < BinsPerBlock; j++) begin : gen_bin
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !survive_q[BinsPerBlock*n+j] || peak_q[buf_q][n][j].valid)
+      else $error("survivor without a peak");
+    end
+  end
 
 endmodule

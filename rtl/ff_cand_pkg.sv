@@ -14,7 +14,6 @@ package ff_cand_pkg;
   localparam int unsigned BinW = 2;
   localparam int unsigned BinLagW = 5;
   localparam int unsigned BlockPeaks = NumNid2 * BinsPerBlock;
-  localparam int unsigned HistoryBins = 28;
   localparam int unsigned TotalEntries = NumNid2 * ListLen;
 
   // number formats
@@ -35,6 +34,8 @@ package ff_cand_pkg;
   // fixed rules
   localparam int unsigned MetricOffset = 2048;
   localparam int unsigned DbToLevel = 85;
+  localparam int unsigned WindowBefore = 17;
+  localparam int unsigned WindowAfter = 4;
   localparam int unsigned RetryLead = 512;
   localparam int unsigned FloorShift = 4;
   localparam int unsigned PhaseStepBlocks = 64;

@@ -18,7 +18,7 @@ The unit runs on its own gated clock. The lags are processed one per cycle, so a
    * - ``ff_cand_floor``
      - noise floors, region thresholds and floor update
    * - ``ff_cand_mask``
-     - block peak buffers, bin history, dominance test, peak metric and phase
+     - block peak buffers, bin and survivor maxima, dominance test, peak metric and phase
    * - ``ff_cand_list``
      - the three lists, peak updates, outcomes, retry scan and requests
    * - ``ff_cand_pkg``
@@ -113,9 +113,9 @@ Normal operation
 
 The PSS search sends, for every block, the 16 beats of N_ID2 0, then of N_ID2 1 and 2. The unit takes the whole block if ``run_i`` is high when the first beat of the block (N_ID2 0, group 0) arrives, and otherwise takes the 48 beats and discards them. A block is *contiguous* when its ``index`` is the ``index`` of the previously processed block plus 128 modulo 2^32 and no flush came in between.
 
-For each region (one block and one N_ID2) the unit computes the CFAR and clip thresholds from the floor, passes the 128 lags through the CFAR test and the local-maximum test, keeps the strongest peak of each bin of 32 lags, and updates the floor from the region's clipped mean. The strongest lag power of each bin, over all three N_ID2, goes to the bin history.
+For each region (one block and one N_ID2) the unit computes the CFAR and clip thresholds from the floor, passes the 128 lags through the CFAR test and the local-maximum test, keeps the strongest peak of each bin of 32 lags, and updates the floor from the region's clipped mean. The level of the strongest lag of each bin, over all three N_ID2, is kept as the bin maximum.
 
-A block's peaks are judged one block later, when the bins that may contain a stronger peak up to one symbol after them are known. At the end of every processed block the unit takes the peaks of the previous block through the dominance test, applies the survivors to the lists (N_ID2 0 to 2, bins 0 to 3), and then scans the lists for retries that have become due. The list updates and the scan are applied in this order, and an entry that qualifies queues a request. Requests leave in queue order, one dispatch at a time.
+A block's peaks are judged one block later, when the bins that may contain a stronger lag up to one symbol after them are known. At the end of every processed block the unit takes the peaks of the previous block through the dominance test in bin order, applies the survivors to the lists (N_ID2 0 to 2, bins 0 to 3), and then scans the lists for retries that have become due. The list updates and the scan are applied in this order, and an entry that qualifies queues a request. Requests leave in queue order, one dispatch at a time.
 
 When a block is not contiguous, or ``run_i`` is low between blocks, the last processed block is *flushed*: its peaks are judged with every later bin taken as empty and applied to the lists, and the bin history, the local-maximum state and the open bins are cleared. No retry scan follows a flush. The floors and the block phase are kept.
 
@@ -164,11 +164,13 @@ Bin j of a region holds lags 32j to 32j + 31. Of the peaks in a bin only the str
 Dominance
 ~~~~~~~~~
 
-The bins of the processed blocks are numbered in order, four per block. For a kept peak in bin q, W is the largest B over the bins q − 17 to q + 4, where bins before the first block after start, clear or a flush, and bins after a flushed block, count as 0. With DOM the value of SEARCH_DOMINANCE, the peak survives when
+The bins of the processed blocks are numbered in order, four per block. The survivor maximum S of a bin is the largest level of the kept peaks of that bin, over the three N_ID2, that survive the dominance test, and 0 where none does. For a kept peak in bin q, W is the largest of the bin maxima B of bins q to q + 4 and the survivor maxima S of bins q − 17 to q − 1. Bins before the first block after start, clear or a flush, and bins after a flushed block, count as 0 in both. With DOM the value of SEARCH_DOMINANCE, the peak survives when
 
   λ(P, E) + 85 × DOM ≥ W
 
-85 in Q8 is one decibel in base-2 logarithm (0.332). The window runs from 137 lags (one symbol) before to 548 lags (four symbols) after a stronger peak, rounded out to whole bins, so a peak is judged against every stronger lag in its own bin and the bins up to 159 lags before and 575 lags after it.
+85 in Q8 is one decibel in base-2 logarithm (0.332). The peaks of a block are judged in bin order, so S of its earlier bins is known when its later bins are judged. The peaks of one bin do not depend on each other, because their own bin takes B.
+
+A surviving peak therefore masks its own bin, the 4 bins before it and the 17 bins after it. That is 137 lags (one symbol) before to 548 lags (four symbols, the SSB) after it, rounded out to whole bins. A strong cell's own SSS and PBCH symbols correlate 9 to 10 dB under its PSS peak. At a ratio below that they are kept peaks that do not survive, so they mask nothing, and the shadow of the cell ends with its SSB.
 
 Metric, timing and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -329,7 +331,9 @@ At the first beat of a block the unit checks contiguity and, if the block is not
 Dominance and peak buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level), the floor level of each region, the block index and phase, and a history of 28 bin maxima (seven blocks). At the end of a block the four new bin maxima are shifted in. The largest of the 19 bins common to the four windows is formed in a two-stage tree, and each bin's window adds the three bins of its own edges. The 12 peaks are then tested, two cycles each, and the survivors with their metric, occurrence and phase are written into an operation queue of 13 entries, followed by a scan token carrying Q. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
+``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level), the floor level of each region, the block index and phase, the bin maxima B of the block under test and the next block (eight bins), and the survivor maxima S of the 17 bins before the block under test. At the end of a block the four new bin maxima are shifted in. The window of each bin of the block under test is formed from B and the stored S in two cycles: the 16 values common to the four windows in four groups of four together with each bin's own edge values, then the largest of the groups and the edge. This window still lacks S of the block's own earlier bins.
+
+The bins are then judged one after another, two cycles each. In the first cycle the three peaks of the bin are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the second cycle the largest surviving level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token carrying Q. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
 
 List engine
 ~~~~~~~~~~~
@@ -351,14 +355,16 @@ Budget
      - 384
    * - region starts and ends, 3 regions
      - about 20
-   * - evaluation of 12 peaks and the window maxima
-     - 28
+   * - window maxima and dominance test of 12 peaks
+     - 11
+   * - operations of the surviving peaks, two cycles each
+     - at most 24
    * - list engine taking 12 peaks, before the next block starts
      - at most 48
    * - retry scan, overlapped with the next block
      - 48
 
-With beats back to back and noise only, a block takes 438 cycles in the unit test (``make test-cand``, case budget), and the worst case with 12 surviving peaks is below 500, against 1,536 cycles per block at 240 kHz.
+With beats back to back and noise only, a block takes 427 cycles in the unit test (``make test-cand``, case budget), and the worst case with 12 surviving peaks is below 500, against 1,536 cycles per block at 240 kHz.
 
 Storage
 ~~~~~~~
@@ -376,8 +382,11 @@ Storage
    * - block buffers
      - 2 × 12 × 27 bits
      - flops
-   * - bin history
-     - 28 × 16 bits
+   * - bin maxima
+     - 8 × 16 bits
+     - flops
+   * - survivor maxima
+     - (17 + 3) × 16 bits
      - flops
    * - request queue
      - 48 × 23 bits
@@ -392,7 +401,7 @@ Storage
 Assertions
 ----------
 
-The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; and that the offered dispatch is held until taken.
+The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; and that the survivor maximum of a bin is 0 until its peaks are judged.
 
 Limitations
 -----------
@@ -400,7 +409,7 @@ Limitations
 - Requests leave in the order in which they were queued. When every slot is busy for long, the oldest requests are offered first and may find their windows stale, while the same entries' later occurrences wait behind them. They are then dispatched on a later burst, which the level-sensitive rule guarantees.
 
 - Of several peaks of one N_ID2 within one bin of 32 lags (64 SSB-rate samples) only the strongest is kept. Two cells of one N_ID2 closer than that form one entry, and the weaker one is found only by the retry with the first N_ID1 excluded, whose timing the SSS detector takes from that cell's own SSS.
-- A weak cell inside the dominance window of a cell more than SEARCH_DOMINANCE stronger is never listed.
+- A weak cell within one symbol before or four symbols after the PSS of a surviving cell more than SEARCH_DOMINANCE stronger is never listed.
 - A duplicate outcome returns the entry to waiting, so an entry that keeps matching another entry's cell is dispatched once per burst period and ends as a duplicate each time.
 - The search-rate index wraps at 2^32, and the SSB-rate timings wrap at 2^32 when the search-rate index crosses a multiple of 2^31. Contiguity, the phase step and every timing are taken modulo 2^32, so lists merge and retries fall due across both wraps. This holds while consecutive processed blocks are less than 2^32 search-rate samples apart and a retry's timing lies less than 2^31 samples from the scan's Q, which the period and the retry lead keep far inside. A jump of the search index by k blocks stalls the input for k / 64 cycles.
 
@@ -445,8 +454,10 @@ Verification
      - random thresholds, period, budget, slots, CELLS_WANTED, cells and outcomes over five bursts with random run gaps and a clear in the middle
    * - power_up
      - a reset in the middle of a block with no start after it, and a burst whose first peak is judged against an empty bin history
+   * - ssb_span
+     - SEARCH_DOMINANCE 8: a cell 45 dB above the floor at the start of a block with sidelobes at −12 dB, its SSS and PBCH symbols at −9 to −10 dB in all three N_ID2, and a cell 30 dB weaker of another N_ID2 1,500 SSB-rate samples after it. The two cells are dispatched, and neither the sidelobes (masked by the survivor maximum of an earlier bin of the same block) nor the own symbols are dispatched
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 900,000 cycles, 5 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap and reset in Icarus (about 25 s). Both passed in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree). Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.5 million cycles, 20 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap and reset in Icarus (about 25 s). Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were three faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, and survivor maxima taken over every kept peak. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------

@@ -575,6 +575,28 @@ def case_power_up(rng):
     return case
 
 
+def case_ssb_span(rng):
+    """a weak cell just past the SSB of a cell 30 dB stronger, whose own symbols peak too"""
+    case = Case("ssb_span", rng, dominance=8)
+    case.run()
+    # the strong PSS lies in bin 0, so its sidelobes in bins 1 and 2 are masked
+    # only by the survivor maximum of an earlier bin of the same block
+    strong = Cell(0, 3055, 30000.0, sidelobes=1 / 16)
+    weak = Cell(2, strong.position + 1500, 30.0)
+    own = [Cell(n, strong.position + k * SYMBOL, strong.power * 10.0 ** (-(9.0 + 0.5 * n) / 10))
+           for k in (1, 2, 3) for n in range(3)]
+    case.burst(0, [strong, weak] + own, before=6, length=20)
+    case.stop()
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(strong.position in timings, "the strong cell is dispatched")
+    require(weak.position in timings, "the weak cell after the strong cell's SSB is dispatched")
+    require(len(timings) == 2,
+            "the strong cell's own symbols and sidelobes are masked (%d dispatches)" % len(timings))
+    case.answer_all(reported)
+    case.check()
+    return case
+
+
 def case_random(rng, name, bursts):
     period = int(rng.integers(16384, 40000))
     case = Case(name, rng, cfar=int(rng.integers(0x0800, 0x1000)),
@@ -630,6 +652,7 @@ def main():
         for seed in range(6):
             cases.append(case_random(rng, "random%d" % seed, 5))
         cases.append(case_power_up(rng))
+        cases.append(case_ssb_span(rng))
     for case in cases:
         case.finish()
     with open(out, "w") as f:
