@@ -345,6 +345,10 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - review case 7: a cell 30 dB above a weak cell of another N_ID2 4,000 SSB-rate samples later, on the three-path channel; exactly the two cells reported, no sidelobe or leakage record
+   * - ``top_search_weak_after_strong_240k``, ``top_search_weak_after_strong_min_30k``
+     - default, reduced
+     - test
+     - the requirements' corner case of a cell 30 dB above a weak neighbour, in four neighbour jobs at 240 kHz with LMAX 8 (descriptor word 1 given in the case) and four at 30 kHz with one antenna, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200, at the reset search settings. Each job has its own two cells on a flat channel at 6 dB SNR: the weak cell with its PSS at phase 2,000, and a cell of another N_ID2 30 dB stronger with its PSS 1,500 SSB-rate samples earlier, so that the two SSBs do not overlap. Every record and completion is checked against the model, and both cells of every job must be reported. The cycle limits are 900,000 and 2.5 million. Both tests fail (Known issues). In the model, peaks on the strong cell's own SSB lie within 8 dB of its PSS and survive the mask, and their shadow covers the weak cell in every job, and at 240 kHz the model finds the outcome of the second job dependent on cycle timing
    * - ``top_search_hold``
      - default
      - top-long
