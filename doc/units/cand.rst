@@ -410,6 +410,7 @@ Limitations
 
 - Of several peaks of one N_ID2 within one bin of 32 lags (64 SSB-rate samples) only the strongest is kept. Two cells of one N_ID2 closer than that form one entry, and the weaker one is found only by the retry with the first N_ID1 excluded, whose timing the SSS detector takes from that cell's own SSS.
 - A weak cell within one symbol before or four symbols after the PSS of a surviving cell more than SEARCH_DOMINANCE stronger is never listed.
+- A peak on a strong cell's own SSS or PBCH symbols that lies within SEARCH_DOMINANCE of its PSS peak survives. It is dispatched as a candidate that fails, and it masks the 17 bins after it, so the cell's shadow then reaches up to about eight symbols after its PSS.
 - A duplicate outcome returns the entry to waiting, so an entry that keeps matching another entry's cell is dispatched once per burst period and ends as a duplicate each time.
 - The search-rate index wraps at 2^32, and the SSB-rate timings wrap at 2^32 when the search-rate index crosses a multiple of 2^31. Contiguity, the phase step and every timing are taken modulo 2^32, so lists merge and retries fall due across both wraps. This holds while consecutive processed blocks are less than 2^32 search-rate samples apart and a retry's timing lies less than 2^31 samples from the scan's Q, which the period and the retry lead keep far inside. A jump of the search index by k blocks stalls the input for k / 64 cycles.
 
