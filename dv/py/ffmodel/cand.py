@@ -21,6 +21,7 @@ RETIRED_MAX = 65535
 LEVEL_PER_DB = 85
 WINDOW_BEFORE = 17
 WINDOW_AFTER = 4
+SHADOW_DB = 3
 RETRY_LEAD = 512
 SEARCH_DELAY = 27
 CFO_STEP = 2048
@@ -308,7 +309,8 @@ class CandModel:
             q = position + number
             low = max(0, q - WINDOW_BEFORE)
             high = min(known, q + WINDOW_AFTER + 1)
-            window = max(self.history[q:high] + self.survivors[low:q])
+            behind = max(self.survivors[low:q], default=0)
+            window = max(self.history[q:high] + [behind])
             for nid2 in range(NUM_NID2):
                 peak = block["bins"][nid2][number]
                 if peak is None:
@@ -316,7 +318,10 @@ class CandModel:
                 peak_level = self.level(peak.power, peak.exp)
                 if peak_level + self.level_per_db * self.dominance >= window:
                     passed[nid2][number] = (peak, peak_level)
-                    self.survivors[q] = max(self.survivors[q], peak_level)
+
+                    # a survivor far under an earlier one (a cell's own SSS or PBCH) casts no shadow
+                    if peak_level + self.level_per_db * SHADOW_DB >= behind:
+                        self.survivors[q] = max(self.survivors[q], peak_level)
 
         survivors = [kept for row in passed for kept in row if kept is not None]
         self.peaks = survivors

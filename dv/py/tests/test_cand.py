@@ -169,6 +169,37 @@ class DominanceTest(unittest.TestCase):
     def test_shadow_ends_with_the_ssb_float(self):
         self.check(cand.CandFloat(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0), True)
 
+    # own symbols 7 dB under the PSS survive the 8 dB mask but stay out of the survivor maxima
+    NEAR = [(0, STRONG, 10000.0, 2), (1, STRONG + 1500, 40.0, 2)]
+    NEAR += [(nid2, STRONG + k * SYMBOL, 2000.0, 2) for k in (1, 2, 3) for nid2 in (0, 2)]
+
+    def check_near(self, model, float_model):
+        run(model, np.random.default_rng(8), range(4, 24), self.NEAR, float_model=float_model)
+        timings = sorted((d["nid2"], d["coarse_timing"]) for d in model.dispatched)
+        self.assertIn((1, STRONG + 1500), timings)
+        self.assertIn((0, STRONG), timings)
+
+    def test_own_symbols_cast_no_shadow(self):
+        self.check_near(cand.CandModel(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0), False)
+
+    def test_own_symbols_cast_no_shadow_float(self):
+        self.check_near(cand.CandFloat(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0), True)
+
+    # a second survivor 600 samples after the strong PSS, and a weak cell 1,000 samples after it
+    def check_second(self, model, float_model, below_db):
+        second = 10000.0 * 10.0 ** (-below_db / 10.0)
+        cells = [(0, STRONG, 10000.0, 2), (2, STRONG + 600, second, 2), (1, STRONG + 1600, 40.0, 2)]
+        run(model, np.random.default_rng(8), range(4, 26), cells, float_model=float_model)
+        return sorted((d["nid2"], d["coarse_timing"]) for d in model.dispatched)
+
+    def test_second_survivor(self):
+        for float_model, kind in ((False, cand.CandModel), (True, cand.CandFloat)):
+            with self.subTest(float_model=float_model):
+                far = self.check_second(kind(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0), float_model, 5.0)
+                self.assertEqual(far, [(0, STRONG), (1, STRONG + 1600), (2, STRONG + 600)])
+                near = self.check_second(kind(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0), float_model, 2.0)
+                self.assertEqual(near, [(0, STRONG), (2, STRONG + 600)])
+
 
 class FloatTest(unittest.TestCase):
     def test_same_dispatches(self):
