@@ -42,6 +42,7 @@ module ff_cand_mask (
   localparam int unsigned MuW = LevelW + 2;
   localparam int unsigned RawPhaseW = PhaseW + 2;
   localparam int unsigned ExpandW = 2 * MetricW;
+  localparam int unsigned ShadowMargin = 3 * DbToLevel;
   localparam logic [BinW-1:0] LastBin = BinW'(BinsPerBlock - 1);
   localparam ff_cand_metric_t MetricMax = '1;
 
@@ -119,6 +120,7 @@ module ff_cand_mask (
   ff_cand_level_t [PartCount-1:0] part_q;
   ff_cand_level_t [BinsPerBlock-1:0] edge_q;
   ff_cand_level_t [BinsPerBlock-1:0] window_q;
+  ff_cand_level_t [BinsPerBlock-1:0] behind_q;
 
   // dominance test
   logic [BlockPeaks-1:0] survive_q;
@@ -162,22 +164,39 @@ module ff_cand_mask (
   };
 
   // window of bin j: maxima 3 - j to 7 - j and survivors 0 to 16 - j, of which
-  // maxima 3 and 4 and survivors 0 to 13 are common to all four bins
+  // survivors 0 to 13 are common to all four bins
+  localparam int unsigned FarFirst = WindowBefore - BinsPerBlock + 1;
+  localparam int unsigned FarCount = BinsPerBlock - 1;
+
   ff_cand_level_t [PartCount-1:0] part_next;
   ff_cand_level_t [BinsPerBlock-1:0] edge_next;
+  ff_cand_level_t [BinsPerBlock-1:0] behind_edge;
   ff_cand_level_t common;
 
   always_comb begin
     part_next[0] = level_max4(survivors_q[0], survivors_q[1], survivors_q[2], survivors_q[3]);
     part_next[1] = level_max4(survivors_q[4], survivors_q[5], survivors_q[6], survivors_q[7]);
     part_next[2] = level_max4(survivors_q[8], survivors_q[9], survivors_q[10], survivors_q[11]);
-    part_next[3] = level_max4(survivors_q[12], survivors_q[13], maxima_q[3], maxima_q[4]);
-    edge_next[0] = level_max4(maxima_q[5], maxima_q[6], maxima_q[7], survivors_q[14]);
-    edge_next[0] = level_max(edge_next[0], level_max(survivors_q[15], survivors_q[16]));
-    edge_next[1] = level_max(level_max4(maxima_q[2], maxima_q[5], maxima_q[6], survivors_q[14]),
-                             survivors_q[15]);
-    edge_next[2] = level_max4(maxima_q[1], maxima_q[2], maxima_q[5], survivors_q[14]);
-    edge_next[3] = level_max(level_max(maxima_q[0], maxima_q[1]), maxima_q[2]);
+    part_next[3] = level_max(survivors_q[12], survivors_q[13]);
+  end
+
+  for (genvar j = 0; j < BinsPerBlock; j++) begin : gen_edge
+    ff_cand_level_t [FarCount-1:0] far;
+    ff_cand_level_t near;
+    ff_cand_level_t outer;
+
+    for (genvar k = 0; k < FarCount; k++) begin : gen_far
+      if (j + k < FarCount) begin : gen_used
+        assign far[k] = survivors_q[FarFirst+k];
+      end else begin : gen_unused
+        assign far[k] = '0;
+      end
+    end
+
+    assign near = level_max4(maxima_q[3-j], maxima_q[4-j], maxima_q[5-j], maxima_q[6-j]);
+    assign outer = level_max4(maxima_q[7-j], far[0], far[1], far[2]);
+    assign edge_next[j] = level_max(near, outer);
+    assign behind_edge[j] = level_max(level_max(far[0], far[1]), far[2]);
   end
 
   assign common = level_max4(part_q[0], part_q[1], part_q[2], part_q[3]);
@@ -186,15 +205,20 @@ module ff_cand_mask (
   // survivor maxima of the block's earlier bins, which are still 0 from bin_q on
   ff_cand_peak_t [NumNid2-1:0] judged;
   logic [NumNid2-1:0] judged_keep;
+  logic [NumNid2-1:0] judged_shadow;
 
   always_comb begin
     for (int unsigned n = 0; n < NumNid2; n++) begin
       logic [LevelW:0] sum;
+      logic [LevelW:0] lifted;
       judged[n] = peak_q[buf_q][n][bin_q];
       sum = (LevelW + 1)'(judged[n].level) + dominance_level_q;
+      lifted = (LevelW + 1)'(judged[n].level) + (LevelW + 1)'(ShadowMargin);
       judged_keep[n] = judged[n].valid && (sum >= (LevelW + 1)'(window_q[bin_q]));
+      judged_shadow[n] = lifted >= (LevelW + 1)'(behind_q[bin_q]);
       for (int unsigned j = 0; j < BinsPerBlock - 1; j++) begin
-        judged_keep[n] = judged_keep[n] && (sum >= (LevelW + 1)'(block_survivors_q[j]));
+        judged_keep[n]   = judged_keep[n] && (sum >= (LevelW + 1)'(block_survivors_q[j]));
+        judged_shadow[n] = judged_shadow[n] && (lifted >= (LevelW + 1)'(block_survivors_q[j]));
       end
     end
   end
@@ -286,6 +310,7 @@ module ff_cand_mask (
       part_q            <= '0;
       edge_q            <= '0;
       window_q          <= '0;
+      behind_q          <= '0;
       survive_q         <= '0;
       kept_level_q      <= '0;
       select_nid2_q     <= '0;
@@ -329,14 +354,17 @@ module ff_cand_mask (
         MaskWindow: begin
           for (int unsigned j = 0; j < BinsPerBlock; j++) begin
             window_q[j] <= level_max(common, edge_q[j]);
+            behind_q[j] <= level_max(common, behind_edge[j]);
           end
           state_q <= MaskJudge;
         end
 
+        // a survivor more than 3 dB under the survivor maxima before it is
+        // listed but leaves the shadow as it is
         MaskJudge: begin
           for (int unsigned n = 0; n < NumNid2; n++) begin
             survive_q[slot(Nid2W'(n), bin_q)] <= judged_keep[n];
-            kept_level_q[n]                   <= judged_keep[n] ? judged[n].level : '0;
+            kept_level_q[n] <= (judged_keep[n] && judged_shadow[n]) ? judged[n].level : '0;
           end
           state_q <= MaskSurvive;
         end
@@ -460,6 +488,40 @@ module ff_cand_mask (
       select_nid2_q, select_bin_q
   )]))
   else $error("operation of a peak that did not survive");
+
+  // survivor maxima before the bin in its second cycle
+  ff_cand_level_t behind_stored;
+  ff_cand_level_t behind_block;
+  ff_cand_level_t behind;
+
+  assign behind_stored = level_max(behind_q[bin_q], block_survivors_q[0]);
+  assign behind_block  = level_max(block_survivors_q[1], block_survivors_q[2]);
+  assign behind        = level_max(behind_stored, behind_block);
+
+  for (genvar n = 0; n < NumNid2; n++) begin : gen_shadow
+    ff_cand_level_t shadow_level;
+    logic shadow_survived;
+    logic [LevelW:0] shadow_lifted;
+
+    assign shadow_level    = judged[n].level;
+    assign shadow_survived = survive_q[slot(Nid2W'(n), bin_q)];
+    assign shadow_lifted   = (LevelW + 1)'(kept_level_q[n]) + (LevelW + 1)'(ShadowMargin);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(state_q == MaskSurvive && kept_level_q[n] != '0) ||
+        (shadow_survived && kept_level_q[n] == shadow_level))
+    else $error("shadow from a peak that did not survive");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(state_q == MaskSurvive && kept_level_q[n] != '0) ||
+        (shadow_lifted >= (LevelW + 1)'(behind)))
+    else $error("shadow from a survivor more than 3 dB under the survivor maxima before it");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(state_q == MaskSurvive && shadow_survived && shadow_level >= behind) ||
+        (kept_level_q[n] == shadow_level))
+    else $error("survivor above the survivor maxima before it left out of the shadow");
+  end
 
   for (genvar n = 0; n < NumNid2; n++) begin : gen_survive_valid
     for (genvar j = 0; j < BinsPerBlock; j++) begin : gen_bin

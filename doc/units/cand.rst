@@ -164,13 +164,17 @@ Bin j of a region holds lags 32j to 32j + 31. Of the peaks in a bin only the str
 Dominance
 ~~~~~~~~~
 
-The bins of the processed blocks are numbered in order, four per block. The survivor maximum S of a bin is the largest level of the kept peaks of that bin, over the three N_ID2, that survive the dominance test, and 0 where none does. For a kept peak in bin q, W is the largest of the bin maxima B of bins q to q + 4 and the survivor maxima S of bins q − 17 to q − 1. Bins before the first block after start, clear or a flush, and bins after a flushed block, count as 0 in both. With DOM the value of SEARCH_DOMINANCE, the peak survives when
+The bins of the processed blocks are numbered in order, four per block, and each bin has a survivor maximum S. For a kept peak in bin q, S_before(q) is the largest S of bins q − 17 to q − 1, and W is the largest of S_before(q) and the bin maxima B of bins q to q + 4. Bins before the first block after start, clear or a flush, and bins after a flushed block, count as 0 in both. With DOM the value of SEARCH_DOMINANCE, the peak survives when
 
   λ(P, E) + 85 × DOM ≥ W
 
-85 in Q8 is one decibel in base-2 logarithm (0.332). The peaks of a block are judged in bin order, so S of its earlier bins is known when its later bins are judged. The peaks of one bin do not depend on each other, because their own bin takes B.
+A surviving peak adds its level to S of its bin only when it lies no more than 3 dB under the survivor maxima before it:
 
-A surviving peak therefore masks its own bin, the 4 bins before it and the 17 bins after it. That is 137 lags (one symbol) before to 548 lags (four symbols, the SSB) after it, rounded out to whole bins. A strong cell's own SSS and PBCH symbols correlate 9 to 10 dB under its PSS peak. At a ratio below that they are kept peaks that do not survive, so they mask nothing, and the shadow of the cell ends with its SSB.
+  λ(P, E) + 255 ≥ S_before(q)
+
+S of a bin is the largest level of these peaks over the three N_ID2, and 0 where there is none. 85 in Q8 is one decibel in base-2 logarithm (0.332), so 255 is 3 dB. The 3 dB is fixed. The peaks of a block are judged in bin order, so S of its earlier bins is known when its later bins are judged. The peaks of one bin do not depend on each other, because their own bin takes B and S_before(q) ends before it.
+
+Every lag masks its own bin and the 4 bins before it through B, and a peak that adds to S also masks the 17 bins after it. That is 137 lags (one symbol) before to 548 lags (four symbols, the SSB) after it, rounded out to whole bins. A strong cell's own SSS and PBCH symbols correlate 7 to 10 dB under its PSS peak. Where they lie within SEARCH_DOMINANCE of it they survive and are listed and dispatched, but they lie more than 3 dB under the PSS in S_before(q), so they add nothing to S and the shadow of the cell ends with its SSB. A second cell within 3 dB of an earlier survivor adds to S and masks the 17 bins after itself.
 
 Metric, timing and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,9 +335,9 @@ At the first beat of a block the unit checks contiguity and, if the block is not
 Dominance and peak buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level), the floor level of each region, the block index and phase, the bin maxima B of the block under test and the next block (eight bins), and the survivor maxima S of the 17 bins before the block under test. At the end of a block the four new bin maxima are shifted in. The window of each bin of the block under test is formed from B and the stored S in two cycles: the 16 values common to the four windows in four groups of four together with each bin's own edge values, then the largest of the groups and the edge. This window still lacks S of the block's own earlier bins.
+``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level), the floor level of each region, the block index and phase, the bin maxima B of the block under test and the next block (eight bins), and the survivor maxima S of the 17 bins before the block under test. At the end of a block the four new bin maxima are shifted in. The window of each bin of the block under test is formed from B and the stored S in two cycles: the 14 stored S common to the four windows in four groups together with each bin's own edge values, then the largest of the groups and the edge. The same groups and the stored S of the edge give the stored part of S_before(q) in the second cycle. Both still lack S of the block's own earlier bins.
 
-The bins are then judged one after another, two cycles each. In the first cycle the three peaks of the bin are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the second cycle the largest surviving level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token carrying Q. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
+The bins are then judged one after another, two cycles each. In the first cycle the three peaks of the bin are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the same cycle each level plus 255 is compared with the stored part of S_before(q) and with the same three registers, and a survivor that fails this comparison offers level 0. In the second cycle the largest offered level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token carrying Q. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
 
 List engine
 ~~~~~~~~~~~
@@ -401,7 +405,7 @@ Storage
 Assertions
 ----------
 
-The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; and that the survivor maximum of a bin is 0 until its peaks are judged.
+The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; that the survivor maximum of a bin is 0 until its peaks are judged; and that a bin's survivor maximum takes the level of a surviving peak when the peak is not below S_before(q) and never when the peak lies more than 3 dB under it.
 
 Limitations
 -----------
@@ -410,7 +414,8 @@ Limitations
 
 - Of several peaks of one N_ID2 within one bin of 32 lags (64 SSB-rate samples) only the strongest is kept. Two cells of one N_ID2 closer than that form one entry, and the weaker one is found only by the retry with the first N_ID1 excluded, whose timing the SSS detector takes from that cell's own SSS.
 - A weak cell within one symbol before or four symbols after the PSS of a surviving cell more than SEARCH_DOMINANCE stronger is never listed.
-- A peak on a strong cell's own SSS or PBCH symbols that lies within SEARCH_DOMINANCE of its PSS peak survives. It is dispatched as a candidate that fails, and it masks the 17 bins after it, so the cell's shadow then reaches up to about eight symbols after its PSS.
+- A peak on a strong cell's own SSS or PBCH symbols that lies within SEARCH_DOMINANCE of its PSS peak survives and is dispatched as a candidate that fails.
+- A surviving cell more than 3 dB under an earlier survivor within 17 bins masks no bin after its own. Its sidelobes and its own symbols past the earlier survivor's shadow, and weak cells there, are judged against that shadow and B alone.
 - A duplicate outcome returns the entry to waiting, so an entry that keeps matching another entry's cell is dispatched once per burst period and ends as a duplicate each time.
 - The search-rate index wraps at 2^32, and the SSB-rate timings wrap at 2^32 when the search-rate index crosses a multiple of 2^31. Contiguity, the phase step and every timing are taken modulo 2^32, so lists merge and retries fall due across both wraps. This holds while consecutive processed blocks are less than 2^32 search-rate samples apart and a retry's timing lies less than 2^31 samples from the scan's Q, which the period and the retry lead keep far inside. A jump of the search index by k blocks stalls the input for k / 64 cycles.
 
@@ -457,8 +462,12 @@ Verification
      - a reset in the middle of a block with no start after it, and a burst whose first peak is judged against an empty bin history
    * - ssb_span
      - SEARCH_DOMINANCE 8: a cell 45 dB above the floor at the start of a block with sidelobes at −12 dB, its SSS and PBCH symbols at −9 to −10 dB in all three N_ID2, and a cell 30 dB weaker of another N_ID2 1,500 SSB-rate samples after it. The two cells are dispatched, and neither the sidelobes (masked by the survivor maximum of an earlier bin of the same block) nor the own symbols are dispatched
+   * - own_survivors
+     - as ssb_span without the sidelobe check, with the own symbols at −7 to −8 dB, so that some of them survive and are dispatched (answered with an identity failure). The cell 30 dB weaker 1,500 SSB-rate samples after the strong PSS is dispatched
+   * - second_strong
+     - SEARCH_DOMINANCE 8: a cell 45 dB above the floor and a second cell of another N_ID2 2 dB under it 600 SSB-rate samples later, each with its own symbols at −7 to −8 dB, and two cells 30 dB under the first, 960 and 1,500 SSB-rate samples after the second. The cell at 960 samples lies past the first cell's 17 bins and is masked by the second, and the cell at 1,500 samples is dispatched
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.5 million cycles, 20 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap and reset in Icarus (about 25 s). Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were three faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, and survivor maxima taken over every kept peak. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.5 million cycles, 20 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap and reset in Icarus (about 25 s). Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were three faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------

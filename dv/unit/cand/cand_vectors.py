@@ -597,6 +597,68 @@ def case_ssb_span(rng):
     return case
 
 
+def own_symbols(cell, first_db):
+    """a cell's own SSS and PBCH peaks in every list, first_db to first_db + 1 dB under its PSS"""
+    return [Cell(n, cell.position + k * SYMBOL, cell.power * 10.0 ** (-(first_db + 0.5 * n) / 10))
+            for k in (1, 2, 3) for n in range(3)]
+
+
+def cells_reported(cells):
+    """the given cells end reported, every other dispatch fails its identity"""
+    timings = [c.position for c in cells]
+
+    def rule(k, d):
+        if d["coarse_timing"] in timings:
+            return {}
+        return {"code": cm.END_IDENTITY}
+    return rule
+
+
+def case_own_survivors(rng):
+    """own symbols 7 to 8 dB under the PSS survive an 8 dB mask and leave its shadow alone"""
+    case = Case("own_survivors", rng, dominance=8)
+    case.run()
+    strong = Cell(0, 3055, 30000.0, sidelobes=1 / 16)
+    weak = Cell(2, strong.position + 1500, 30.0)
+    own = own_symbols(strong, 7.0)
+    case.burst(0, [strong, weak] + own, before=6, length=20)
+    case.stop()
+    case.answer_all(cells_reported([strong, weak]))
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(strong.position in timings, "the strong cell is dispatched")
+    require(weak.position in timings, "the weak cell after the strong cell's SSB is dispatched")
+    require(any(c.position in timings for c in own), "some own-symbol peaks survive")
+    case.check()
+    return case
+
+
+def case_second_strong(rng):
+    """a second cell within 3 dB inside the first one's span extends the shadow"""
+    case = Case("second_strong", rng, dominance=8)
+    case.run()
+    first = Cell(0, 3055, 30000.0)
+    second = Cell(1, first.position + 600, 30000.0 * 10.0 ** (-2.0 / 10))
+    masked = Cell(2, second.position + 960, first.power / 1000.0)
+    after = Cell(2, second.position + 1500, first.power / 1000.0)
+    cells = [first, second, masked, after] + own_symbols(first, 7.0) + own_symbols(second, 7.0)
+    case.burst(0, cells, before=6, length=22)
+    case.stop()
+
+    # the own-symbol candidates fill the dispatch slots, so the last ones leave
+    # only as the first outcomes come back
+    case.answer_all(cells_reported([first, second, after]))
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(first.position in timings and second.position in timings,
+            "both strong cells are dispatched")
+    require(masked.position not in timings,
+            "a weak cell within 17 bins after the second cell is masked")
+    require(masked.position - first.position > 2 * 32 * 18,
+            "the masked cell lies past the first cell's own shadow")
+    require(after.position in timings, "a weak cell after the second cell's SSB is dispatched")
+    case.check()
+    return case
+
+
 def case_random(rng, name, bursts):
     period = int(rng.integers(16384, 40000))
     case = Case(name, rng, cfar=int(rng.integers(0x0800, 0x1000)),
@@ -653,6 +715,8 @@ def main():
             cases.append(case_random(rng, "random%d" % seed, 5))
         cases.append(case_power_up(rng))
         cases.append(case_ssb_span(rng))
+        cases.append(case_own_survivors(rng))
+        cases.append(case_second_strong(rng))
     for case in cases:
         case.finish()
     with open(out, "w") as f:
