@@ -348,7 +348,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_weak_after_strong_240k``, ``top_search_weak_after_strong_min_30k``
      - default, reduced
      - test
-     - the requirements' corner case of a cell 30 dB above a weak neighbour, in four neighbour jobs at 240 kHz with LMAX 8 (descriptor word 1 given in the case) and four at 30 kHz with one antenna, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200, at the reset search settings. Each job has its own two cells on a flat channel at 6 dB SNR: the weak cell with its PSS at phase 2,000, and a cell of another N_ID2 30 dB stronger with its PSS 1,500 SSB-rate samples earlier, so that the two SSBs do not overlap. Every record and completion is checked against the model, and both cells of every job must be reported. The cycle limits are 900,000 and 2.5 million. Both tests fail (Known issues). In the model, peaks on the strong cell's own SSB lie within 8 dB of its PSS and survive the mask, and their shadow covers the weak cell in every job, and at 240 kHz the model finds the outcome of the second job dependent on cycle timing
+     - the requirements' corner case of a cell 30 dB above a weak neighbour, in four neighbour jobs at 240 kHz with LMAX 8 (descriptor word 1 given in the case) and four at 30 kHz with one antenna, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200, at the reset search settings. Each job has its own two cells on a flat channel at 6 dB SNR: the weak cell with its PSS at phase 2,000, and a cell of another N_ID2 30 dB stronger with its PSS 1,500 SSB-rate samples earlier, so that the two SSBs do not overlap. Every record and completion is checked against the model, and both cells of every job must be reported. The cycle limits are 900,000 and 2.5 million. The 30 kHz test passes, with 3, 40, 28 and 6 candidates created. The 240 kHz test fails (Known issues) because the model finds the outcome of jobs 2 to 4 dependent on cycle timing. In those jobs 31 to 36 of the strong cell's own SSS and PBCH peaks survive the 8 dB mask, and how many of them find a slot before their windows go stale depends on the candidate times. The draw of the case is kept, because no other draw of the noise seed and the cell IDs was predicted: in 20 draws the model refused job 2, and in the 10 of them checked further also jobs 3 and 4, while it predicted job 1 in every draw
    * - ``top_search_hold``
      - default
      - top-long
