@@ -358,6 +358,10 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - eight cells at 20 dB SNR with no channel in a neighbour job at 240 kHz with LMAX 8, SSB indices 0 to 7 with their PSS 1,400 SSB-rate samples apart at phases 300 to 10,100, offsets within ±0.5 subcarrier, a window of 12,000 samples from offset 100 and the reset search registers (seed 24). LMAX is set in the descriptor, and the stream places the eight SSBs at their case E positions. Every record and the completion must match the model, and each cell must be reported exactly once. The model's run creates 17 candidates with one duplicate, which under its middle and latest timing matches the claim of an earlier candidate of the same cell and ends when that candidate is reported. The cycle limit is 200,000
+   * - ``top_search_weak_after_strong_240k``, ``top_search_weak_after_strong_min_30k``
+     - default, reduced
+     - test
+     - the requirements' corner case of a cell 30 dB above a weak neighbour, in four neighbour jobs at 240 kHz with LMAX 8 (descriptor word 1 given in the case) and four at 30 kHz with one antenna, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200, at the reset search settings. Each job has its own two cells on a flat channel at 6 dB SNR: the weak cell with its PSS at phase 2,000, and a cell of another N_ID2 30 dB stronger with its PSS 1,500 SSB-rate samples earlier, so that the two SSBs do not overlap. Every record and completion is checked against the model, and both cells of every job must be reported. The cycle limits are 900,000 and 2.5 million. The 30 kHz test passes, with 3, 40, 28 and 6 candidates created. The 240 kHz test fails (Known issues) because the model finds the outcome of jobs 2 to 4 dependent on cycle timing. In those jobs 31 to 36 of the strong cell's own SSS and PBCH peaks survive the 8 dB mask, and how many of them find a slot before their windows go stale depends on the candidate times. The draw of the case is kept, because no other draw of the noise seed and the cell IDs was predicted: in 20 draws the model refused job 2, and in the 10 of them checked further also jobs 3 and 4, while it predicted job 1 in every draw
    * - ``top_search_hold``
      - default
      - top-long
