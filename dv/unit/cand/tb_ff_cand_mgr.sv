@@ -362,6 +362,17 @@ module tb_ff_cand_mgr;
       $display("%s: state left over after reset", name);
       errors = errors + 1;
     end
+
+    // nothing is in progress after a reset that no start follows
+    if (!restart[0]) begin
+      repeat (8) begin
+        if (!idle) begin
+          $display("%s: work in progress after reset", name);
+          errors = errors + 1;
+        end
+        @(negedge clk);
+      end
+    end
   endtask
 
   task automatic run_case(output integer ok);
