@@ -459,7 +459,7 @@ Verification
    * - random0 to random5
      - random thresholds, period, budget, slots, CELLS_WANTED, cells and outcomes over five bursts with random run gaps and a clear in the middle
    * - power_up
-     - a reset in the middle of a block with no start after it, and a burst whose first peak is judged against an empty bin history
+     - a reset in the middle of a block with no start after it, ``idle_o`` high for the 8 cycles after it, and a burst whose first peak is judged against an empty bin history
    * - ssb_span
      - SEARCH_DOMINANCE 8: a cell 45 dB above the floor at the start of a block with sidelobes at −12 dB, its SSS and PBCH symbols at −9 to −10 dB in all three N_ID2, and a cell 30 dB weaker of another N_ID2 1,500 SSB-rate samples after it. The two cells are dispatched, and neither the sidelobes (masked by the survivor maximum of an earlier bin of the same block) nor the own symbols are dispatched
    * - own_survivors
