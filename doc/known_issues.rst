@@ -6,7 +6,10 @@ Each line names a failing test, a missed or unmeasured target, a missing check o
 Failing tests
 -------------
 
-``dv/known_failures.txt`` lists no test, and no gate-level test run on the release sources fails.
+- ``top_search_weak_after_strong_240k`` (listed in ``dv/known_failures.txt``) stops before its simulation, because the model finds the candidate count of its second job dependent on cycle timing (33 candidates at the earliest timing bound, 27 at the middle one), and no draw of seeds and cell IDs of its geometry, of 20 tried, avoided that. In that job the strong cell's PSS lies 2.8 to 4.7 dB under its level at another placement 224 samples later, in the model, so 31 to 36 of its own SSS and PBCH peaks pass the 8 dB mask and fill the slots. The reduced-build twin at 30 kHz passes. The loss with the placement of the SSB has not been traced in the PSS search.
+- In job 24602 of that case, run alone with its two cells outside the make targets, the RTL ends a candidate as dropped about 25,000 cycles after the strong SSB, one lap of the capture ring at 240 kHz, where the model ends none at any of its timing bounds. Either a candidate waits longer in the RTL than the model's bounds allow, or the slots are served in another order than the model assumes. It has not been traced.
+
+No gate-level test run on the current sources fails.
 
 Cases that can give wrong data or a hang
 ----------------------------------------
@@ -39,6 +42,7 @@ Missing checks
 Weaknesses of figure
 --------------------
 
+- A surviving peak adds to the dominance mask behind it only within 3 dB of the survivors before it (microarchitecture specification, Candidate manager, Dominance). Where a strong cell's own SSS or PBCH peaks lie within 3 dB of its PSS, as when the PSS is weakened by its placement at 240 kHz, they still extend the mask, and in model runs of the geometry of ``top_search_weak_after_strong_240k`` over 6 draws of 4 jobs, run outside the make targets, 3 of the 24 weak cells were hidden at SEARCH_DOMINANCE 8 and 5 dB (none of 24 at 30 kHz).
 - A deferred duplicate (interface specification, Duplicates) that is killed after the measurement engine has passed its SSB on has entered its cell's measurement average, so MEAS_COUNT of that cell counts the SSB twice and its RSRP, RSSI and SINR weigh it twice. It happens only when the earlier candidate's soft-bit and record writes take longer than the later candidate's DMRS detection and measurement, and no test produces it.
 - After an input FIFO overflow the ingress drops every beat until the FIFO has drained (interface specification, Sample stream), so up to 8, 10 and 14 beats after a burst are dropped at D of 0, 1 and 2 to 6. This keeps the whole FIFO depth for later bursts, where stopping the drops earlier would leave beats standing in the FIFO for the rest of the run at the job's rate.
 - The search settings are not calibrated for cells that send data next to their SSBs (interface specification, Search settings). In probes run outside the make targets, a cell at 20 dB with QPSK on all 240 subcarriers at the SSB's power in the four symbols before and two after its SSB gave about 40 candidates per period from the data symbols in a neighbour job of one period, the cell was missed in 2 of 8 jobs in the default build, and the reduced build reported a cell that the stream does not hold.
