@@ -277,6 +277,9 @@ Every top-level test runs with assertions on and from random initial state (``--
    * - ``top_track_abort_early``, ``top_track_abort_window``, ``top_track_abort_in_flight``
      - default
      - ABORT in a tracking job of three entries of one cell at 240 kHz (SSB indices 0, 1 and 4), 1,200 input samples before the first SSB, 400 samples after the second SSB (the first candidate in the units and the second window open) and 1,600 samples after it (the first record visible, the second candidate in the units, the third window not yet requested): status aborted with CREATED 0, 2 and 2 and ABORTED 0, 2 and 1, the completion, the visible record and the next job of two entries against the model run with ``--abort at``, and every clock-gate enable low at the end
+   * - ``top_track_abort_sss``
+     - default
+     - the case of ``top_track_abort_in_flight`` at 20 dB SNR with ABORT 1,300 SSB-rate samples after the PSS of SSB index 0, while the SSS detector reads the products of the first candidate and the second window is open: no assertion may fire, status aborted with CREATED 2, REPORTED 0 and ABORTED 2, and the next job, whose first candidate is the next one the SSS detector takes, against the model run with ``--abort at``
    * - ``top_track_abort_decision``
      - default
      - 16 tracking jobs of one entry, on SSB indices 0, 4, ... 60 of one cell at 240 kHz, with every memory response 16 cycles after its request. The APB write of ABORT for job j starts 12 + j cycles after the address of its last cell record is accepted, with firmware kept off the APB bus, so that the writes sweep across the cycle in which the job decides its completion. Each completion must be done with every record (the abort discarded), aborted with its last candidate aborted and that record not visible, or aborted with every record visible and ABORTED 0. Once an abort has been discarded, every later one must be, and the sweep must end on both sides of the decision. The visible records are checked against the model's run without the abort, and the test log gives how many jobs ended each way on its DECISION line

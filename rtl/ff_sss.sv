@@ -41,6 +41,8 @@ module ff_sss #(
   localparam int unsigned PssWord = 96;
   localparam int unsigned NumBufs = ff_pkg::NumReBufs;
   localparam int unsigned LagW = 8;
+  localparam int unsigned PairsPerGroup = 4;
+  localparam int unsigned InFlightW = 3;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -72,8 +74,13 @@ module ff_sss #(
   ff_pkg::ff_iq16_t [7:0] word;
 
   logic pair_valid;
+  logic pair_live;
   logic [1:0] pair_index;
   logic pair_store;
+  logic group_in;
+  logic [InFlightW-1:0] prod_pairs_q;
+  logic [InFlightW-1:0] prod_pairs_d;
+  logic [InFlightW-1:0] stale_pairs_q;
   logic signed [1:0][ZW-1:0] pair_re;
   logic signed [1:0][ZW-1:0] pair_im;
 
@@ -226,11 +233,16 @@ module ff_sss #(
       ratio_take_q  <= '0;
     end else begin
       state_q <= state_d;
-      if (state_q == StScan || state_q == StStore) begin
-        read_q <= read_q + ReadW'(1);
-      end
-      if (state_q == StGap) begin
-        gap_q <= gap_q + SweepGap'(1);
+      if (kill_cand) begin
+        read_q <= '0;
+        gap_q  <= '0;
+      end else begin
+        if (state_q == StScan || state_q == StStore) begin
+          read_q <= read_q + ReadW'(1);
+        end
+        if (state_q == StGap) begin
+          gap_q <= gap_q + SweepGap'(1);
+        end
       end
       if (state_q != StRatio) begin
         ratio_issue_q <= '0;
@@ -310,6 +322,27 @@ module ff_sss #(
       .pair_im_o   (pair_im)
   );
 
+  // count the pairs that a kill leaves in the product pipeline and drop them as they leave,
+  // because it has no flush and with the unit clock gated they can leave after the next start
+  assign group_in = word_valid && word_kind == 2'(PairsPerGroup - 1);
+  assign prod_pairs_d = prod_pairs_q + (group_in ? InFlightW'(PairsPerGroup) : '0)
+      - InFlightW'(pair_valid);
+  assign pair_live = pair_valid && stale_pairs_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_pairs_q  <= '0;
+      stale_pairs_q <= '0;
+    end else begin
+      prod_pairs_q <= prod_pairs_d;
+      if (kill_cand) begin
+        stale_pairs_q <= prod_pairs_d;
+      end else if (pair_valid && stale_pairs_q != '0) begin
+        stale_pairs_q <= stale_pairs_q - InFlightW'(1);
+      end
+    end
+  end
+
   // cancellation of the excluded cell, and the replay for the second metric
   assign excluded_nid = {cand_q.sync.cand.exclude_nid1, 1'b0} + 10'(cand_q.sync.cand.exclude_nid1)
       + 10'(cand_q.sync.cand.nid2);
@@ -326,7 +359,7 @@ module ff_sss #(
       .main_enable_i    (retry),
       .main_nid_i       (excluded_nid),
       .main_spare_i     (retry),
-      .pair_valid_i     (pair_valid),
+      .pair_valid_i     (pair_live),
       .pair_index_i     (pair_index),
       .pair_store_i     (pair_store),
       .pair_re_i        (pair_re),
@@ -567,6 +600,17 @@ module ff_sss #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(rebuf_valid_o && state_q == StIdle && !hold_q))
   else $error("RE buffer read without a candidate");
+
+  a_pair_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pair_live || (pair_store ? (
+      state_q == StStore || state_q == StCorr) : (
+      state_q == StScan || state_q == StGap || state_q == StStore)))
+  else $error("product pair outside the sweep of its candidate");
+
+  a_pairs_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!pair_valid || prod_pairs_q != '0) && stale_pairs_q <= prod_pairs_q)
+  else $error("product pipeline count lost a pair");
 
   a_one_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(time_rebuf_valid && corr_reading))

@@ -452,12 +452,20 @@ module ff_sss_resid #(
   assign post_energy_o = post_energy_q;
 
   // assertions
+  function automatic logic q_in_range(q_t value);
+    return value <= q_t'(1 << QMagBits) && value >= -q_t'(1 << QMagBits);
+  endfunction
+
   a_q_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !q_valid_q || ($signed(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !q_valid_q || (q_in_range(
       q_re_q[0]
-  ) <= q_t'(1 << QMagBits) && $signed(
-      q_re_q[0]
-  ) >= -q_t'(1 << QMagBits)))
+  ) && q_in_range(
+      q_re_q[1]
+  ) && q_in_range(
+      q_im_q[0]
+  ) && q_in_range(
+      q_im_q[1]
+  )))
   else $error("product shift left a value outside 15 bits");
 
   a_one_source :

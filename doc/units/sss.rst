@@ -267,12 +267,12 @@ Three cycles after the last lag the threshold T and d_lo are known. The stage th
 Kill
 ~~~~
 
-A kill whose mask names a held slot, the candidate in the correlator, the candidate in the timing stage or waiting for m_2, or the result waiting at ``res_o``, discards it within one cycle. No further read, result, end or free pulse follows for it. The demodulator frees the buffer of a killed slot itself.
+A kill whose mask names a held slot, the candidate in the correlator, the candidate in the timing stage or waiting for m_2, or the result waiting at ``res_o``, discards it within one cycle. No further read, result, end or free pulse follows for it. The demodulator frees the buffer of a killed slot itself. The products of a killed candidate that are still in the multipliers are dropped as they leave them, also when the unit clock is gated before that, and the next candidate starts its sweeps from the first word.
 
 Assertions
 ~~~~~~~~~~
 
-The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, that the correlator and the timing stage never read in the same cycle, that a measured candidate is not offered before its cell timing nor a candidate that waits for m_2 before it, that m_2 arrives no later than the cell timing, that the timing stage runs only for a held candidate and starts only while it is idle, and that the replay for m_2 and the decision never use the ratio unit in the same cycle. ``ff_sss_resid``, which also narrows the products, checks that the product shift leaves every q within 16 bits, that the products of a new candidate never reach the cancellation while the replay is still in it, that a cancelled word never arrives before the previous one has been split into pairs, and that every cancelled product of the correlator stays within 16 bits. ``ff_sss_corr`` checks that no product is stored while the array is replayed. The timing stage checks that every SSS word finds room in its buffer, that no pass starts before the sequence is formed, that d_lo lies within 18 lags ahead of d_pk, and that a span reaches T by d_pk.
+The module checks that ``res_o`` and ``res_valid_o`` are held until taken, that ``in_ready_o`` is low while the correlator holds a candidate, that a free pulse names the candidate's buffer together with an identity-failure end, that no read is issued while idle, that the correlator and the timing stage never read in the same cycle, that a measured candidate is not offered before its cell timing nor a candidate that waits for m_2 before it, that m_2 arrives no later than the cell timing, that the timing stage runs only for a held candidate and starts only while it is idle, that a product pair reaches the narrowing only during a sweep of the candidate held, and that the replay for m_2 and the decision never use the ratio unit in the same cycle. ``ff_sss_resid``, which also narrows the products, checks that the product shift leaves every q within 16 bits, that the products of a new candidate never reach the cancellation while the replay is still in it, that a cancelled word never arrives before the previous one has been split into pairs, and that every cancelled product of the correlator stays within 16 bits. ``ff_sss_corr`` checks that no product is stored while the array is replayed. The timing stage checks that every SSS word finds room in its buffer, that no pass starts before the sequence is formed, that d_lo lies within 18 lags ahead of d_pk, and that a span reaches T by d_pk.
 
 Model interface
 ---------------

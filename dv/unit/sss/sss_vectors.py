@@ -101,6 +101,19 @@ def cases(rng):
     # a kill just after the decision, while the second metric and the cell timing are both to come
     nid = int(rng.integers(0, 1008))
     out.append(([{"nid": nid, "delay": -3}], 10.0, "three_path", -1, -1, THR, 1490, nid % 3))
+    # kills in the first sweep, between the sweeps and in the second sweep, each followed by a
+    # tracking candidate, which has no timing stage for the sweeps to delay, and the last one by
+    # the retry of a pair
+    for kill_at in (30, 66, 100):
+        nid = int(rng.integers(0, 1008))
+        out.append(([{"nid": nid}], 5.0, "three_path", -1, -1, THR, kill_at, nid % 3))
+        nid = int(rng.integers(0, 1008))
+        out.append(([{"nid": nid}], 5.0, "three_path", -1, nid, THR, 0, nid % 3))
+    strong = int(rng.integers(0, 336)) * 3 + 1
+    weak = (strong + 3 * int(rng.integers(1, 335))) % 1008
+    pair = [{"nid": strong}, {"nid": weak, "power_db": -3.0, "delay": 10}]
+    out.append((pair, 15.0, "three_path", -1, -1, THR, 100, 1))
+    out.append((pair, 15.0, "three_path", strong // 3, -1, THR, 0, 1))
     return out
 
 

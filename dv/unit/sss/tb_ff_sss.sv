@@ -1,7 +1,7 @@
 module tb_ff_sss;
 
   localparam ff_pkg::ff_cfg_t Cfg = ff_pkg::FfCfgBuild;
-  localparam int unsigned MaxCases = 40;
+  localparam int unsigned MaxCases = 48;
   localparam int unsigned Words = 256;
   localparam int unsigned Budget = 1500;
   localparam int unsigned Watchdog = 200000;
@@ -73,6 +73,7 @@ module tb_ff_sss;
   int checked;
   int accept_cycle[MaxCases];
   logic held[MaxCases];
+  logic killed[MaxCases];
   int corr_end_cycle[MaxCases];
   int worst_cycles;
   int worst_timing;
@@ -261,6 +262,9 @@ module tb_ff_sss;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+    for (int c = 0; c < MaxCases; c++) begin
+      killed[c] = 1'b0;
+    end
     for (int c = 0; c < num_cases; c++) begin
       // the buffer of this case is free once the case three back has ended
       drv = cases[c];
@@ -310,6 +314,7 @@ module tb_ff_sss;
         kill = ff_pkg::ff_slot_mask_t'(1) << drv.slot;
         @(negedge clk);
         kill = '0;
+        killed[c] = 1'b1;
       end
     end
   end
@@ -351,8 +356,8 @@ module tb_ff_sss;
 
   always @(posedge clk) begin
     if (rst_n && running) begin
-      if (checked < num_cases && chk.end_kind == EndKill && checked < accepted
-          && idle && !in_valid) begin
+      // results leave in acceptance order, so a killed case is done once its kill is sampled
+      if (checked < num_cases && chk.end_kind == EndKill && killed[checked]) begin
         checked <= checked + 1;
       end
       if (end_pulse.valid) begin
