@@ -731,7 +731,7 @@ The tests below were run one at a time with their make targets on the RTL in whi
      - Measured
    * - ``test-sss``, ``test-sss-min``
      - passed
-     - every field of the 25 cases against the model, 1,467 cycles to the correlator's end, 80 more for a second metric, 1,145 and 1,134 cycles in the timing stage
+     - every field of the 42 cases, kills in both RE-buffer sweeps among them, against the model, 1,467 cycles to the correlator's end, 80 more for a second metric, 1,145 and 1,134 cycles in the timing stage
    * - ``test-dmrs``, ``test-dmrs-min``
      - passed
      - every field of the 17 cases against the model, four of them measured candidates, 1,454 cycles to the buffer free of a measured candidate
