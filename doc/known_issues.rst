@@ -66,5 +66,5 @@ Weaknesses of figure
 - A lone cell is measured like every other search candidate, so its record takes the cell timing of its own SSS and not its fine timing. In 100 model runs of a lone cell on the three-path channel over one period at 20 dB and 100 at 0 dB (seeds 1 to 100 of ``dv/py/tests/sweep_same_nid2.py`` with ``--lone``, run outside the make targets), none of the 100 and 93 records lay outside the timing tolerance of the first path, and every record lay at the first path or one sample ahead of it. The other 7 runs at 0 dB reported no cell.
 - The cell timing searches 64 SSB-rate samples on either side of the fine timing. Two cells of one entry lie within one bin of 64 samples unless SEARCH_MERGE is above 64, which merges peaks of different bins that lie farther apart.
 - In model probes of ``top_search_two_cells`` run outside the make targets, both cells were reported with the three-path channel in place of the single path (6 and 20 samples apart). With the single path 40 samples apart the weaker cell was not reported. It ranked second in the first candidate, but its second metric (1,537) stayed below THR_SSS, so no retry was made. These probes were not run on the RTL.
-- The SSS detector takes 1,467 cycles per candidate in ``test-sss``, 33 cycles inside its budget of 1,500. Every passing search candidate is then measured. Its timing stage starts at the decision and takes up to 1,145 cycles, inside its own budget of 1,500, and its result leaves up to 1,145 cycles after the correlator's end, which delays its record, and records queued behind it, by up to that much. The DMRS detector frees the buffer of that retry after 1,454 cycles in ``test-dmrs``, 46 cycles inside its budget.
+- The SSS detector takes 1,467 cycles per candidate in ``test-sss``, 33 cycles inside its budget of 1,500. Every passing search candidate is then measured. Its timing stage starts at the decision and takes up to 1,145 cycles in ``test-sss``, inside its own budget of 1,500 (1,242 cycles were seen in a unit probe, run outside the make targets, with a measured search candidate ahead of a killed one), and its result leaves up to 1,145 cycles after the correlator's end, which delays its record, and records queued behind it, by up to that much. The DMRS detector frees the buffer of that retry after 1,454 cycles in ``test-dmrs``, 46 cycles inside its budget.
 - The DMRS detector's soft bits at 0 dB show 13.6% sign errors against 11.1% with a known channel (``make eval-dmrs``).
