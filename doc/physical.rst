@@ -159,7 +159,7 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-``make -j3 -k synth`` ran from start to end on a clean clone of the release sources in 3 hours 30 minutes, on a machine that ran layouts and simulations at the same time (load 10 to 29 on eight cores), and met the clock at the slow corner with +340.8 ps of setup slack for the whole block. The grid of the sequencer's tracking engine then had its term shift reset, which changes ``ff_seq`` alone, so ``make synth-seq`` and ``make sta`` were run again on a copy of that run's netlists, and the figures below are those of the second timing run.
+The whole block was built from the runs that ``make synth`` makes, one ``make synth-UNIT`` per unit and ``make synth-top``, run two or three at a time on an eight-core machine, and then timed by ``make sta``. Every unit run synthesized the current sources of its unit. The block meets the clock at the slow corner with +340.8 ps of setup slack.
 
 .. list-table:: Whole block (``make synth``)
    :header-rows: 1
@@ -168,11 +168,11 @@ Whole block
    * - Figure
      - Value
    * - cells
-     - 2,031,890 (90 of them in the top level)
+     - 2,036,428 (90 of them in the top level)
    * - area
-     - 286,127.6 µm², of which 23,417.4 µm² in macros
+     - 286,746.8 µm², of which 23,417.4 µm² in macros
    * - worst setup slack
-     - 340.8 ps, in fine sync's correlator (``u_fine_sync/cand_q[20]`` to ``u_fine_sync/u_corr/part2_im_q[6][31]``)
+     - 340.8 ps, in fine sync's correlator (``u_fine_sync/half_q[1]`` to ``u_fine_sync/u_corr/part1_im_q[3][31]``)
    * - worst hold slack
      - 33.3 ps, from ``apb_req_i[36]`` into the register file
    * - worst setup path between two units
@@ -184,7 +184,7 @@ Whole block
    * - RAM macros
      - 16 ``fakeregfile_64x64`` in the FFT engine, 18 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46`` in the PSS search, 20 ``fakeram7_256x32`` in the capture ring, 3 ``fakeram7_256x256`` in the RE buffer
 
-The timing run takes about 6 to 8 minutes in 6.1 GB, ``make synth-seq`` about 5 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 33,864 s, the longest being fine sync (7,920 s), the DMRS detector (6,696 s) and the candidate manager (4,287 s), all on the shared machine. The SSS detector (220,221 cells) and the DMRS detector (386,370 cells) grew by about 121,000 and 93,000 cells with the cell timing stage, the cancellation of the stronger cell's SSS and the own-SSS test of the retry.
+The timing run takes about 3 to 8 minutes in 6.1 GB, ``make synth-seq`` about 2 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 6,261 s, the longest being fine sync (1,370 s), the DMRS detector (1,269 s) and the demodulator (647 s).
 
 Units
 ~~~~~
@@ -214,17 +214,17 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,184.3
      - 33.3
    * - ``ff_seq``
-     - 65,254
-     - 9,082.3
+     - 65,579
+     - 9,115.7
      - 0
-     - 1,171.6
+     - 1,150.1
      - 5.3
    * - ``ff_ingress``
-     - 218,384
-     - 29,197.8
+     - 217,200
+     - 29,082.2
      - 0
-     - 871.0
-     - 19.8
+     - 765.2
+     - 39.7
    * - ``ff_ring``
      - 36,707
      - 11,505.9
@@ -244,14 +244,14 @@ A unit run uses the default parameters of the module, which are those the top le
      - 772.5
      - 15.0
    * - ``ff_cand_mgr``
-     - 117,122
-     - 14,468.4
+     - 121,320
+     - 14,979.7
      - 0
-     - 732.3
+     - 735.8
      - 34.5
    * - ``ff_fine_sync``
-     - 349,509
-     - 43,492.4
+     - 351,347
+     - 43,738.4
      - 0
      - 340.8
      - 34.5
@@ -268,10 +268,10 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,873.1
      - 10.1
    * - ``ff_sss``
-     - 220,221
-     - 28,321.8
+     - 219,582
+     - 28,266.0
      - 0
-     - 652.8
+     - 704.0
      - 33.1
    * - ``ff_dmrs``
      - 386,370
@@ -313,14 +313,14 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``ssb_offset_o[12]``
    * - ``ff_seq``
      - ``ff_seq``
-     - 1,171.6
-     - ``u_slots/answer_slot_q[2]$_DFF_PN0_/QN``
-     - ``g_track.u_track.skipped_o[5]$_DFFE_PN0P_/D``
+     - 1,150.1
+     - ``u_slots/win_open_o[65]$_DFFE_PN0P_/QN``
+     - ``g_track.u_track.skipped_o[1]$_DFFE_PN0P_/D``
    * - ``ff_ingress``
      - ``u_nco``
-     - 871.0
-     - ``job_i[25]``
-     - ``u_nco/phase_low_q[15]$_DFF_P_/D``
+     - 765.2
+     - ``job_i[26]``
+     - ``u_nco/phase_low_q[13]$_DFF_P_/D``
    * - ``ff_ring``
      - ``u_windows``
      - 211.6
@@ -338,14 +338,14 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``u_result/u_lag.square_re_q[222]$_DFFE_PP_/D``
    * - ``ff_cand_mgr``
      - ``u_lag``
-     - 732.3
+     - 735.8
      - ``period_i[1]``
      - ``u_lag/block_phase_o[19]$_DFFE_PN0P_/D``
    * - ``ff_fine_sync``
      - ``u_corr``
      - 340.8
-     - ``cand_q[20]$_DFFE_PN0P_/QN``
-     - ``u_corr/part2_im_q[6][31]$_DFF_P_/D``
+     - ``half_q[1]$_DFFE_PN0P_/QN``
+     - ``u_corr/part1_im_q[3][31]$_DFF_P_/D``
    * - ``ff_demod``
      - ``u_extract``
      - 854.2
@@ -358,9 +358,9 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``g_buffer[0].u_ram.g_macros.g_row[0].g_col[0].g_256x256.u_macro/addr_in[7]``
    * - ``ff_sss``
      - ``u_resid``
-     - 652.8
-     - ``u_corr/second_nid1_o[3]$_DFFE_PN0P_/QN``
-     - ``u_resid/u_second_seq.x1_q[2]$_DFFE_PP_/D``
+     - 704.0
+     - ``cand_q[252]$_DFFE_PP_/Q``
+     - ``u_resid/u_main_seq.x1_q[3]$_DFFE_PP_/D``
    * - ``ff_dmrs``
      - ``u_own``
      - 725.7
@@ -635,7 +635,7 @@ No single figure fits every tree at both corners. The stream interface needs no 
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock, on the release sources. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. The entries ran two or three at a time on a machine that ran the whole-block synthesis and simulations as well, and each took between 16 and 130 minutes. The hold margin of ``syn/pnr_repair.tcl`` was 25 ps for the runs of the stream interface, the RE buffer, the register file and the CORDIC, and 40 ps for the runs started after the result DMA missed with 25 ps.
+Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock, on the release sources. The logic of every entry is the same in the current sources. The only change inside an entry is to the candidate manager's package, which the lag stage reads, and ``make synth-pnr-cand_lag`` gives the same netlist on both trees, apart from the source attributes. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. The entries ran two or three at a time on a machine that ran the whole-block synthesis and simulations as well, and each took between 16 and 130 minutes. The hold margin of ``syn/pnr_repair.tcl`` was 25 ps for the runs of the stream interface, the RE buffer, the register file and the CORDIC, and 40 ps for the runs started after the result DMA missed with 25 ps.
 
 .. list-table:: Layout results (``make pnr-ENTRY``)
    :header-rows: 1
