@@ -280,6 +280,9 @@ Every top-level test runs with assertions on and from random initial state (``--
    * - ``top_track_abort_sss``
      - default
      - the case of ``top_track_abort_in_flight`` at 20 dB SNR with ABORT 1,300 SSB-rate samples after the PSS of SSB index 0, while the SSS detector reads the products of the first candidate and the second window is open: no assertion may fire, status aborted with CREATED 2, REPORTED 0 and ABORTED 2, and the next job, whose first candidate is the next one the SSS detector takes, against the model run with ``--abort at``
+   * - ``top_track_abort_dmrs``
+     - default
+     - the case of ``top_track_abort_sss`` with ABORT 1,590 SSB-rate samples after the PSS of SSB index 0, while the DMRS detector reads the SSS and PSS-estimate words of the first candidate in its pilot sweep and the second window is open: no assertion may fire, status aborted with CREATED 2, REPORTED 0 and ABORTED 2, and the next job, whose first candidate is the next one the DMRS detector takes after its clock gate has closed on the killed one, against the model run with ``--abort at``
    * - ``top_track_abort_decision``
      - default
      - 16 tracking jobs of one entry, on SSB indices 0, 4, ... 60 of one cell at 240 kHz, with every memory response 16 cycles after its request. The APB write of ABORT for job j starts 12 + j cycles after the address of its last cell record is accepted, with firmware kept off the APB bus, so that the writes sweep across the cycle in which the job decides its completion. Each completion must be done with every record (the abort discarded), aborted with its last candidate aborted and that record not visible, or aborted with every record visible and ABORTED 0. Once an abort has been discarded, every later one must be, and the sweep must end on both sides of the decision. The visible records are checked against the model's run without the abort, and the test log gives how many jobs ended each way on its DECISION line

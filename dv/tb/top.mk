@@ -104,6 +104,7 @@ $(eval $(call TB_TEST,top_gating_240k,default,gating_240k,top_power,model,+max_c
 $(eval $(call TB_TEST,top_track_abort_early,default,track_abort_early_240k,top_track_abort,model,+abort_point=early,--abort at))
 $(eval $(call TB_TEST,top_track_abort_in_flight,default,track_abort_240k,top_track_abort,model,+abort_point=in_flight,--abort at))
 $(eval $(call TB_TEST,top_track_abort_sss,default,track_abort_sss_240k,top_track_abort,model,+abort_point=window,--abort at))
+$(eval $(call TB_TEST,top_track_abort_dmrs,default,track_abort_dmrs_240k,top_track_abort,model,+abort_point=window,--abort at))
 $(eval $(call TB_TEST,top_track_abort_window,default,track_abort_window_240k,top_track_abort,model,+abort_point=window,--abort at))
 $(eval $(call TB_TEST,top_track_abort_decision,default,track_abort_decision_240k,top_track_abort_decision,model,+abort_offset=12))
 $(eval $(call TB_TEST,top_track_err_record,default,err_result,top_bus_error,model,+bus_error=record +bus_index=1,--bus-error record:1))

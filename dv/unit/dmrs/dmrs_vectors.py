@@ -62,6 +62,31 @@ def cases(rng):
     return out
 
 
+def kill_cases(rng):
+    """Kills in every sweep and drain, each followed by a candidate that must match the model.
+
+    The unit clock closes one cycle after a kill, so whatever the kill leaves in a pipeline
+    reaches the next candidate. A measured candidate follows the kills in the own-SSS sweep
+    and in its sixteen ratios.
+    """
+    out = []
+
+    def cell():
+        return [{"nid": int(rng.integers(0, 1008)), "ibar": int(rng.integers(0, 8))}]
+
+    for kill_at in (4, 120, 218, 400, 402, 436, 454, 470, 600, 726, 900):
+        out.append((cell(), 5.0, "three_path", 0.0, 8, -1, THR, kill_at, 20000, -1))
+        out.append((cell(), 5.0, "three_path", 0.01, 8, -1, THR, 0, 20000, -1))
+    for kill_at in (500, 590):
+        for kill in (kill_at, 0):
+            strong = int(rng.integers(0, 336)) * 3 + int(rng.integers(0, 3))
+            weak = (strong + 3 * int(rng.integers(1, 335))) % 1008
+            pair = [{"nid": weak, "ibar": int(rng.integers(0, 8)), "power_db": -3.0, "delay": 6},
+                    {"nid": strong, "ibar": int(rng.integers(0, 8))}]
+            out.append((pair, 15.0, "three_path", 0.0, 8, -1, THR, kill, 20000, strong // 3))
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
@@ -70,7 +95,7 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     lines = []
-    all_cases = cases(rng)
+    all_cases = cases(rng) + kill_cases(np.random.default_rng(args.seed + 1))
     # the model offers the measured candidate once it follows the DMRS detector section
     model_measures = "exclude_nid1" in inspect.signature(dmrs_detect).parameters
     directed = 0

@@ -1,7 +1,7 @@
 module tb_ff_dmrs;
 
   localparam ff_pkg::ff_cfg_t Cfg = ff_pkg::FfCfgBuild;
-  localparam int unsigned MaxCases = 20;
+  localparam int unsigned MaxCases = 48;
   localparam int unsigned Words = 256;
   localparam int unsigned NumSoft = 864;
   localparam int unsigned Fields = 18;
@@ -33,6 +33,11 @@ module tb_ff_dmrs;
   } case_t;
 
   logic clk;
+  logic unit_clk;
+  logic gate_en;
+  logic clocked_q;
+  logic end_valid;
+  logic [2:0] freed;
   logic rst_n;
   ff_pkg::ff_job_par_t job;
   ff_pkg::ff_thresholds_t thr;
@@ -76,11 +81,12 @@ module tb_ff_dmrs;
   logic [15:0][5:0] values;
   logic signed [5:0] got;
   logic soft_stall;
+  ff_dmrs_pkg::state_e kill_state;
 
   ff_dmrs #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i        (clk),
+      .clk_i        (unit_clk),
       .rst_ni       (rst_n),
       .job_i        (job),
       .thr_i        (thr),
@@ -106,6 +112,26 @@ module tb_ff_dmrs;
     clk = 1'b0;
     forever #1 clk = !clk;
   end
+
+  // The unit clock is gated as in the block, open while the unit is busy, offered a candidate
+  // or killed. A kill then closes it one cycle later, and whatever the kill leaves in a
+  // pipeline moves on only once the next candidate opens it.
+  assign gate_en = !idle || in_valid || kill != '0 || !rst_n;
+
+  ff_clock_gate u_clock_gate (
+      .clk_i      (clk),
+      .en_i       (gate_en),
+      .test_mode_i(1'b0),
+      .clk_o      (unit_clk)
+  );
+
+  // a pulse of the unit counts only in a cycle after a unit clock edge, as in the block
+  always @(posedge clk) begin
+    clocked_q <= gate_en;
+  end
+
+  assign end_valid = end_pulse.valid && clocked_q;
+  assign freed     = rebuf_free & {3{clocked_q}};
 
   // RE buffer with two cycles of read latency
   always @(posedge clk) begin
@@ -243,7 +269,7 @@ module tb_ff_dmrs;
         if (soft_beat.last != (beats_seen == 53)) fail("last flag");
         beats_seen <= beats_seen + 1;
       end
-      if (end_pulse.valid) begin
+      if (end_valid) begin
         ends_seen <= ends_seen + 1;
         if (chk.end_kind != EndFail || end_pulse.code != ff_pkg::EndDmrsFail
             || end_pulse.slot != 3'(chk.slot)) begin
@@ -251,9 +277,9 @@ module tb_ff_dmrs;
         end
         if (cycle - accept_cycle > worst) worst = cycle - accept_cycle;
       end
-      if (rebuf_free != '0) begin
+      if (freed != '0) begin
         frees_seen <= frees_seen + 1;
-        if (rebuf_free != 3'(1 << chk.rebuf)) fail("wrong buffer freed");
+        if (freed != 3'(1 << chk.rebuf)) fail("wrong buffer freed");
         if (cycle - accept_cycle > worst) worst = cycle - accept_cycle;
         if (cycle - accept_cycle > Budget) begin
           fail($sformatf("processing took %0d cycles", cycle - accept_cycle));
@@ -314,6 +340,9 @@ module tb_ff_dmrs;
         kill = '0;
         repeat (chk.kill_at / 2) @(negedge clk);
         kill = ff_pkg::ff_slot_mask_t'(1) << chk.slot;
+        kill_state = dut.state_q;
+        $display("case %0d: kill %0d cycles after acceptance in state %s", current,
+                 cycle - accept_cycle, kill_state.name());
         @(negedge clk);
         kill = '0;
         repeat (4) @(negedge clk);

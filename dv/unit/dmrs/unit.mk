@@ -8,6 +8,7 @@ DMRS_SRCS := $(RTL_DIR)/ff_sss_recip_pkg.sv \
   $(RTL_DIR)/ff_cordic_pkg.sv \
   $(RTL_DIR)/ff_cordic.sv \
   $(RTL_DIR)/ff_fifo.sv \
+  $(RTL_DIR)/ff_clock_gate.sv \
   $(RTL_DIR)/ff_dmrs_gold_pkg.sv \
   $(RTL_DIR)/ff_dmrs_pkg.sv \
   $(RTL_DIR)/ff_dmrs_jump.sv \
