@@ -46,7 +46,7 @@ The architecture was reviewed before design work, independently of its design an
      - A CFAR threshold over the noise floor alone lets a strong cell's sidelobes and leakage into the other N_ID2 lists fill all three lists, so a weak neighbour is never admitted and a sidelobe is reported with wrong timing.
      - serious
      - A dominance mask over the stronger peak's SSB span with a programmable ratio, a merge tolerance covering the channel's delay span, and the duplicate match within one symbol.
-     - ``test-cand`` (cases dominance and sidelobes), and ``top_search_dominance`` (a cell 30 dB above a weak cell of another N_ID2, every record checked against a real SSB of the stream)
+     - ``test-cand`` (cases dominance, sidelobes, ssb_span, own_survivors and second_strong), ``top_search_dominance`` (a cell 30 dB above a weak cell of another N_ID2, every record checked against a real SSB of the stream), and ``top_search_weak_after_strong_min_30k`` and ``top_search_weak_after_strong_240k`` (a weak cell 1,500 SSB-rate samples after a cell 30 dB stronger, the second a listed failure)
    * - 8
      - In FR2 search only the 3 LSBs of the SSB index are known, so two beams of one cell whose indices differ in the MSBs share one measurement entry and its RSRP is wrong by up to 12 dB.
      - moderate
@@ -66,7 +66,7 @@ The architecture was reviewed before design work, independently of its design an
      - A dropped input beat before a window is opened leaves a gap in a block that a later window covers.
      - minor
      - Each ring block has a bad flag, checked when its window completes, which ends the candidate as dropped.
-     - ``test-ring`` (phase bad block), ``test-ingress`` (dropped beats and bad flags), ``top_beat_drop``
+     - ``test-ring`` (phase bad block), ``test-ingress`` (dropped beats and bad flags), ``top_beat_drop``, and ``top_overload_track_d1``, ``_d2``, ``top_overload_neighbour_min_d4`` and ``_d5`` (a 40-beat burst at the job's rate, with the job completing and the next window clean)
    * - R1
      - An NR transmitter restarts the carrier phase at every symbol, so after a continuous-phase shift to DC the SSB symbols carry a phase step that depends on the absolute SSB frequency. On most raster points coherent SSS and DMRS detection fail and the residual CFO is biased.
      - serious

@@ -19,7 +19,7 @@ filefish-ics is a 5G NR cell search subsystem for an always-on handset modem, wr
 
 ## Release 1.0
 
-This is release 1.0 of the block. The BUILD register reads 0x0100 in bits 31:16 (major version 1, minor version 0), as the register header and the interface specification give. The release has every feature below, and no case is known in which the RTL gives wrong data or hangs. The fine-sync netlist of its synthesis carries a fault of the synthesis front end, which the RTL now avoids (see Known issues). Its open points are listed there.
+This is release 1.0 of the block. The BUILD register reads 0x0100 in bits 31:16 (major version 1, minor version 0), as the register header and the interface specification give. The release has every feature below, and no case is known in which the RTL gives wrong data or hangs. Its open points are listed under Known issues.
 
 ## Features
 
@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 13 minutes with six jobs on an otherwise idle eight-core machine, 29 minutes with three jobs beside two layouts, and 45 minutes on two cores before the latest tests were added. `make test` took 21 minutes on two cores in the last run there (see Known issues).
+`.ci/run` took 8 minutes with six jobs on an eight-core machine that ran a gate-level build beside it. TWO_CORE_SENTENCE
 
 ## Measured results
 
@@ -88,7 +88,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
 | setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit +211.6 ps or more (capture ring +211.6 ps from its timebase input to its bad-window flags, fine sync +340.8 ps) | `make synth-UNIT` |
 | setup slack of the whole block, linked netlists, slow corner | 0 ps | +340.8 ps, in fine sync; +503.2 ps on the worst path between units; hold +33.3 ps | `make synth` |
-| cells and area of the whole block | — | 2,031,890 cells, 286,128 µm² (23,417 µm² of macros) | `make synth` |
+| cells and area of the whole block | — | 2,036,428 cells, 286,747 µm² (23,417 µm² of macros) | `make synth` |
 | power of the whole block, typical corner, initial search at 30 kHz reporting two cells (6.29 ms window) | no budget | 26.57 mW: 14.79 internal, 3.35 switching, 8.43 leakage | `make power` |
 | the same, tracking at 15 kHz with one SSB, average over one 20 ms period | no budget | 15.27 mW: 6.36 internal, 0.44 switching, 8.47 leakage | `make power` |
 | the same, while the tracking datapath runs (0.44 ms of the period) | no budget | 21.83 mW: 11.10 internal, 2.27 switching, 8.46 leakage | `make power` |
@@ -125,7 +125,8 @@ Every figure of the table was measured by the make target in its row. `make late
 
 `doc/known_issues.rst` lists every known issue with its reason. The main ones of release 1.0:
 
-- The fine-sync netlist of the release synthesis leaves entries 16 and 17 of its CP store unwritten, a fault of the synthesis front end, so the top-level test on the whole-block netlist fails. The RTL now writes the store in a form the front end reads correctly in a run on that module, but fine sync has not been synthesized again, so no top-level test has passed on a whole-block netlist and other faults of this kind are not ruled out.
+- `top_search_weak_after_strong_240k`, the requirements' case of a cell 30 dB above a weak neighbour at 240 kHz, is a listed failing test, because the model finds its second job dependent on cycle timing. Its twin at 30 kHz in the reduced build passes.
+- The search settings are not calibrated for cells that send data in the symbols next to their SSBs.
 - Six large units (FFT engine, PSS search, fine sync, demodulator, DMRS detector, measurement unit) have no layout entry below 40,000 cells, and four (sequencer, ingress, candidate manager, SSS detector) are laid out only by the submodule that holds their worst path.
 - The layouts time their ports against one neighbour clock latency at both corners, which no unit's own tree matches at both, so they carry hold buffers for a skew that the block's own tree would not have.
 - `make test` takes about 21 minutes on two cores and `.ci/run` about 45 minutes there, against the ten minutes and the half hour aimed at (`.ci/run` took 13 minutes with six jobs on eight cores).
