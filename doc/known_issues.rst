@@ -14,7 +14,7 @@ No gate-level test run on the current sources fails.
 Cases that can give wrong data or a hang
 ----------------------------------------
 
-- The netlist of fine sync from the ``make synth`` run of the release sources never writes entries 16 and 17 of the CP store of ``ff_fine_sync_cp``, so its CP correlation and CFO estimate differ from the RTL, and ``make top_track_240k_gate`` fails on the whole-block netlist with a cell record that differs from the model in five words and four soft bytes (physical design document, Whole block at gate level). The fault is in the module as the synthesis front end elaborates it, before any mapping, where the store was written with the lane's position as a dynamic index. The RTL now writes each entry of the store on a compare with its own index. The front end with a generic Yosys synthesis of the module alone (one antenna), run outside the make targets with a directed testbench of one CP pass, left entries 16 and 17 unknown on the old form and wrote every entry as the RTL does on the new, and so did the netlist of ``make synth-pnr-fine_sync_cp`` of the new form with the platform's cell models in Icarus, with the same testbench. ``test-fine-sync``, ``test-fine-sync-rx1``, ``test-fine-sync-icarus``, ``test-chain`` and a set of tracking and search tests of the top level pass with it. Fine sync as a whole has not been synthesized again (its Yosys run takes over two hours), so no whole-block netlist of the final sources has been shown to be free of the fault, and the front end's fault itself is not understood. A small module with the same kind of write, elaborated by hand, was correct, so other dynamic writes into arrays of the RTL cannot be ruled out. ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync`` passed with fine sync from its RTL and the other fourteen units and the top level from their netlists.
+No case is known in which the RTL gives wrong data or hangs. The whole-block netlist of ``make synth`` passes the one top-level test that is run on it (``make top_track_240k_gate``).
 
 Missing checks
 --------------
@@ -23,7 +23,7 @@ Missing checks
 - ``top_search_duplicate`` (eight clean cells at 240 kHz) passes on the duplicate rule before its deferral as well. In about 1,200 draws of its geometry on the model with the earlier rule and 450 on the earlier RTL none lost a cell, because the earlier candidate ended before the later one was compared. The case of an earlier candidate that fails after a later one has matched it is tested only in the sequencer's testbench (``test-seq``, deferred duplicates). Draws with about 46 candidates per window, and draws in which a deferred candidate's own DMRS failure can come before or after the earlier record, are refused by the model as dependent on cycle timing.
 - In 16 of about 450 runs of that geometry on the earlier RTL (seeds 46, 57, 1534 and 1560 among them), the model predicted another SLOT than the RTL wrote, with every other field equal. The model does not mask SLOT.
 - The overload tests of the default build show a clean window only in a second tracking job, after the ingress has stopped and restarted. Recovery within one ingress run is shown by the two neighbour jobs of the reduced build (``top_overload_neighbour_min_d4`` and ``_d5``), whose search interval runs about 118,000 cycles past the burst.
-- No top-level test has passed on the whole-block netlist (see the fault of fine sync above). ``make top_track_240k_gate_iverilog`` runs the same test in Icarus, four-state, but at the rate of ``make gate-top`` (a few cycles per second) its 86,000 cycles take hours, and a run stopped after 46 minutes without a result.
+- ``make top_track_240k_gate_iverilog`` runs the tracking test on the whole-block netlist in Icarus, four-state, but at the rate of ``make gate-top`` (a few cycles per second) its 86,000 cycles take hours, and it has not been run to its end. ``make top_track_240k_gate`` runs the same test in Verilator with two-state cell models, and passes.
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - The initial-search tests at every numerology, review cases 3 (apart from its two one-period cases), 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - The timing run of ``make synth`` gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout. The layouts time the buffered reset, recovery and removal included.
@@ -38,7 +38,6 @@ Missing checks
 - The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
 - The model times the candidates of an aborted tracking job with the bounds it uses for search candidates (Reference model, Block model), which are its own estimates and not figures of the specification.
 - Where a killed candidate may have updated the measurement table before the kill, the model masks RSRP, RSSI, SINR and MEAS_COUNT of later records that the update would change, so those fields go unchecked there.
-- The README's figures were measured on the release sources, except those named there as taken from an earlier tree.
 
 Weaknesses of figure
 --------------------

@@ -806,7 +806,7 @@ The wrapper of a unit calls its library through DPI. A change of a data input ev
 
 A unit named in ``GATE_RTL_UNITS`` is linked from its RTL in place of its netlist, to find the unit behind a failure. Such a run has its own build folder and test name, for example ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync``, and is never a result on the whole-block netlist.
 
-The build of ``make top_track_240k_gate`` on the netlists of the ``make synth`` run of the release sources took 53 minutes from an empty build folder on a shared eight-core machine, with a peak of 3.1 GB for the whole process tree, reached while Verilator read the DMRS detector. The inline step wrote 2,031,003 standard-cell instances.
+The build of ``make top_track_240k_gate`` on the netlists of the current sources took 36 minutes from an empty build folder on an eight-core machine that ran other jobs beside it. The table gives the steps of a build of the same kind on the netlists of the release sources, whose peak of 3.1 GB for the whole process tree was reached while Verilator read the DMRS detector. The inline step writes about 2.03 million standard-cell instances.
 
 .. list-table:: Build steps of ``make top_track_240k_gate``
    :header-rows: 1
@@ -853,9 +853,9 @@ The build of ``make top_track_240k_gate`` on the netlists of the ``make synth`` 
      - 0.2 GB
      -
 
-The test fails. The first cell record of the tracking job differs from the model in five words and four soft bytes, and the run stopped at 67 us of simulated time after 36 s. On the same case the RTL test ``make top_track_240k`` passes and ends at 234 us. The netlist of ``ff_fine_sync_cp`` never writes entries 16 and 17 of its CP store (``store_re_q``, ``store_im_q``), where the RTL writes them whenever a CP sample falls there, so the CP correlation and the CFO estimate built from it differ from the RTL. A directed testbench run by hand shows the same on that netlist module in Icarus with the platform's own cell models, and on the module as written by the Yosys front end of the synthesis run (``1_1_yosys_canonicalize.rtlil``), before any mapping. With fine sync from its RTL, ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync`` passed on the netlists of the top level and the fourteen other units. Its records matched the model, it ended at 234 us as the RTL test does, and it ran for 113 s. In a comparison by hand of every port of every unit in every cycle, between the failing run and the RTL test on the same case, the ports were equal up to the first output of fine sync that differs, apart from data whose valid was low.
+The test passes on the netlists of the current sources. Its three cell records, the completion and the final registers match the model, and it ends at 234 us of simulated time, as the RTL test ``make top_track_240k`` does, after 91 s.
 
-``make gate-top`` passed on the netlists of the ``make synth`` run of the release sources: from unknown state every control output of the block was known in every cycle after reset, the ID register read back 0x46464353 and 400 input beats were taken in 400 cycles.
+``make gate-top`` passed on the netlists of the current sources: from unknown state every control output of the block was known in every cycle after reset, the ID register read back 0x46464353 and 400 input beats were taken in 400 cycles.
 
 Power
 -----
