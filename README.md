@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 8 minutes with six jobs on an eight-core machine that ran a gate-level build beside it. TWO_CORE_SENTENCE
+`.ci/run` took 8 minutes with six jobs on an eight-core machine that ran a gate-level build beside it. `make test` took 11.5 minutes with two jobs on two cores of the same machine (see Known issues).
 
 ## Measured results
 
@@ -119,7 +119,7 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | measurement unit | none: its top level holds 61,149 of its 62,460 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
 | result DMA | `ff_dma`, whole | 21,384 | 2,760.2 | +1,029.7 / +70.7 | +1,357.3 / +11.5 | `make pnr-dma` |
 
-Every figure of the table was measured by the make target in its row. `make latency`, `make top-long`, `make perf-earliest`, `make perf-quant`, `make perf-detect` and `make perf-rtl-exact` ran in one clone of the release sources before their last four changes (the reset of the tracking grid's term shift, the STATUS reset value with IDLE set in the register header and package, the search descriptors added to `top_unsupported_min`, and fine sync's CP store written by a compare per entry), and were not run again. Those changes leave the records as they were in the tests run on both. `make -j3 -k synth` ran on the same sources (3 hours 30 minutes on a shared machine), and `make synth-seq`, `make sta` and `make power` then ran with the sequencer of the final sources and the other units' netlists of that run. Of those units only fine sync has changed since, and it has not been synthesized again. The layout of the tracking engine ran on the final sources, and the other entries on sources that differ from them only outside the entry. `make gate-top` passed in Icarus on the whole-block netlists, with every control output known after reset from unknown state. `make top_track_240k_gate` (Verilator, one library per unit netlist) fails on the same netlists, because fine sync's netlist leaves two entries of its CP store unwritten, a fault of the synthesis front end. With fine sync linked from its RTL the test passes, and the RTL now avoids the construct, but fine sync has not been synthesized again (see Known issues). `.ci/run` passed on a clean clone of the final sources with an empty HOME: 6 steps and 132 tests passed, 99.1% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 13 minutes with six jobs on an eight-core machine with no other run.
+Every figure of the table was measured by the make target in its row. `make latency`, `make top-long` (18 tests) and `make perf` ran in one clone of sources that differ from the current ones only in tests and documents. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, each on the current sources of its part, timed together by `make sta`. `make power` ran on the netlists of the release sources, before the changes of the ingress, the candidate manager, the sequencer and the SSS detector, and the power rows are from that run. `make gate-top` passed in Icarus on those netlists, with every control output known after reset from unknown state, and `make top_track_240k_gate` (Verilator, one library per unit netlist) passed on them with its records matching the model. The layouts ran on the release sources, and no entry's logic has changed since (physical design document, Layout results). `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 140 tests passed with one known failure, 99.0% of lines and 97.3% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 8 minutes with six jobs.
 
 ## Known issues
 
@@ -129,6 +129,6 @@ Every figure of the table was measured by the make target in its row. `make late
 - The search settings are not calibrated for cells that send data in the symbols next to their SSBs.
 - Six large units (FFT engine, PSS search, fine sync, demodulator, DMRS detector, measurement unit) have no layout entry below 40,000 cells, and four (sequencer, ingress, candidate manager, SSS detector) are laid out only by the submodule that holds their worst path.
 - The layouts time their ports against one neighbour clock latency at both corners, which no unit's own tree matches at both, so they carry hold buffers for a skew that the block's own tree would not have.
-- `make test` takes about 21 minutes on two cores and `.ci/run` about 45 minutes there, against the ten minutes and the half hour aimed at (`.ci/run` took 13 minutes with six jobs on eight cores).
+- `make test` takes 11.5 minutes on two cores, against the ten minutes aimed at, and `.ci/run` has not been timed there with the current tests.
 - The weaker of two cells of one N_ID2 is retried only when it ranks second on the shared channel estimate, and its PBCH soft bits share their resource elements with the stronger cell.
 - Tracking with one antenna is tested only at unit level.
