@@ -903,7 +903,7 @@ The report is written to ``build/power/report.txt``. Per scenario it gives the w
 Power results
 ~~~~~~~~~~~~~
 
-``make power`` ran on the netlists of the ``make synth`` run of the release sources, with the sequencer synthesized again after the reset of the grid's term shift (Whole block), and its simulations ran on the final sources. The simulations match 182,196 of the 182,227 register bits of the netlist by name, and the carried-over activity covers 186,412 of 2,036,019 nets (9.2%). OpenSTA propagates the rest. The run took 38 minutes after the simulations (9 minutes with two jobs), with a peak of 6.4 GB.
+``make power`` ran on the netlists of the current sources (Whole block), and its simulations ran on the same sources. The simulations match 182,504 of the 182,535 register bits of the netlist by name, and the carried-over activity covers 186,720 of 2,040,557 nets (9.2%). OpenSTA propagates the rest. The run took about 30 minutes with two jobs, beside other runs.
 
 .. list-table:: Power of the whole block at the typical corner (``make power``)
    :header-rows: 1
@@ -915,20 +915,20 @@ Power results
      - Leakage (mW)
      - Total (mW)
    * - initial search at 30 kHz, two cells, 2,317,799 cycles (6.29 ms), datapath enables in 19.03% of them
-     - 14.79
-     - 3.35
+     - 14.81
+     - 3.36
      - 8.43
-     - 26.57
+     - 26.60
    * - tracking at 15 kHz with one SSB, one 20 ms period, datapath enables in 2.22% of it
-     - 6.36
+     - 6.38
      - 0.44
      - 8.47
-     - 15.27
+     - 15.30
    * - the same period from its first to its last datapath enable, 163,672 cycles (0.44 ms)
-     - 11.10
-     - 2.27
+     - 11.14
+     - 2.30
      - 8.46
-     - 21.83
+     - 21.90
 
 .. list-table:: Power per unit in mW, total of internal, switching and leakage (``make power``)
    :header-rows: 1
@@ -943,17 +943,17 @@ Power results
      - 0.08
      - 0.08
    * - ``u_csr``
-     - 0.50
+     - 0.49
      - 0.49
      - 0.50
    * - ``u_seq``
-     - 4.15
-     - 4.16
      - 4.17
+     - 4.18
+     - 4.19
    * - ``u_ingress``
-     - 0.83
+     - 0.84
      - 0.30
-     - 1.56
+     - 1.60
    * - ``u_ring``
      - 3.23
      - 2.62
@@ -967,7 +967,7 @@ Power results
      - 3.20
      - 3.58
    * - ``u_cand_mgr``
-     - 0.24
+     - 0.25
      - 0.13
      - 0.13
    * - ``u_fine_sync``
@@ -983,7 +983,7 @@ Power results
      - 0.39
      - 0.47
    * - ``u_sss``
-     - 0.75
+     - 0.74
      - 0.06
      - 0.42
    * - ``u_dmrs``
@@ -1011,4 +1011,3 @@ Not run
 - Synthesis of the reduced build.
 - ``make top_track_240k_gate_iverilog`` to its end.
 - ``make pnr`` from start to end. Each entry was run with ``make pnr-ENTRY``, two or three together.
-- ``make synth-fine_sync`` on the final sources, with fine sync's CP store written by a compare per entry, and ``make top_track_240k_gate`` on the netlist it gives. The whole-block figures above come from the netlist of fine sync before that change.

@@ -816,10 +816,10 @@ The tests below were run one at a time with their make targets on the RTL in whi
 
 On the RTL before the change, which measured only the retry, a candidate with SECOND_VALID set and a fine lag at an end of the half range, ``top_search_same_nid2_early_weak`` failed. Its record of N_ID 231 carried TIMING 7,032 against the model's 7,047, and with the records of the model on that rule the testbench's tolerance check failed it at 7,032, where its first path at 7,048 allows 7,034 to 7,052.
 
-Runs on the release tree
-~~~~~~~~~~~~~~~~~~~~~~~~
+Runs on the current sources
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were made on clean clones of the release sources, with the RTL, the model and the tests of release 1.0. ``.ci/run`` ran with an empty HOME and ``CI_JOBS=6`` on an eight-core machine with no other run. Its row is that of the final sources, with the grid's term shift reset, the STATUS reset value with IDLE set, the two neighbour descriptors of ``top_unsupported_min`` and fine sync's CP store written by a compare per entry. The other rows were run on the sources before those changes, apart from the tests named in the paragraph below the table. ``make latency`` and ``make top-long`` ran with two jobs in another clone.
+The runs below were made on clean clones of the current sources, or for ``make latency``, ``make top-long`` and ``make perf`` of sources that differ from them only in tests and documents, on an eight-core machine that ran synthesis and gate-level builds beside them. ``.ci/run`` ran with an empty HOME and ``CI_JOBS=6``.
 
 .. list-table::
    :header-rows: 1
