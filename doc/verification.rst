@@ -830,7 +830,7 @@ The runs below were made on clean clones of the current sources, or for ``make l
      - Measured
    * - ``.ci/run``
      - passed
-     - 6 steps passed and 0 failed, 132 tests passed and 0 failed, 12.7 minutes (lint 0.2, elab 2.3, formal 3.9, test 9.7, coverage 0.1 and mutants 3.0, the steps overlapping). Line coverage 99.1% (7,755 of 7,829), branch coverage 97.2% (2,929 of 3,012), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent. A run before the change of fine sync, with three jobs beside two layouts, passed with the same counts in 29.3 minutes, and one before all four changes, with four jobs beside the whole-block synthesis, in 65.7 minutes
+     - 6 steps passed and 0 failed, 141 tests passed, 0 failed and 1 known failure, 7.5 minutes (lint 0.2, elab 1.0, formal 1.8, test 5.8, coverage 0.1 and mutants 1.7, the steps overlapping). Line coverage 99.0% (7,846 of 7,922), branch coverage 97.3% (2,957 of 3,040), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
    * - ``make latency``
      - passed
      - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz, 11.5 minutes
@@ -966,7 +966,7 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
 Results
 ~~~~~~~
 
-The last coverage data came from the test step of ``.ci/run`` on the release tree (see Runs on the release tree), which ran ``make test-coverage`` and then ``make coverage-report`` with four jobs on a shared machine. All 132 tests of ``make test`` passed.
+The last coverage data came from the test step of ``.ci/run`` on the current sources (see Runs on the current sources), which ran ``make test-coverage`` and then ``make coverage-report`` with six jobs. 141 tests of ``make test`` passed, and the one known failure gives no coverage data.
 
 .. list-table::
    :header-rows: 1
@@ -1154,7 +1154,7 @@ The times below were measured with ``taskset -c 6,7`` and ``CI_JOBS=2`` on a cle
      - 84.2 min
      - against the half hour aimed at
 
-A later run of ``.ci/run`` on a clean clone, with four jobs on the same shared machine and 123 tests, passed all six steps in 22.4 minutes (lint 0.6, elab 5.4, test 17.0, coverage 0.1, formal 8.2 and mutants 5.4 minutes, overlapping). The run on the release tree, with 132 tests and four jobs on a machine that ran synthesis and layout at the same time, took 65.7 minutes (see Runs on the release tree).
+A later run of ``.ci/run`` on a clean clone, with four jobs on the same shared machine and 123 tests, passed all six steps in 22.4 minutes (lint 0.6, elab 5.4, test 17.0, coverage 0.1, formal 8.2 and mutants 5.4 minutes, overlapping). The run on the current sources, with 141 tests and six jobs, took 7.5 minutes (see Runs on the current sources).
 
 The half hour is not reached on two cores. With both cores busy for 93% of the run, the run cannot end before half its CPU time, about 42 minutes. Most of that time goes to test runs, proofs and elaboration.
 

@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 8 minutes with six jobs on an eight-core machine that ran a gate-level build beside it. `make test` took 11.5 minutes with two jobs on two cores of the same machine (see Known issues).
+`.ci/run` took 7.5 minutes with six jobs on an eight-core machine that ran other jobs beside it. `make test` took 11.5 minutes with two jobs on two cores of the same machine (see Known issues).
 
 ## Measured results
 
@@ -119,7 +119,7 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | measurement unit | none: its top level holds 61,149 of its 62,460 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
 | result DMA | `ff_dma`, whole | 21,384 | 2,760.2 | +1,029.7 / +70.7 | +1,357.3 / +11.5 | `make pnr-dma` |
 
-Every figure of the table was measured by the make target in its row. `make latency`, `make top-long` (18 tests) and `make perf` ran in one clone of sources that differ from the current ones only in tests and documents. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, each on the current sources of its part, timed together by `make sta`. `make power` ran on the same netlists. `make gate-top` passed in Icarus on those netlists, with every control output known after reset from unknown state, and `make top_track_240k_gate` (Verilator, one library per unit netlist) passed on them with its records matching the model. The layouts ran on the release sources, and no entry's logic has changed since (physical design document, Layout results). `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 140 tests passed with one known failure, 99.0% of lines and 97.3% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 8 minutes with six jobs.
+Every figure of the table was measured by the make target in its row. `make latency`, `make top-long` (18 tests) and `make perf` ran in one clone of sources that differ from the current ones only in tests and documents. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, each on the current sources of its part, timed together by `make sta`. `make power` ran on the same netlists. `make gate-top` passed in Icarus on those netlists, with every control output known after reset from unknown state, and `make top_track_240k_gate` (Verilator, one library per unit netlist) passed on them with its records matching the model. The layouts ran on the release sources, and no entry's logic has changed since (physical design document, Layout results). `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 141 tests passed with one known failure, 99.0% of lines and 97.3% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 7.5 minutes with six jobs.
 
 ## Known issues
 
