@@ -336,6 +336,7 @@ package ff_pkg;
   typedef struct packed {
     ff_sidx_t index;
     ff_bexp_t exp;
+    logic sat;
     ff_iq10_t [MaxAnt-1:0] sample;
   } ff_search_sample_t;
 

@@ -15,6 +15,7 @@ package ff_pss_pkg;
   localparam int unsigned SlotCount = 4;
   localparam int unsigned SlotW = 2;
   localparam int unsigned BlockNumW = ff_pkg::SampleIndexW - BlockSampleW;
+  localparam int unsigned SatCountW = 9;
 
   // numeric formats
   localparam int unsigned PowerW = 32;
@@ -29,6 +30,7 @@ package ff_pss_pkg;
   typedef logic [HypW-1:0] ff_pss_hyp_t;
   typedef logic [Nid2W-1:0] ff_pss_nid2_t;
   typedef logic [BlockNumW-1:0] ff_pss_block_t;
+  typedef logic [SatCountW-1:0] ff_pss_sat_t;
 
   typedef struct packed {
     logic signed [TableW-1:0] im;
@@ -55,6 +57,7 @@ package ff_pss_pkg;
     ff_pss_nid2_t nid2;
     logic [GroupW-1:0] group;
     logic last;
+    ff_pss_sat_t saturated;
     ff_pss_exp_t exp;
     ff_pss_power_t [LagsPerBeat-1:0] power;
     ff_pss_hyp_t [LagsPerBeat-1:0] hyp;

@@ -168,13 +168,15 @@ The bins of the processed blocks are numbered in order, four per block, and each
 
   λ(P, E) + 85 × DOM ≥ W
 
-A surviving peak adds its level to S of its bin only when it lies no more than 3 dB under the survivor maxima before it:
+A surviving peak adds its shadow level to S of its bin only when it lies no more than 3 dB under the survivor maxima before it:
 
   λ(P, E) + 255 ≥ S_before(q)
 
-S of a bin is the largest level of these peaks over the three N_ID2, and 0 where there is none. 85 in Q8 is one decibel in base-2 logarithm (0.332), so 255 is 3 dB. The 3 dB is fixed. The peaks of a block are judged in bin order, so S of its earlier bins is known when its later bins are judged. The peaks of one bin do not depend on each other, because their own bin takes B and S_before(q) ends before it.
+The shadow level is min(λ(P, E) + min(4 × ``saturated``, 510), 65,535), with ``saturated`` the count of saturated search-rate samples in the frame of the peak's block (PSS search, Output beat). S of a bin is the largest shadow level of these peaks over the three N_ID2, and 0 where there is none. 85 in Q8 is one decibel in base-2 logarithm (0.332), so 255 is 3 dB and 510 is 6 dB. Both figures are fixed. The peaks of a block are judged in bin order, so S of its earlier bins is known when its later bins are judged. The peaks of one bin do not depend on each other, because their own bin takes B and S_before(q) ends before it.
 
 Every lag masks its own bin and the 4 bins before it through B, and a peak that adds to S also masks the 17 bins after it. That is 137 lags (one symbol) before to 548 lags (four symbols, the SSB) after it, rounded out to whole bins. A strong cell's own SSS and PBCH symbols correlate 7 to 10 dB under its PSS peak. Where they lie within SEARCH_DOMINANCE of it they survive and are listed and dispatched, but they lie more than 3 dB under the PSS in S_before(q), so they add nothing to S and the shadow of the cell ends with its SSB. A second cell within 3 dB of an earlier survivor adds to S and masks the 17 bins after itself.
+
+The ingress scales a block with the exponent of the block before it, so a strong PSS that starts early in a block after noise saturates, and its peak falls by up to about 5 dB while the cell's later symbols, scaled with the exponent that the PSS set, keep their level. The shadow level restores the PSS level for the mask. In model runs of a cell 30 dB above the noise at 240 kHz, run outside the make targets, the peak fell by about 0.045 dB per saturated sample of its frame, from 0.2 dB at 11 samples to 4.6 dB at 104. The peak's own dominance test and its 3 dB test use its level unchanged, and so do the bin maxima B, so that no peak is masked by its own bin.
 
 Metric, timing and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~

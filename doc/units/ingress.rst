@@ -63,7 +63,7 @@ Ports
    * - ``search_o``
      - out
      - ``ff_search_sample_t``
-     - search-rate index, block exponent and one sample per antenna
+     - search-rate index, block exponent, saturation flag and one sample per antenna
    * - ``drop_o``
      - out
      - pulse
@@ -229,7 +229,7 @@ A presented value v with exponent e becomes the mantissa
 
   t = (2 × v) >> e, M = clamp((t + 1) >> 1, −512, 511)
 
-which is v / 2^e rounded half up. A sample of one antenna is saturated when the clamp changes its I or its Q. ``saturation_count_o`` counts the saturated samples of the SSB-rate and the search-rate outputs presented in the same cycle, over both antennas, and ranges from 0 to 4.
+which is v / 2^e rounded half up. A sample of one antenna is saturated when the clamp changes its I or its Q. The ``sat`` flag of a search-rate sample is set when the sample of either antenna is saturated. ``saturation_count_o`` counts the saturated samples of the SSB-rate and the search-rate outputs presented in the same cycle, over both antennas, and ranges from 0 to 4.
 
 The index in ``sample_o`` is n modulo 2^32 and the index in ``search_o`` is k modulo 2^32.
 

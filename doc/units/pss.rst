@@ -113,6 +113,9 @@ Output beat
    * - ``last``
      - 1
      - set on group 15
+   * - ``saturated``
+     - 9
+     - number of search-rate samples of the block's frame (blocks b − 1 and b) whose ``sat`` flag is set, 0 to 256
    * - ``exp``
      - 6
      - exponent E shared by all 128 lags of the block and N_ID2

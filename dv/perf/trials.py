@@ -189,8 +189,8 @@ def dispatches(blocks, search=RESET_SEARCH):
     """
     manager = candidate_manager(search)
     taken = []
-    for index, regions in blocks:
-        manager.block(index, regions)
+    for index, regions, saturated in blocks:
+        manager.block(index, regions, saturated=saturated)
         manager.take(SLOTS)
         for request in manager.dispatched[len(taken):]:
             taken.append(request)
@@ -215,7 +215,7 @@ def presented(trial):
 
 def search_blocks(out, antennas):
     """Bit-accurate PSS search over the search-rate output of the ingress."""
-    run = [(int(k), int(e), out["search_mantissa"][:, :, i])
+    run = [(int(k), int(e), out["search_mantissa"][:, :, i], bool(out["search_saturated"][:, i].any()))
            for i, (k, e) in enumerate(zip(out["search_index"], out["search_exp"])) if k < SEARCH_END]
     return pss.block_regions([run], antennas)
 
@@ -245,7 +245,7 @@ def float_blocks(ssb_index, z, first_index):
                 exp += 1
             scaled = np.minimum(np.floor(power / 4.0**exp + 0.5), 2.0**32 - 1).astype(np.int64)
             normalized.append((exp, scaled, hyp))
-        blocks.append((index, normalized))
+        blocks.append((index, normalized, 0))
     return blocks
 
 

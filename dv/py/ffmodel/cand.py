@@ -19,9 +19,13 @@ METRIC_MAX = 65535
 CELLS_MAX = 255
 RETIRED_MAX = 65535
 LEVEL_PER_DB = 85
+LEVEL_MAX = 65535
 WINDOW_BEFORE = 17
 WINDOW_AFTER = 4
 SHADOW_DB = 3
+# mask levels added per saturated search-rate sample of a frame, and at most
+SATURATION_STEP = 4
+SATURATION_MAX = 510
 RETRY_LEAD = 512
 SEARCH_DELAY = 27
 CFO_STEP = 2048
@@ -212,8 +216,11 @@ class CandModel:
         """run_i low between blocks."""
         self.flush()
 
-    def block(self, index, regions, run=True):
-        """One block of three regions (exp, power[128], hyp[128]) in N_ID2 order."""
+    def block(self, index, regions, run=True, saturated=0):
+        """One block of three regions (exp, power[128], hyp[128]) in N_ID2 order.
+
+        saturated is the count of saturated search-rate samples in the block's frame.
+        """
         index = int(index) & MASK32
         if not run:
             self.flush()
@@ -229,6 +236,7 @@ class CandModel:
         self.last_index = index
 
         current = {"index": index, "phase": self.phase, "position": len(self.history),
+                   "raise": min(SATURATION_STEP * int(saturated), SATURATION_MAX),
                    "bins": [[None] * BINS for _ in range(NUM_NID2)]}
         maxima = [0] * BINS
         for nid2, (exp, power, hyp) in enumerate(regions):
@@ -319,14 +327,20 @@ class CandModel:
                 if peak_level + self.level_per_db * self.dominance >= window:
                     passed[nid2][number] = (peak, peak_level)
 
-                    # a survivor far under an earlier one (a cell's own SSS or PBCH) casts no shadow
+                    # a survivor far under an earlier one (a cell's own SSS or PBCH) casts no shadow,
+                    # and a clipped frame casts its shadow above its own level
                     if peak_level + self.level_per_db * SHADOW_DB >= behind:
-                        self.survivors[q] = max(self.survivors[q], peak_level)
+                        shadow = self.shadow_level(peak_level, block["raise"])
+                        self.survivors[q] = max(self.survivors[q], shadow)
 
         survivors = [kept for row in passed for kept in row if kept is not None]
         self.peaks = survivors
         for peak, peak_level in survivors:
             self._update(block, peak, peak_level)
+
+    @staticmethod
+    def shadow_level(peak_level, raised):
+        return min(peak_level + raised, LEVEL_MAX)
 
     # lists
     def _update(self, block, peak, peak_level):
@@ -508,6 +522,10 @@ class CandFloat(CandModel):
     @staticmethod
     def greater(a, b):
         return a[0] * 4.0 ** a[1] > b[0] * 4.0 ** b[1]
+
+    @classmethod
+    def shadow_level(cls, peak_level, raised):
+        return peak_level + raised * cls.level_per_db / LEVEL_PER_DB
 
     @staticmethod
     def mean(total):

@@ -298,7 +298,8 @@ def ingress(samples, first_index, dec_stages, nco_step, exp_floor, headroom, num
     for position in range(out["search_index"].size):
         search.append((int(out["search_index"][position]) & 0xFFFF_FFFF,
                        int(out["search_exp"][position]),
-                       out["search_mantissa"][:, :, position].copy()))
+                       out["search_mantissa"][:, :, position].copy(),
+                       bool(out["search_saturated"][:, position].any())))
     return {"ssb": ssb, "search": search, "saturated": out["saturated"]}
 
 

@@ -82,14 +82,20 @@ def align(values, steps):
 
 
 def _collect(runs, dropped):
-    """Processed blocks in order as (b, exp_prev, mant_prev, exp_cur, mant_cur)."""
+    """Processed blocks in order as (b, exp_prev, mant_prev, exp_cur, mant_cur, saturated).
+
+    A run holds (k, exp, mantissa) or (k, exp, mantissa, sat). saturated counts the
+    samples of the frame (both blocks) whose sat flag is set.
+    """
     dropped = {int(b) & BLOCK_MASK for b in dropped}
     processed = []
     for run in runs:
         previous = None
         current = None
         history = None
-        for k, exp, mantissa in run:
+        for sample in run:
+            k, exp, mantissa = sample[:3]
+            sat = bool(sample[3]) if len(sample) > 3 else False
             k = int(k) & INDEX_MASK
             if previous is not None and k != (previous + 1) & INDEX_MASK:
                 current = None
@@ -101,19 +107,20 @@ def _collect(runs, dropped):
                     current = None
                     history = None
                     continue
-                current = {"number": number, "exp": int(exp), "samples": []}
+                current = {"number": number, "exp": int(exp), "samples": [], "sat": 0}
             if current is None:
                 continue
             if int(exp) != current["exp"]:
                 raise ValueError(f"search sample {k} changes the block exponent within its block")
             current["samples"].append(as_int(mantissa))
+            current["sat"] += sat
             if len(current["samples"]) < BLOCK:
                 continue
             block = {"number": current["number"], "exp": current["exp"],
-                     "mantissa": np.stack(current["samples"], axis=-1)}
+                     "mantissa": np.stack(current["samples"], axis=-1), "sat": current["sat"]}
             if history is not None and (history["number"] + 1) & BLOCK_MASK == block["number"]:
                 processed.append((block["number"], history["exp"], history["mantissa"],
-                                  block["exp"], block["mantissa"]))
+                                  block["exp"], block["mantissa"], history["sat"] + block["sat"]))
             history = block
             current = None
     return processed
@@ -225,36 +232,36 @@ def process_block(exp_prev, mant_prev, exp_cur, mant_cur):
 
 
 def block_regions(runs, num_ant, dropped=()):
-    """Processed blocks as (index, regions) with regions as in process_block."""
+    """Processed blocks as (index, regions, saturated) with regions as in process_block."""
     out = []
-    for number, exp_prev, mant_prev, exp_cur, mant_cur in _collect(runs, dropped):
+    for number, exp_prev, mant_prev, exp_cur, mant_cur, saturated in _collect(runs, dropped):
         regions = process_block(exp_prev, mant_prev[:num_ant], exp_cur, mant_cur[:num_ant])
-        out.append(((BLOCK * (number - 1)) & INDEX_MASK, regions))
+        out.append(((BLOCK * (number - 1)) & INDEX_MASK, regions, saturated))
     return out
 
 
-def beats_of(index, regions):
+def beats_of(index, regions, saturated=0):
     """The 48 output beats of one block."""
     beats = []
     for nid2, (exp, power, hyp) in enumerate(regions):
         for group in range(GROUPS):
             lanes = slice(LANES * group, LANES * group + LANES)
             beats.append({"index": index, "nid2": nid2, "group": group, "last": int(group == GROUPS - 1),
-                          "exp": exp, "power": [int(v) for v in power[lanes]],
+                          "saturated": int(saturated), "exp": exp, "power": [int(v) for v in power[lanes]],
                           "hyp": [int(v) for v in hyp[lanes]]})
     return beats
 
 
 def pss_search(runs, num_ant, dropped=()):
-    """Bit-accurate output beats of the PSS search for runs of (k, exp, mantissa [ant, 2])."""
+    """Bit-accurate output beats of the PSS search for runs of (k, exp, mantissa [ant, 2][, sat])."""
     beats = []
-    for index, regions in block_regions(runs, num_ant, dropped):
-        beats.extend(beats_of(index, regions))
+    for index, regions, saturated in block_regions(runs, num_ant, dropped):
+        beats.extend(beats_of(index, regions, saturated))
     return beats
 
 
 def regions_of(beats):
-    """Group output beats back into (index, regions) per block."""
+    """Group output beats back into (index, regions, saturated) per block."""
     blocks = []
     for start in range(0, len(beats), NUM_NID2 * GROUPS):
         chunk = beats[start:start + NUM_NID2 * GROUPS]
@@ -264,7 +271,7 @@ def regions_of(beats):
             power = np.array([v for beat in part for v in beat["power"]], dtype=np.int64)
             hyp = np.array([v for beat in part for v in beat["hyp"]], dtype=np.int64)
             regions.append((part[0]["exp"], power, hyp))
-        blocks.append((chunk[0]["index"], regions))
+        blocks.append((chunk[0]["index"], regions, chunk[0].get("saturated", 0)))
     return blocks
 
 

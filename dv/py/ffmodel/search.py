@@ -112,6 +112,7 @@ class SearchJob:
         self.tail = 768 * self.scale + self.delay
         self.cycles_per_sample = CYCLES_PER_SAMPLE[job.scs]
         self.regions = {}
+        self.saturation = {}
         regs = block_model.registers
         self.cfar = regs.get("SEARCH_CFAR") & 0xFFFF
         self.dispatch = regs.get("SEARCH_DISPATCH") & 0xFFFF
@@ -178,6 +179,14 @@ class SearchJob:
             self._compute(point, block, origin)
         return self.regions[key]
 
+    def block_saturation(self, point, block, run_start=None):
+        """Saturated search-rate samples in the frame of a block that block_regions gave."""
+        begin = self._batch_begin(block)
+        origin = None
+        if run_start is not None and self.model.stream.drops_between(min(begin, run_start), self._batch_end(block)):
+            origin = run_start
+        return self.saturation[(point.number, origin, block)]
+
     def _batch_begin(self, block):
         begin = (block - 1) * BLOCK * self.scale - self.warmup - 2 * BLOCK * self.scale
         return max(begin - begin % 2, 0)
@@ -226,6 +235,7 @@ class SearchJob:
             return
         exps = out["search_exp"]
         mant = out["search_mantissa"]
+        saturated = out["search_saturated"].any(axis=0)
         prev_exp, prev_mant, cur_exp, cur_mant = [], [], [], []
         for low in positions:
             prev_exp.append(int(exps[low]))
@@ -237,6 +247,8 @@ class SearchJob:
         for row, number in enumerate(numbers):
             self.regions[(point.number, origin, number)] = [(int(exp[row, n]), power[row, n], hyp[row, n])
                                                              for n in range(pss.NUM_NID2)]
+            low = positions[row]
+            self.saturation[(point.number, origin, number)] = int(saturated[low:low + 2 * SEARCH_BLOCK].sum())
 
     def run(self, start_low, start_high, abort=None, error=None):
         """Records, soft bits and counts, checked for agreement over the timing bounds.
@@ -513,7 +525,8 @@ class Simulation:
         if regions is None:
             self.result.notes.append(f"block {block} not processed after a dropped beat")
             return
-        self.manager.block((SEARCH_BLOCK * (block - 1)) & INDEX_MASK, regions)
+        saturated = self.search.block_saturation(self.point, block, run_start)
+        self.manager.block((SEARCH_BLOCK * (block - 1)) & INDEX_MASK, regions, saturated=saturated)
 
     # abort and bus error
     def abort(self, now, reason="abort"):
@@ -715,7 +728,6 @@ class Simulation:
                 continue
             if code == cand.END_REPORTED:
                 later.extra["waits"] = set()
-                later.extra["deferred"] = True
                 self.push(now + 1, "end", (later, cand.END_DUPLICATE))
             else:
                 later.extra["waits"].discard(id(candidate))
@@ -735,18 +747,18 @@ class Simulation:
                 "tag": candidate.extra["tag"], "slot": candidate.extra["slot"]})
             self.measured(candidate, out, "report")
         elif code == cand.END_DUPLICATE:
+            # the measurement engine holds a deferred candidate until its decision, so no duplicate is measured
             counts["duplicate"] += 1
-            # a deferred kill after the DMRS end may find the measurement already taken
-            if candidate.extra.get("deferred") and now >= candidate.extra.get("dmrs_end", now + 1):
-                self.measured(candidate, out, "maybe")
         elif code == cand.END_DROPPED:
             counts["dropped"] += 1
             self.result.overrun += 1
         elif code == cand.END_ABORTED:
             counts["aborted"] += 1
-            # a kill after the DMRS end may find the measurement already taken
+            # a kill after the DMRS end may find the measurement already taken, unless the
+            # candidate was still held for its duplicate decision
             state = candidate.extra.get("measured")
-            if state is None and now is not None and now >= candidate.extra.get("dmrs_end", now + 1):
+            if (state is None and now is not None and not candidate.extra.get("waits")
+                    and now >= candidate.extra.get("dmrs_end", now + 1)):
                 state = "maybe"
             if state is not None:
                 self.measured(candidate, out, state)

@@ -104,7 +104,7 @@ class SearchTest(unittest.TestCase):
             exact = np.stack([m[:, 0] + 1j * m[:, 1] for _, _, m in run], axis=-1)
             fixed = pss.regions_of(beats)
             floating = dict(pss.pss_search_float(0, exact))
-            for index, regions in fixed:
+            for index, regions, _ in fixed:
                 for nid2 in range(3):
                     exp, power, _ = regions[nid2]
                     reference, _ = floating[index][nid2]
@@ -116,21 +116,21 @@ class SearchTest(unittest.TestCase):
         x = pss_stream(0, 300, 1280)
         run = quantize(x, 0)
         everything = pss.regions_of(pss.pss_search([run], 1))
-        self.assertEqual([index for index, _ in everything], [128 * b for b in range(9)])
+        self.assertEqual([index for index, _, _ in everything], [128 * b for b in range(9)])
         # a gap inside block 4 loses blocks 4 and 5
         gap = run[:520] + run[530:]
-        indices = [index for index, _ in pss.regions_of(pss.pss_search([gap], 1))]
+        indices = [index for index, _, _ in pss.regions_of(pss.pss_search([gap], 1))]
         self.assertEqual(indices, [0, 128, 256, 640, 768, 896, 1024])
         # a second run loses the first block after it
         split = [run[:700], run[700:]]
-        indices = [index for index, _ in pss.regions_of(pss.pss_search(split, 1))]
+        indices = [index for index, _, _ in pss.regions_of(pss.pss_search(split, 1))]
         self.assertEqual(indices, [0, 128, 256, 384, 768, 896, 1024])
         # an overflow drops block 6 and leaves block 7 without history
-        indices = [index for index, _ in pss.regions_of(pss.pss_search([run], 1, dropped=[6]))]
+        indices = [index for index, _, _ in pss.regions_of(pss.pss_search([run], 1, dropped=[6]))]
         self.assertEqual(indices, [0, 128, 256, 384, 512, 896, 1024])
         # the unprocessed blocks do not change the others
-        kept = dict(everything)
-        for index, regions in pss.regions_of(pss.pss_search([gap], 1)):
+        kept = {index: regions for index, regions, _ in everything}
+        for index, regions, _ in pss.regions_of(pss.pss_search([gap], 1)):
             self.assertTrue(all(np.array_equal(a[1], b[1]) for a, b in zip(regions, kept[index])))
 
     def test_search_index_wrap(self):
