@@ -350,9 +350,9 @@ The register file follows these rules, besides the PSLVERR cases of APB4 (an add
 Search settings
 ~~~~~~~~~~~~~~~
 
-The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search. They serve isolated cells, and the weaker of two cells of one N_ID2 3 dB apart wherever the detectors can tell it apart on the shared PSS channel estimate. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 7 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. At 8 dB the strongest of them pass now and then and fail, but they do not extend the mask beyond the cell's SSB (microarchitecture specification, Candidate manager, Dominance). The test of the second N_ID1 (Fallback) compares the best metric with the second one, which is formed after the stronger cell's SSS is cancelled. For a cell 3 dB weaker than a cell of the same N_ID2 the second metric lies about 3 to 5 dB below the best, inside the ratio. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting in Performance, Thresholds (PSS quality 1,803, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380, ``make perf-quant``), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
+The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search. They serve isolated cells, and the weaker of two cells of one N_ID2 3 dB apart wherever the detectors can tell it apart on the shared PSS channel estimate. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 7 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. At 8 dB the strongest of them pass now and then and fail, but they do not extend the mask beyond the cell's SSB (microarchitecture specification, Candidate manager, Dominance). That holds also where the ingress saturates the cell's PSS, because the mask raises the level that a peak casts by the saturation in its frame. The test of the second N_ID1 (Fallback) compares the best metric with the second one, which is formed after the stronger cell's SSS is cancelled. For a cell 3 dB weaker than a cell of the same N_ID2 the second metric lies about 3 to 5 dB below the best, inside the ratio. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting in Performance, Thresholds (PSS quality 1,803, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380, ``make perf-quant``), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
 
-Where several strong cells, or the beams of one cell, have SSBs that overlap or follow each other within about one SSB, the SSS and PBCH symbols of all of them pass a mask of 8 dB and their candidates fill the eight slots and the lists (44 to 48 candidates for the four cells of ``top_search_queue_120k`` in one neighbour window at 120 kHz, in a model run outside the make targets). Firmware should then lower SEARCH_DOMINANCE to 5 dB, which still holds the second metric of a cell 3 dB weaker than a cell of the same N_ID2.
+Where several strong cells, or the beams of one cell, have SSBs that overlap or follow each other within about one SSB, the SSS and PBCH symbols of all of them pass a mask of 8 dB and their candidates fill the eight slots and the lists (28 to 34 candidates for the four cells of ``top_search_queue_240k`` in one neighbour window at 240 kHz, in model runs outside the make targets). Firmware should then lower SEARCH_DOMINANCE to 5 dB, which still holds the second metric of a cell 3 dB weaker than a cell of the same N_ID2.
 
 The settings serve streams in which nothing but SSBs stands above the noise within about four symbols of an SSB. They are not calibrated for a cell that sends data in the symbols around its SSB, as PDCCH and PDSCH can. Such data symbols correlate with the PSS, and their peaks pass the CFAR test and the dominance mask like those of a cell, so they are dispatched as candidates that hold the slots and mostly fail. In such a stream a cell can be missed in a period, and a candidate on data symbols can pass THR_SSS and THR_DMRS and be reported as a cell that the stream does not hold. No setting of the search registers has been measured on such streams.
 
@@ -680,7 +680,9 @@ When a candidate of a search job leaves the SSS detector with N_ID n and timing 
 
 A match with a cell the job has reported kills the candidate at once, and it ends as a duplicate. A match with earlier candidates defers the decision, and the candidate goes on. It is killed and ends as a duplicate when one of those earlier candidates is reported. When every one of them has ended otherwise (a failure, a duplicate, dropped or aborted), the candidate goes on as if it had matched none of them. Every candidate that goes on, deferred or not, counts as an earlier candidate for those that leave the SSS detector after it.
 
-Candidates pass the DMRS detector and the measurement and have their records written in the order in which they left the SSS detector, and at most one record becomes visible per cycle, in ring order. An earlier candidate therefore ends before a later one can be reported. The kill of a deferred candidate takes effect in the cycle after the one in which the earlier candidate's record became visible, which is the first cycle in which the later record could become visible, and it wins over any end of the candidate in that cycle. An end of the deferred candidate in the cycle of that record stands. A cell is thus reported at most once, and a cell whose earlier candidate failed is still reported. A deferred candidate that is killed after the measurement engine has passed its SSB to the result DMA has entered the measurement average of its cell (microarchitecture specification, Measurement engine, Table). This happens only when the soft-bit and record writes of the earlier candidate take longer than the DMRS detection and measurement of the later one.
+Candidates pass the DMRS detector and the measurement and have their records written in the order in which they left the SSS detector, and at most one record becomes visible per cycle, in ring order. An earlier candidate therefore ends before a later one can be reported. The kill of a deferred candidate takes effect in the cycle after the one in which the earlier candidate's record became visible, which is the first cycle in which the later record could become visible, and it wins over any end of the candidate in that cycle. An end of the deferred candidate in the cycle of that record stands. A cell is thus reported at most once, and a cell whose earlier candidate failed is still reported.
+
+The measurement engine holds a deferred candidate's SSB until the decision, so its table is updated only for a candidate that goes on, and a candidate that ends as a duplicate never enters the measurement average of its cell (microarchitecture specification, Measurement engine, Table). While it holds the SSB, the candidates behind it wait, at most until the earlier candidate's record is visible or the earlier candidate has ended otherwise.
 
 The comparison spans every period and raster point of the job and holds every cell the job reports, which is at most CELLS_WANTED + 7 (see Early end). Tracking jobs have no duplicate rule.
 

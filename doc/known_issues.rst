@@ -6,8 +6,7 @@ Each line names a failing test, a missed or unmeasured target, a missing check o
 Failing tests
 -------------
 
-- ``top_search_weak_after_strong_240k`` (listed in ``dv/known_failures.txt``) stops before its simulation, because the model finds the candidate count of its second job dependent on cycle timing (33 candidates at the earliest timing bound, 27 at the middle one), and no draw of seeds and cell IDs of its geometry, of 20 tried, avoided that. In that job the strong cell's PSS lies 2.8 to 4.7 dB under its level at another placement 224 samples later, in the model, so 31 to 36 of its own SSS and PBCH peaks pass the 8 dB mask and fill the slots. The reduced-build twin at 30 kHz passes. The loss with the placement of the SSB has not been traced in the PSS search.
-- In job 24602 of that case, run alone with its two cells outside the make targets, the RTL ends a candidate as dropped about 25,000 cycles after the strong SSB, one lap of the capture ring at 240 kHz, where the model ends none at any of its timing bounds. Either a candidate waits longer in the RTL than the model's bounds allow, or the slots are served in another order than the model assumes. It has not been traced.
+No test is listed in ``dv/known_failures.txt``.
 
 No gate-level test run on the current sources fails.
 
@@ -36,14 +35,13 @@ Missing checks
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
 - The AXI4 manager needs the memory system to be reset with the block, or the block to be reset only while STATUS.IDLE reads 1 (interface specification, Abort, enable and reset). The block does not check that rule. A hard reset of the block alone while responses are in flight leaves stray responses, which only the manager's assertions flag, in simulation.
 - The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
+- In a neighbour window at 240 kHz with about 30 candidates, run outside the make targets, the RTL ended a candidate as dropped about 25,000 cycles after the SSB, one lap of the capture ring, where the model ends none at any of its timing bounds. Either a candidate waits longer in the RTL than the model's bounds allow, or the slots are served in another order than the model assumes. It has not been traced, so the bounds are not known to hold in windows that crowded.
 - The model times the candidates of an aborted tracking job with the bounds it uses for search candidates (Reference model, Block model), which are its own estimates and not figures of the specification.
 - Where a killed candidate may have updated the measurement table before the kill, the model masks RSRP, RSSI, SINR and MEAS_COUNT of later records that the update would change, so those fields go unchecked there.
 
 Weaknesses of figure
 --------------------
 
-- A surviving peak adds to the dominance mask behind it only within 3 dB of the survivors before it (microarchitecture specification, Candidate manager, Dominance). Where a strong cell's own SSS or PBCH peaks lie within 3 dB of its PSS, as when the PSS is weakened by its placement at 240 kHz, they still extend the mask, and in model runs of the geometry of ``top_search_weak_after_strong_240k`` over 6 draws of 4 jobs, run outside the make targets, 3 of the 24 weak cells were hidden at SEARCH_DOMINANCE 8 and 5 dB (none of 24 at 30 kHz).
-- A deferred duplicate (interface specification, Duplicates) that is killed after the measurement engine has passed its SSB on has entered its cell's measurement average, so MEAS_COUNT of that cell counts the SSB twice and its RSRP, RSSI and SINR weigh it twice. It happens only when the earlier candidate's soft-bit and record writes take longer than the later candidate's DMRS detection and measurement, and no test produces it.
 - After an input FIFO overflow the ingress drops every beat until the FIFO has drained (interface specification, Sample stream), so up to 8, 10 and 14 beats after a burst are dropped at D of 0, 1 and 2 to 6. This keeps the whole FIFO depth for later bursts, where stopping the drops earlier would leave beats standing in the FIFO for the rest of the run at the job's rate.
 - The search settings are not calibrated for cells that send data next to their SSBs (interface specification, Search settings). In probes run outside the make targets, a cell at 20 dB with QPSK on all 240 subcarriers at the SSB's power in the four symbols before and two after its SSB gave about 40 candidates per period from the data symbols in a neighbour job of one period, the cell was missed in 2 of 8 jobs in the default build, and the reduced build reported a cell that the stream does not hold.
 - In ``make power`` the units that are never gated dominate tracking: over the 20 ms period the sequencer (4.15 mW), the result DMA (1.30 mW) and the register file (0.47 mW) take 5.9 of the 6.4 mW of internal power, because their flops are clocked in every cycle. The macros' leakage (8.1 mW) comes from the Liberty files of the platform's stand-in RAMs, which are not those of a real memory compiler. Only 9.2% of the nets carry simulated activity, and OpenSTA propagates the rest.
@@ -56,7 +54,7 @@ Weaknesses of figure
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 - The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
 - Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
-- No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (18 of 20 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. With the second metric measured on the products with the stronger cell's SSS cancelled, the weaker cell's second metric lies 3.1, 3.3 and 4.6 dB below the best metric in ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near``, against 7.4 to 9.6 dB on the shared products, and its retries reach DMRS metrics of 4,616, 3,583 and 5,938. In model runs of these three cases at 5 dB, outside the make targets, both cells were reported.
+- No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (2 of 4 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. With the second metric measured on the products with the stronger cell's SSS cancelled, the weaker cell's second metric lies 3.1, 3.3 and 4.6 dB below the best metric in ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near``, against 7.4 to 9.6 dB on the shared products, and its retries reach DMRS metrics of 4,616, 3,583 and 5,938. In model runs of these three cases at 5 dB, outside the make targets, both cells were reported.
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
 - With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
