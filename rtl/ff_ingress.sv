@@ -451,6 +451,7 @@ module ff_ingress #(
     sample_o.sample = ssb_lanes;
     search_o.index  = search_meta.index;
     search_o.exp    = search_meta.exp;
+    search_o.sat    = search_saturated != '0;
     search_o.sample = search_lanes;
   end
 
@@ -535,6 +536,10 @@ module ff_ingress #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       idle_o |-> !sample_valid_o && !search_valid_o)
   else $error("output while idle");
+
+  a_search_sat_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) search_o.sat |-> search_valid_o)
+  else $error("search saturation flag without a sample");
 `endif
 
 endmodule

@@ -342,4 +342,4 @@ The bit-accurate model should offer:
 - ``received``: bool array of B, beat j written into the FIFO (default: every beat).
 - ``start``: bool array of B, beat j is a start (default: only the first received beat).
 
-It returns a dict with ``ssb``, a list of ``(n, exp, bad, mantissa)`` for every presented SSB-rate sample in order, ``search``, a list of ``(k, exp, mantissa)``, and ``saturated``, the total count. ``mantissa`` is an int array ``[num_ant, 2]`` of I and Q. The model also provides ``group_delay(dec_stages)`` and ``warmup_samples(dec_stages)``.
+It returns a dict with ``ssb``, a list of ``(n, exp, bad, mantissa)`` for every presented SSB-rate sample in order, ``search``, a list of ``(k, exp, mantissa, sat)``, and ``saturated``, the total count. ``mantissa`` is an int array ``[num_ant, 2]`` of I and Q. The model also provides ``group_delay(dec_stages)`` and ``warmup_samples(dec_stages)``.

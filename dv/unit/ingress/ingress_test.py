@@ -150,8 +150,10 @@ QUICK = ("d2_240k", "drop_d2", "overload_d2", "saturation")
 
 
 def plain(sample):
-    """The sample with its mantissas as (I, Q) tuples of ints, one per antenna."""
-    return tuple(sample[:-1]) + ([tuple(int(x) for x in pair) for pair in sample[-1]],)
+    """The sample with its mantissas as (I, Q) tuples of ints, one per antenna, and its other
+    fields as ints."""
+    return tuple([tuple(int(x) for x in pair) for pair in field]
+                 if isinstance(field, (list, np.ndarray)) else int(field) for field in sample)
 
 
 def same_sample(a, b):
@@ -215,9 +217,10 @@ def parse_log(path, num_ant):
             mantissa = [tuple(values[2 * a:2 * a + 2]) for a in range(num_ant)]
             current["ssb"].append((int(fields[1], 16), int(fields[2]), bool(int(fields[3])), mantissa))
         elif tag == "Q":
-            values = [int(v) for v in fields[3:3 + 2 * num_ant]]
+            values = [int(v) for v in fields[4:4 + 2 * num_ant]]
             mantissa = [tuple(values[2 * a:2 * a + 2]) for a in range(num_ant)]
-            current["search"].append((int(fields[1], 16), int(fields[2]), mantissa))
+            current["search"].append((int(fields[1], 16), int(fields[2]), mantissa,
+                                      bool(int(fields[3]))))
         elif tag == "C":
             current["saturated"] += int(fields[1])
         elif tag == "D":
@@ -314,6 +317,12 @@ def check(folder, log, num_ant, quick):
             failures.extend(overload_problems(scenario, run, base))
         if scenario.expect_saturation and run["saturated"] == 0:
             failures.append(f"{scenario.name}: no saturation")
+        # the search samples must carry their own saturation flag, set on some of them
+        flagged = sum(s[3] for s in want["search"])
+        if scenario.expect_saturation and flagged == 0:
+            failures.append(f"{scenario.name}: no saturated search-rate sample")
+        if flagged:
+            print(f"{scenario.name}: {flagged} of {len(want['search'])} search-rate samples saturated")
         exps = {s[1] for s in run["ssb"]}
         if len(exps) < 2 and scenario.expect_exp_change:
             failures.append(f"{scenario.name}: the exponent never changed")

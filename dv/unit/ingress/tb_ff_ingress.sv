@@ -133,12 +133,12 @@ module tb_ff_ingress;
     end
     if (search_valid) begin
       if (NumAnt == 2) begin
-        $fdisplay(log_fd, "Q %08x %0d %0d %0d %0d %0d", search.index, search.exp, value(
-                  search.sample[0].re), value(search.sample[0].im), value(search.sample[1].re),
-                  value(search.sample[1].im));
+        $fdisplay(log_fd, "Q %08x %0d %0d %0d %0d %0d %0d", search.index, search.exp, search.sat,
+                  value(search.sample[0].re), value(search.sample[0].im), value(search.sample[1].re
+                  ), value(search.sample[1].im));
       end else begin
-        $fdisplay(log_fd, "Q %08x %0d %0d %0d", search.index, search.exp, value(search.sample[0].re
-                  ), value(search.sample[0].im));
+        $fdisplay(log_fd, "Q %08x %0d %0d %0d %0d", search.index, search.exp, search.sat, value(
+                  search.sample[0].re), value(search.sample[0].im));
       end
     end
     if (saturation_count != 0) begin
