@@ -35,6 +35,7 @@ module ff_pss_collect #(
   logic run_q;
   ff_pkg::ff_sidx_t in_index_q;
   ff_pkg::ff_bexp_t in_exp_q;
+  logic in_sat_q;
   logic [NumAnt-1:0][SampleW-1:0] in_sample_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -57,6 +58,7 @@ module ff_pss_collect #(
     if (sample_valid_i && run_i) begin
       in_index_q  <= sample_i.index;
       in_exp_q    <= sample_i.exp;
+      in_sat_q    <= sample_i.sat;
       in_sample_q <= all_samples[NumAnt-1:0];
     end
   end
@@ -69,6 +71,9 @@ module ff_pss_collect #(
   ff_pkg::ff_sidx_t prev_index_q;
   ff_pkg::ff_bexp_t block_exp_q;
   ff_pkg::ff_bexp_t prev_exp_q;
+  ff_pss_block_sat_t block_sat_q;
+  ff_pss_block_sat_t prev_sat_q;
+  ff_pss_block_sat_t block_sat;
 
   ff_pss_block_t in_block;
   logic [BlockSampleW-1:0] in_offset;
@@ -136,11 +141,18 @@ module ff_pss_collect #(
       if (start_ok) begin
         block_exp_q <= in_exp_q;
       end
+      if (collect_next) begin
+        block_sat_q <= block_sat;
+      end
       if (collect_next && block_end) begin
         prev_exp_q <= block_start ? in_exp_q : block_exp_q;
+        prev_sat_q <= block_sat;
       end
     end
   end
+
+  // saturated samples of the block so far, this one included
+  assign block_sat = (block_start ? '0 : block_sat_q) + ff_pss_block_sat_t'(in_sat_q);
 
   // word gather, written one cycle after its eighth sample
   logic [Lanes-1:0][NumAnt-1:0][SampleW-1:0] gather_q;
@@ -161,6 +173,10 @@ module ff_pss_collect #(
   assign queue_in.block = in_block;
   assign queue_in.exp_prev = prev_exp_q;
   assign queue_in.exp_cur = block_exp_q;
+
+  // the last sample of the block enters as the carry, so the frame sum is a single addition
+  assign queue_in.saturated = ff_pss_sat_t'(prev_sat_q) + ff_pss_sat_t'(block_sat_q) +
+      ff_pss_sat_t'(in_sat_q);
 
   always_ff @(posedge clk_i) begin
     if (queue_push) begin
@@ -220,6 +236,16 @@ module ff_pss_collect #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_q && collecting_q && contiguous && !block_start |-> in_exp_q == block_exp_q)
   else $error("block exponent changed within a block");
+
+  a_block_sat_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      collecting_q |-> block_sat_q <= ff_pss_block_sat_t'(BlockSamples))
+  else $error("more saturated samples than the block holds");
+
+  a_frame_sat_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_q |-> push_entry_q.saturated <= ff_pss_sat_t'(2 * BlockSamples))
+  else $error("more saturated samples than the frame holds");
 
   a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_pop_i |-> block_valid_o)

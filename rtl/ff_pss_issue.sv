@@ -7,27 +7,27 @@ module ff_pss_issue #(
     localparam int unsigned SpecAddrW = 5 + AntBits,
     localparam int unsigned WordW = NumAnt * ff_pkg::WordSamples * 2 * ff_pkg::RingSampleW
 ) (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic                                                   block_valid_i,
-    input  entry_t                                                 block_i,
-    output logic                                                   block_pop_o,
-    output logic                                                   sram_re_o,
-    output logic             [                 5:0]                sram_raddr_o,
-    input  logic             [           WordW-1:0]                sram_rdata_i,
-    output logic                                                   spec_re_o,
-    output logic             [ff_pkg::FftLanes-1:0][SpecAddrW-1:0] spec_raddr_o,
-    input  ff_pkg::ff_iq16_t [ff_pkg::FftLanes-1:0]                spec_rdata_i,
-    input  logic             [          NumAnt-1:0]                spec_ready_i,
-    input  ff_pkg::ff_fexp_t [          NumAnt-1:0]                spec_exp_i,
-    input  logic             [          NumAnt-1:0][          3:0] spec_shift_i,
-    output logic                                                   spec_clear_o,
-    output logic                                                   info_valid_o,
-    output ff_pkg::ff_sidx_t                                       info_index_o,
-    output logic                                                   beat_valid_o,
-    input  logic                                                   beat_ready_i,
-    output beat_t                                                  beat_o,
-    output logic                                                   busy_o
+    input  logic                                                                 clk_i,
+    input  logic                                                                 rst_ni,
+    input  logic                                                                 block_valid_i,
+    input  entry_t                                                               block_i,
+    output logic                                                                 block_pop_o,
+    output logic                                                                 sram_re_o,
+    output logic                           [                 5:0]                sram_raddr_o,
+    input  logic                           [           WordW-1:0]                sram_rdata_i,
+    output logic                                                                 spec_re_o,
+    output logic                           [ff_pkg::FftLanes-1:0][SpecAddrW-1:0] spec_raddr_o,
+    input  ff_pkg::ff_iq16_t               [ff_pkg::FftLanes-1:0]                spec_rdata_i,
+    input  logic                           [          NumAnt-1:0]                spec_ready_i,
+    input  ff_pkg::ff_fexp_t               [          NumAnt-1:0]                spec_exp_i,
+    input  logic                           [          NumAnt-1:0][          3:0] spec_shift_i,
+    output logic                                                                 spec_clear_o,
+    output logic                                                                 info_valid_o,
+    output ff_pss_pkg::ff_pss_block_info_t                                       info_o,
+    output logic                                                                 beat_valid_o,
+    input  logic                                                                 beat_ready_i,
+    output beat_t                                                                beat_o,
+    output logic                                                                 busy_o
 );
 
   import ff_pss_pkg::*;
@@ -147,7 +147,8 @@ module ff_pss_issue #(
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      info_index_o <= {block_i.block - 1'b1, BlockSampleW'(0)};
+      info_o.index     <= {block_i.block - 1'b1, BlockSampleW'(0)};
+      info_o.saturated <= block_i.saturated;
     end
   end
 

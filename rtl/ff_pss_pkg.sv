@@ -16,6 +16,7 @@ package ff_pss_pkg;
   localparam int unsigned SlotW = 2;
   localparam int unsigned BlockNumW = ff_pkg::SampleIndexW - BlockSampleW;
   localparam int unsigned SatCountW = 9;
+  localparam int unsigned BlockSatW = 8;
 
   // numeric formats
   localparam int unsigned PowerW = 32;
@@ -31,18 +32,26 @@ package ff_pss_pkg;
   typedef logic [Nid2W-1:0] ff_pss_nid2_t;
   typedef logic [BlockNumW-1:0] ff_pss_block_t;
   typedef logic [SatCountW-1:0] ff_pss_sat_t;
+  typedef logic [BlockSatW-1:0] ff_pss_block_sat_t;
 
   typedef struct packed {
     logic signed [TableW-1:0] im;
     logic signed [TableW-1:0] re;
   } ff_iq12_t;
 
-  // a processed block waiting for its forward frames
+  // a processed block waiting for its forward frames, saturated counts its whole frame
   typedef struct packed {
     ff_pss_block_t block;
     ff_pkg::ff_bexp_t exp_prev;
     ff_pkg::ff_bexp_t exp_cur;
+    ff_pss_sat_t saturated;
   } ff_pss_block_entry_t;
+
+  // what the result side keeps of a block in the engine
+  typedef struct packed {
+    ff_pkg::ff_sidx_t index;
+    ff_pss_sat_t saturated;
+  } ff_pss_block_info_t;
 
   // engine frame tag
   typedef struct packed {

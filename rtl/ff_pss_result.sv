@@ -6,24 +6,24 @@ module ff_pss_result #(
     localparam int unsigned AntBits = (NumAnt > 1) ? 1 : 0,
     localparam int unsigned SpecAddrW = 5 + AntBits
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         fft_out_valid_i,
-    output logic                                         fft_out_ready_o,
-    input  beat_t                                        fft_out_beat_i,
-    output logic                                         spec_we_o,
-    output logic             [       SpecAddrW-1:0]      spec_waddr_o,
-    output ff_pkg::ff_iq16_t [ff_pkg::FftLanes-1:0]      spec_wdata_o,
-    output logic             [          NumAnt-1:0]      spec_ready_o,
-    output ff_pkg::ff_fexp_t [          NumAnt-1:0]      spec_exp_o,
-    output logic             [          NumAnt-1:0][3:0] spec_shift_o,
-    input  logic                                         spec_clear_i,
-    input  logic                                         info_valid_i,
-    input  ff_pkg::ff_sidx_t                             info_index_i,
-    output logic                                         out_valid_o,
-    input  logic                                         out_ready_i,
-    output result_t                                      out_o,
-    output logic                                         busy_o
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic                                                       fft_out_valid_i,
+    output logic                                                       fft_out_ready_o,
+    input  beat_t                                                      fft_out_beat_i,
+    output logic                                                       spec_we_o,
+    output logic                           [       SpecAddrW-1:0]      spec_waddr_o,
+    output ff_pkg::ff_iq16_t               [ff_pkg::FftLanes-1:0]      spec_wdata_o,
+    output logic                           [          NumAnt-1:0]      spec_ready_o,
+    output ff_pkg::ff_fexp_t               [          NumAnt-1:0]      spec_exp_o,
+    output logic                           [          NumAnt-1:0][3:0] spec_shift_o,
+    input  logic                                                       spec_clear_i,
+    input  logic                                                       info_valid_i,
+    input  ff_pss_pkg::ff_pss_block_info_t                             info_i,
+    output logic                                                       out_valid_o,
+    input  logic                                                       out_ready_i,
+    output result_t                                                    out_o,
+    output logic                                                       busy_o
 );
 
   import ff_pss_pkg::*;
@@ -240,17 +240,17 @@ module ff_pss_result #(
   logic region_done;
   logic info_valid;
   logic info_ready;
-  ff_pkg::ff_sidx_t info_index;
+  ff_pss_block_info_t info;
   logic [$clog2(InfoDepth+1)-1:0] info_count;
   ff_pss_exp_t [NumNid2-1:0] region_exp_q;
-  ff_pkg::ff_sidx_t [NumNid2-1:0] region_index_q;
+  ff_pss_block_info_t [NumNid2-1:0] region_info_q;
   logic readout_done;
   ff_pss_nid2_t read_nid2_q;
 
   assign region_done = frame_done && combine && (tag.hyp == HypW'(LastHyp));
 
   ff_fifo #(
-      .T    (ff_pkg::ff_sidx_t),
+      .T    (ff_pss_block_info_t),
       .Depth(InfoDepth)
   ) u_info (
       .clk_i      (clk_i),
@@ -258,10 +258,10 @@ module ff_pss_result #(
       .flush_i    (1'b0),
       .in_valid_i (info_valid_i),
       .in_ready_o (info_ready),
-      .in_data_i  (info_index_i),
+      .in_data_i  (info_i),
       .out_valid_o(info_valid),
       .out_ready_i(region_done && tag.nid2 == Nid2W'(LastNid2)),
-      .out_data_o (info_index),
+      .out_data_o (info),
       .count_o    (info_count)
   );
 
@@ -281,8 +281,8 @@ module ff_pss_result #(
 
   always_ff @(posedge clk_i) begin
     if (region_done) begin
-      region_exp_q[tag.nid2]   <= new_exp;
-      region_index_q[tag.nid2] <= info_index;
+      region_exp_q[tag.nid2]  <= new_exp;
+      region_info_q[tag.nid2] <= info;
     end
   end
 
@@ -349,10 +349,11 @@ module ff_pss_result #(
 
   always_comb begin
     out_entry = '0;
-    out_entry.index = region_index_q[pending_nid2_q];
+    out_entry.index = region_info_q[pending_nid2_q].index;
     out_entry.nid2 = pending_nid2_q;
     out_entry.group = pending_group_q;
     out_entry.last = pending_group_q == LastGroup;
+    out_entry.saturated = region_info_q[pending_nid2_q].saturated;
     out_entry.exp = region_exp_q[pending_nid2_q];
     out_entry.power = read_power;
     out_entry.hyp = read_hyp;
@@ -399,6 +400,11 @@ module ff_pss_result #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       best_we |-> !full_q[best_waddr[BestAddrW-1-:Nid2W]])
   else $error("region written while it waits to be read out");
+
+  a_out_sat_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> out_o.saturated <= ff_pss_sat_t'(2 * BlockSamples))
+  else $error("saturation count beyond the frame");
 
   a_last_on_beat31 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -92,7 +92,7 @@ module ff_pss_search #(
   logic [NumAnt-1:0][3:0] spec_shift;
   logic spec_clear;
   logic info_valid;
-  ff_pkg::ff_sidx_t info_index;
+  ff_pss_block_info_t info;
   logic issue_valid;
   logic issue_ready;
   logic issue_busy;
@@ -119,7 +119,7 @@ module ff_pss_search #(
       .spec_shift_i (spec_shift),
       .spec_clear_o (spec_clear),
       .info_valid_o (info_valid),
-      .info_index_o (info_index),
+      .info_o       (info),
       .beat_valid_o (issue_valid),
       .beat_ready_i (issue_ready),
       .beat_o       (issue_beat),
@@ -202,7 +202,7 @@ module ff_pss_search #(
       .spec_shift_o   (spec_shift),
       .spec_clear_i   (spec_clear),
       .info_valid_i   (info_valid),
-      .info_index_i   (info_index),
+      .info_i         (info),
       .out_valid_o    (out_valid_o),
       .out_ready_i    (out_ready_i),
       .out_o          (out_o),

@@ -41,7 +41,7 @@ Ports
    * - ``sample_i``
      - in
      - ``ff_search_sample_t``
-     - search-rate index, block exponent and one sample per antenna
+     - search-rate index, block exponent, saturation flag and one sample per antenna
    * - ``fft_in_valid_o``
      - out
      - level
@@ -215,6 +215,11 @@ Microarchitecture
 
 The unit has four parts: the collector, which accepts samples, writes the sample ring and queues processed blocks; the issuer, which streams the frames into the engine; the spectrum buffer; and the result side, which writes forward results into the spectrum buffer and reduces inverse results into the lag buffers.
 
+Collector
+~~~~~~~~~
+
+The collector registers every accepted sample and gathers 8 samples into one word of the sample ring. It keeps the exponent of the block being collected and a count of its samples with ``sat`` set (8 bits, at most 128), and when the block is complete it keeps both for the next block as its history. A processed block enters the block queue with its number, the two exponents and the ``saturated`` count of its frame, the history count plus the count of the block. The last sample of the block enters that sum as the carry, so the entry needs one addition. The issuer hands the index of lag 0 and the count to the result side when it starts the block, and the result side puts both on every output beat of the block.
+
 Issuer
 ~~~~~~
 
@@ -295,7 +300,7 @@ Idle and clock gating
 Assertions
 ----------
 
-The RTL asserts that the engine results arrive in the order in which frames were sent, with the expected tag and direction; that ``fft_in_valid_o`` and ``out_valid_o`` hold their data until accepted; that no inverse frame exponent sent to the engine exceeds 54; that the sample block exponent is constant within a block; that the spectrum buffer is not read before the antenna's spectrum is complete; that no region is written while it waits to be read out; and that the output FIFO and the block queue never overflow.
+The RTL asserts that the engine results arrive in the order in which frames were sent, with the expected tag and direction; that ``fft_in_valid_o`` and ``out_valid_o`` hold their data until accepted; that no inverse frame exponent sent to the engine exceeds 54; that the sample block exponent is constant within a block; that the saturation count of a block never exceeds 128 and that of a queued or output frame never exceeds 256; that the spectrum buffer is not read before the antenna's spectrum is complete; that no region is written while it waits to be read out; and that the output FIFO and the block queue never overflow.
 
 Model interface
 ---------------
@@ -306,15 +311,15 @@ The bit-accurate model should offer:
 
    pss_search(runs, num_ant, dropped=())
 
-- ``runs``: a list of runs, each a list of ``(k, exp, mantissa)`` in acceptance order for one stretch of ``run_i`` high, with ``mantissa`` an int array ``[num_ant, 2]`` of I and Q (the ``search`` list of the ingress model).
+- ``runs``: a list of runs, each a list of ``(k, exp, mantissa, sat)`` in acceptance order for one stretch of ``run_i`` high, with ``mantissa`` an int array ``[num_ant, 2]`` of I and Q (the ``search`` list of the ingress model). ``sat`` may be left out and is then taken as clear.
 - ``dropped``: block numbers lost to an overflow, which are then neither collected nor processed.
 
-It returns the list of output beats in order, each a dict with ``index``, ``nid2``, ``group``, ``last``, ``exp``, ``power`` (8 ints) and ``hyp`` (8 ints). The model also provides ``pss_spectra()``, the table T as an int array ``[3, 256, 2]``, and ``lag_to_ssb(index, lag)`` = (2 × (index + lag) − 27) mod 2^32. The forward and inverse transforms are those of the FFT engine model.
+It returns the list of output beats in order, each a dict with ``index``, ``nid2``, ``group``, ``last``, ``saturated``, ``exp``, ``power`` (8 ints) and ``hyp`` (8 ints). The model also provides ``pss_spectra()``, the table T as an int array ``[3, 256, 2]``, and ``lag_to_ssb(index, lag)`` = (2 × (index + lag) − 27) mod 2^32. The forward and inverse transforms are those of the FFT engine model.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, whose second client port either stays idle or offers dummy frames back to back. ``pss_vectors.py`` builds SSBs with py3gpp through ``ffwave`` at the SSB rate, passes them through the ingress model without a decimation stage to obtain search-rate samples with block exponents, and writes the expected output beats from the PSS search of the reference model (``ffmodel.pss``). The testbench presents one sample every 12 cycles (240 kHz) or every 96 cycles (30 kHz), compares every output beat bit for bit, and checks from the RTL output that the strongest lag of the cell's N_ID2 lies within one lag of the known PSS start (by the relation of lag and SSB-rate index above), is a local maximum over four lags either side, and carries a hypothesis within a quarter subcarrier of the applied offset.
+The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, whose second client port either stays idle or offers dummy frames back to back. ``pss_vectors.py`` builds SSBs with py3gpp through ``ffwave`` at the SSB rate, passes them through the ingress model without a decimation stage to obtain search-rate samples with block exponents and ``sat`` flags, and writes the expected output beats from the PSS search of the reference model (``ffmodel.pss``). The testbench presents one sample every 12 cycles (240 kHz) or every 96 cycles (30 kHz), compares every output beat bit for bit, ``saturated`` included, and checks from the RTL output that the strongest lag of the cell's N_ID2 lies within one lag of the known PSS start (by the relation of lag and SSB-rate index above), is a local maximum over four lags either side, and carries a hypothesis within a quarter subcarrier of the applied offset.
 
 .. list-table::
    :header-rows: 1
@@ -327,13 +332,17 @@ The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, w
    * - demodulator busy
      - the same with the second client offering frames at every frame boundary
    * - 30 kHz, ±0.25 subcarrier
-     - noisy and noiseless, either of the two nearest hypotheses accepted
+     - noisy and noiseless, either of the two nearest hypotheses accepted, and the noiseless PSS saturates its block, which follows silence
    * - ±0.5 and ±1.25 subcarrier
      - 240 kHz, hypotheses 3, 1, 4 and 0
    * - noise only
      - bit-exact comparison only
    * - two cells
-     - same N_ID2, 12 SSB-rate samples (6 lags) apart, the second 3 dB weaker, both peaks found at their levels
+     - same N_ID2, 12 SSB-rate samples (6 lags) apart, the second 3 dB weaker, both peaks found at their levels, and the PSS saturates its block, which the exponent of the noise before it scales
+   * - strong after quiet
+     - a cell 30 dB above the noise, whose PSS saturates tens of samples of its block and so of two frames
+   * - rising noise
+     - noise whose level rises by 18 dB from block to block over a cycle of four, so that both blocks of a frame hold saturated samples
    * - random and slow consumer
      - ``out_ready_i`` high in 50% and in 12% of cycles, so the readout meets the power pipeline on the best buffer's read port
    * - run gaps and index jumps
@@ -345,8 +354,10 @@ The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, w
    * - index wraps
      - six blocks at 240 kHz starting just below the wrap of the 32-bit SSB-rate index, and six starting just below the wrap of the search-rate index, bit-exact across both
 
+The noiseless, two-cell, strong and rising-noise cases must contain saturated samples, and the vector script stops when the model gives one of them no frame with a ``saturated`` count above 0.
+
 ``make test-pss`` runs all cases with RX2 and ``make test-pss-rx1`` without it, both in Verilator with random initial state and assertions on (about 2 s of simulation each). ``make test-pss-icarus`` runs a short budget case, the two-cell case and a short search-index wrap in Icarus. All three passed in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree). The vector log lists the model's own peak for every case beside the known timing and offset.
 
-Eight one-line faults put into the RTL by hand were each caught: the tie rule of the maximum, the peak measure of the spectrum, the bank address of a shifted read, the product rounding increment, the stall of a region waiting for readout, the read-port priority of the power pipeline, the overflow distance and the history rule of the collector. The read-port priority and the history rule were caught only after the slow-consumer and index-jump cases had been added for them.
+Eight one-line faults put into the RTL by hand were each caught: the tie rule of the maximum, the peak measure of the spectrum, the bank address of a shifted read, the product rounding increment, the stall of a region waiting for readout, the read-port priority of the power pipeline, the overflow distance and the history rule of the collector. The read-port priority and the history rule were caught only after the slow-consumer and index-jump cases had been added for them. Three faults in the saturation count, each put into a copy of the sources, were caught by ``make test-pss-rx1``: the last sample of a block left out of the frame sum, the count of the history block left out, and the count taken from the head of the block information queue instead of the finished region.
 
 Verilator lint with ``-Wall`` and slang accept both builds of the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it. ``make test-pss-spectra`` reads ``ff_pss_spectra_pkg`` as data and checks every entry against an FFT of py3gpp's ``nrPSS``, independently of the table generator.

@@ -53,7 +53,7 @@ def signed32(value):
 
 
 def search_samples(signal, antennas, base):
-    """Ingress model at the SSB rate from SSB-rate index base: list of (k, exp, mantissa)."""
+    """Ingress model at the SSB rate from SSB-rate index base: list of (k, exp, mantissa, sat)."""
     length = signal.shape[1]
     samples = np.zeros((antennas, length, 2), dtype=np.int64)
     scaled = signal * LEVEL
@@ -65,18 +65,20 @@ def search_samples(signal, antennas, base):
 
 def case_list(case_set):
     base = {"scs": 240, "cfo": 0.0, "snr": 12.0, "blocks": 6, "ready": READY_ALWAYS, "busy": 0,
-            "reset": 0, "budget": 0, "cells": 1, "noise": False, "gaps": (), "skips": (), "base": 0}
+            "reset": 0, "budget": 0, "cells": 1, "noise": False, "gaps": (), "skips": (), "base": 0,
+            "saturates": False, "step_db": 0.0}
     cases = [
         ("240kHz_cfo0_budget", {"blocks": 10, "budget": 1}),
         ("240kHz_cfo0_demod_busy", {"blocks": 8, "busy": 1, "budget": 1}),
         ("30kHz_cfo+0.25", {"scs": 30, "cfo": 0.25, "blocks": 3}),
-        ("30kHz_cfo-0.25_noiseless", {"scs": 30, "cfo": -0.25, "snr": None, "blocks": 3}),
+        ("30kHz_cfo-0.25_noiseless", {"scs": 30, "cfo": -0.25, "snr": None, "blocks": 3,
+                                      "saturates": True}),
         ("240kHz_cfo+0.5", {"cfo": 0.5}),
         ("240kHz_cfo-0.5", {"cfo": -0.5}),
         ("240kHz_cfo+1.25", {"cfo": 1.25}),
         ("240kHz_cfo-1.25", {"cfo": -1.25}),
         ("240kHz_noise_only", {"noise": True}),
-        ("240kHz_two_cells_3dB", {"cells": 2, "snr": 20.0}),
+        ("240kHz_two_cells_3dB", {"cells": 2, "snr": 20.0, "saturates": True}),
         ("240kHz_random_ready", {"cfo": 0.8, "ready": READY_RANDOM}),
         ("240kHz_slow_consumer", {"cfo": -0.6, "ready": READY_SLOW}),
         ("240kHz_run_gaps", {"cfo": -0.9, "blocks": 7, "gaps": (520, 800)}),
@@ -86,10 +88,14 @@ def case_list(case_set):
         ("240kHz_overflow", {"cfo": 0.3, "blocks": 16, "ready": READY_HOLD}),
         ("240kHz_reset", {"blocks": 6, "reset": 4000}),
         ("240kHz_after_reset", {"cfo": 0.5}),
+        # the PSS after noise-only blocks overdrives the exponent of the noise
+        ("240kHz_strong_after_quiet", {"cfo": 0.2, "snr": 30.0, "saturates": True}),
+        # noise rising by 18 dB from block to block, so both blocks of a frame saturate
+        ("240kHz_rising_noise", {"noise": True, "step_db": 18.0, "saturates": True}),
     ]
     if case_set == "short":
         cases = [("240kHz_cfo+0.25_budget", {"cfo": 0.25, "blocks": 3, "budget": 1}),
-                 ("240kHz_two_cells_3dB", {"cells": 2, "snr": 20.0, "blocks": 2}),
+                 ("240kHz_two_cells_3dB", {"cells": 2, "snr": 20.0, "blocks": 2, "saturates": True}),
                  ("240kHz_search_index_wrap", {"cfo": 0.4, "blocks": 3, "base": BELOW_SEARCH_WRAP})]
     return [(name, {**base, **params}) for name, params in cases]
 
@@ -109,6 +115,9 @@ def build_case(rng, p, antennas):
     if p["noise"]:
         signal = (rng.standard_normal((antennas, length)) + 1j * rng.standard_normal((antennas, length))) \
             / np.sqrt(2.0)
+        # a cycle of four levels per SSB-rate block, the loudest near full scale
+        steps = ((base + np.arange(length)) >> 8) % 4
+        signal = signal * 10.0 ** ((steps - 3) * p["step_db"] / 20.0)
     else:
         signal, _ = ssb_cases.ssb_signal(rng, nid, base + n0, base, length, antennas, cfo_sc=p["cfo"],
                                          snr_db=p["snr"])
@@ -127,7 +136,7 @@ def build_case(rng, p, antennas):
     runs = [[]]
     silent = {}
     skipped = 0
-    for k, exp, mant in search:
+    for k, exp, mant, sat in search:
         relative = (k - k_base) & MASK32
         if any(first <= relative < last for first, last in p["skips"]):
             skipped += 1
@@ -136,7 +145,7 @@ def build_case(rng, p, antennas):
             runs.append([])
         silent[k] = skipped
         skipped = 0
-        runs[-1].append((k, exp, mant))
+        runs[-1].append((k, exp, mant, sat))
     return runs, silent, nid2, starts
 
 
@@ -172,17 +181,23 @@ def main():
         beats = pss.pss_search(runs, antennas)
         mask = hyp_mask(p["cfo"])
         evaluate(beats, nid2, starts, mask, name)
+        saturated = [beat["saturated"] for beat in beats if beat["group"] == 0 and beat["nid2"] == 0]
+        print(f"{name}: saturated samples per processed frame {saturated}")
+        if p["saturates"] and not any(saturated):
+            sys.exit(f"{name}: no frame with a saturated sample")
         samples = [(1 if (r > 0 and i == 0) else 0, s) for r, run in enumerate(runs) for i, s in enumerate(run)]
         # a skipped stretch keeps its time, so the stream is silent for as many sample periods
         checks = [] if p["reset"] else [(nid2, signed32(n0), 1, mask, int(round(100 * rel)))
                                         for n0, rel in starts]
         lines.append(f"{name} {PERIOD[p['scs']]} {p['busy']} {p['ready']} {HOLD_CYCLES} {p['reset']} "
                      f"{p['budget']} {len(samples)} {len(beats)} {len(checks)}")
-        for gap, (k, exp, mant) in samples:
+        for gap, (k, exp, mant, sat) in samples:
             values = [int(v) for v in mant.ravel()] + [0, 0] * (2 - antennas)
-            lines.append(f"S {gap} {silent[k]} {k:08x} {exp} " + " ".join(str(v) for v in values))
+            lines.append(f"S {gap} {silent[k]} {k:08x} {exp} {int(sat)} "
+                         + " ".join(str(v) for v in values))
         for beat in beats:
             lines.append(f"B {beat['index']:08x} {beat['nid2']} {beat['group']} {beat['exp']} "
+                         f"{beat['saturated']} "
                          + " ".join(f"{v:08x}" for v in beat["power"]) + " "
                          + " ".join(str(v) for v in beat["hyp"]))
         for check in checks:

@@ -129,11 +129,13 @@ module tb_ff_pss_search;
   integer sample_silent[MaxSamples];
   logic [31:0] sample_index[MaxSamples];
   integer sample_exp[MaxSamples];
+  integer sample_sat[MaxSamples];
   integer sample_value[MaxSamples][4];
   logic [31:0] exp_index[MaxBeats];
   integer exp_nid2[MaxBeats];
   integer exp_group[MaxBeats];
   integer exp_exp[MaxBeats];
+  integer exp_saturated[MaxBeats];
   logic [31:0] exp_power[MaxBeats][8];
   integer exp_hyp[MaxBeats][8];
   integer check_nid2[MaxChecks];
@@ -153,6 +155,7 @@ module tb_ff_pss_search;
   // sample bus, built flat because Icarus cannot drive a member of one element of a packed array
   logic [31:0] drive_index;
   logic [BlockExpW-1:0] drive_exp;
+  logic drive_sat;
   logic [MaxAnt-1:0][2*RingSampleW-1:0] drive_sample;
   integer drive_value[4];
 
@@ -160,7 +163,7 @@ module tb_ff_pss_search;
     assign drive_sample[a] = {RingSampleW'(drive_value[2*a+1]), RingSampleW'(drive_value[2*a])};
   end
 
-  assign sample = {drive_index, drive_exp, drive_sample};
+  assign sample = {drive_index, drive_exp, drive_sat, drive_sample};
 
   // received beats
   logic [31:0] got_index[MaxBeats];
@@ -168,6 +171,7 @@ module tb_ff_pss_search;
   integer got_group[MaxBeats];
   integer got_last[MaxBeats];
   integer got_exp[MaxBeats];
+  integer got_saturated[MaxBeats];
   logic [31:0] got_power[MaxBeats][8];
   integer got_hyp[MaxBeats][8];
   integer got_count;
@@ -200,11 +204,12 @@ module tb_ff_pss_search;
         $display("more output beats than the testbench holds");
         errors = errors + 1;
       end else begin
-        got_index[got_count] = out.index;
-        got_nid2[got_count]  = int'(out.nid2);
-        got_group[got_count] = int'(out.group);
-        got_last[got_count]  = int'(out.last);
-        got_exp[got_count]   = int'(out.exp);
+        got_index[got_count]     = out.index;
+        got_nid2[got_count]      = int'(out.nid2);
+        got_group[got_count]     = int'(out.group);
+        got_last[got_count]      = int'(out.last);
+        got_exp[got_count]       = int'(out.exp);
+        got_saturated[got_count] = int'(out.saturated);
         for (int lane = 0; lane < 8; lane++) begin
           got_power[got_count][lane] = out_power[lane];
           got_hyp[got_count][lane]   = int'(out_hyp[lane]);
@@ -283,12 +288,14 @@ module tb_ff_pss_search;
     integer gap;
     integer silent;
     integer e;
+    integer sat;
     integer values[8];
     logic [31:0] index;
     integer busy;
     integer beat_nid2;
     integer beat_group;
     integer beat_exp;
+    integer beat_saturated;
     logic [31:0] powers[8];
     ok = 0;
     scanned = $fscanf(
@@ -312,23 +319,25 @@ module tb_ff_pss_search;
     for (int n = 0; n < num_samples; n++) begin
       scanned = $fscanf(
           file,
-          "S %d %d %h %d %d %d %d %d\n",
+          "S %d %d %h %d %d %d %d %d %d\n",
           gap,
           silent,
           index,
           e,
+          sat,
           values[0],
           values[1],
           values[2],
           values[3]
       );
-      if (scanned != 8) begin
+      if (scanned != 9) begin
         return;
       end
       sample_gap[n] = gap;
       sample_silent[n] = silent;
       sample_index[n] = index;
       sample_exp[n] = e;
+      sample_sat[n] = sat;
       for (int v = 0; v < 4; v++) begin
         sample_value[n][v] = values[v];
       end
@@ -336,11 +345,12 @@ module tb_ff_pss_search;
     for (int n = 0; n < num_beats; n++) begin
       scanned = $fscanf(
           file,
-          "B %h %d %d %d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d\n",
+          "B %h %d %d %d %d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d\n",
           index,
           beat_nid2,
           beat_group,
           beat_exp,
+          beat_saturated,
           powers[0],
           powers[1],
           powers[2],
@@ -358,13 +368,14 @@ module tb_ff_pss_search;
           values[6],
           values[7]
       );
-      if (scanned != 20) begin
+      if (scanned != 21) begin
         return;
       end
-      exp_index[n] = index;
-      exp_nid2[n]  = beat_nid2;
-      exp_group[n] = beat_group;
-      exp_exp[n]   = beat_exp;
+      exp_index[n]     = index;
+      exp_nid2[n]      = beat_nid2;
+      exp_group[n]     = beat_group;
+      exp_exp[n]       = beat_exp;
+      exp_saturated[n] = beat_saturated;
       for (int lane = 0; lane < 8; lane++) begin
         exp_power[n][lane] = powers[lane];
         exp_hyp[n][lane]   = values[lane];
@@ -402,6 +413,7 @@ module tb_ff_pss_search;
       repeat (sample_silent[n] * c_period) @(negedge clk);
       drive_index = sample_index[n];
       drive_exp   = BlockExpW'(sample_exp[n]);
+      drive_sat   = sample_sat[n] != 0;
       for (int v = 0; v < 4; v++) begin
         drive_value[v] = (v < 2 * NumAnt) ? sample_value[n][v] : 0;
       end
@@ -457,8 +469,10 @@ module tb_ff_pss_search;
   task automatic compare_beats(input integer prefix_only);
     integer expected;
     integer bad;
+    integer saturated;
     bad = 0;
     expected = 0;
+    saturated = 0;
     for (int n = 0; n < num_beats; n++) begin
       if (is_dropped(exp_index[n]) != 0) continue;
       if (expected >= got_count) begin
@@ -471,10 +485,13 @@ module tb_ff_pss_search;
       end
       if (got_index[expected] != exp_index[n] || got_nid2[expected] != exp_nid2[n] ||
           got_group[expected] != exp_group[n] || got_exp[expected] != exp_exp[n] ||
+          got_saturated[expected] != exp_saturated[n] ||
           got_last[expected] != (exp_group[n] == 15 ? 1 : 0)) begin
-        $display("%s: beat %0d header index %h nid2 %0d group %0d exp %0d, expected %h %0d %0d %0d",
-                 name, expected, got_index[expected], got_nid2[expected], got_group[expected],
-                 got_exp[expected], exp_index[n], exp_nid2[n], exp_group[n], exp_exp[n]);
+        $display(
+            "%s: beat %0d header index %h nid2 %0d group %0d exp %0d saturated %0d, expected %h %0d %0d %0d %0d",
+            name, expected, got_index[expected], got_nid2[expected], got_group[expected],
+            got_exp[expected], got_saturated[expected], exp_index[n], exp_nid2[n], exp_group[n],
+            exp_exp[n], exp_saturated[n]);
         bad = bad + 1;
       end else begin
         for (int lane = 0; lane < 8; lane++) begin
@@ -488,6 +505,9 @@ module tb_ff_pss_search;
           end
         end
       end
+      if (got_saturated[expected] != 0) begin
+        saturated = saturated + 1;
+      end
       expected = expected + 1;
     end
     if (expected != got_count && prefix_only == 0) begin
@@ -497,7 +517,8 @@ module tb_ff_pss_search;
     if (bad != 0) begin
       errors = errors + 1;
     end
-    $display("%s: %0d beats compared bit for bit, %0d mismatches", name, expected, bad);
+    $display("%s: %0d beats compared bit for bit, %0d with saturated samples, %0d mismatches",
+             name, expected, saturated, bad);
   endtask
 
   // peak of the N_ID2 near the known PSS start, from the RTL output
@@ -626,6 +647,7 @@ module tb_ff_pss_search;
     sample_valid = 1'b0;
     drive_index  = '0;
     drive_exp    = '0;
+    drive_sat    = 1'b0;
     for (int v = 0; v < 4; v++) begin
       drive_value[v] = 0;
     end
