@@ -58,6 +58,14 @@ bit expect_cells_listed[MaxJobs];
 // raster point that holds the listed cells of an initial job, -1 when not given
 int expect_point[MaxJobs];
 
+// memory behaviour of a job, taken when firmware reads the completion of the job before it
+localparam int unsigned MemoryChannels = 5;
+bit memory_given[MaxJobs];
+int unsigned memory_ready[MaxJobs][MemoryChannels];
+int unsigned memory_low[MaxJobs];
+int unsigned memory_high[MaxJobs];
+int memory_seed[MaxJobs];
+
 // truth of the stream
 int unsigned num_ssbs = 0;
 int unsigned ssb_nid[MaxSsbs];
@@ -142,6 +150,8 @@ task automatic load_program(input string path);
   logic [63:0] e;
   logic [63:0] f;
   logic [63:0] g;
+  logic [63:0] h;
+  logic [63:0] i;
   fd = $fopen(path, "r");
   if (fd == 0) begin
     tb_error($sformatf("cannot open program %s", path));
@@ -155,6 +165,7 @@ task automatic load_program(input string path);
   for (int j = 0; j < MaxJobs; j++) begin
     expect_cells_listed[j] = 0;
     expect_point[j] = -1;
+    memory_given[j] = 0;
   end
   forever begin
     code = $fscanf(fd, "%s", keyword);
@@ -220,6 +231,21 @@ task automatic load_program(input string path);
       code = $fscanf(fd, "%d %d", a, b);
       if (code != 2 || a >= MaxJobs) tb_error($sformatf("program %s: bad expect_point line", path));
       else expect_point[a] = int'(b);
+    end else if (keyword == "memory") begin
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", a, b, c, d, e, f, g, h, i);
+      if (code != 9 || a >= MaxJobs) begin
+        tb_error($sformatf("program %s: bad memory line", path));
+      end else begin
+        memory_given[a] = 1;
+        memory_ready[a][0] = b;
+        memory_ready[a][1] = c;
+        memory_ready[a][2] = d;
+        memory_ready[a][3] = e;
+        memory_ready[a][4] = f;
+        memory_low[a] = g;
+        memory_high[a] = h;
+        memory_seed[a] = int'(i);
+      end
     end else if (keyword == "reg") begin
       code = $fscanf(fd, "%h %h", a, b);
       if (num_regs < MaxRegs) begin
@@ -391,9 +417,21 @@ function automatic record_t read_record(int unsigned index);
   return record;
 endfunction
 
+// the program's memory behaviour for a job, where it gives one
+task automatic apply_memory(input int unsigned job);
+  if (job >= MaxJobs || !memory_given[job]) return;
+  u_mem.set_ready(memory_ready[job][0], memory_ready[job][1], memory_ready[job][2], memory_ready[job][3],
+                  memory_ready[job][4]);
+  u_mem.set_latency(memory_low[job], memory_high[job], memory_seed[job]);
+  tb_info($sformatf("memory for job %0d: ready %0d %0d %0d %0d %0d%%, latency %0d to %0d cycles", job,
+                    memory_ready[job][0], memory_ready[job][1], memory_ready[job][2], memory_ready[job][3],
+                    memory_ready[job][4], memory_low[job], memory_high[job]));
+endtask
+
 // firmware set-up and job posting
 task automatic fw_setup(input bit enable);
   sb_last_end_time = timebase_offset;
+  apply_memory(0);
   for (int i = 0; i < num_regs; i++) u_apb.write(reg_addr[i], reg_value[i]);
   fw_job_pi = job_first;
   fw_job_ci = job_first;
@@ -419,6 +457,7 @@ task automatic fw_resume();
   u_apb.write(RegResCi, fw_res_ci);
   u_apb.write(RegIrqEnable, irq_enable_value);
   sb_job = sb_completions;
+  apply_memory(sb_job);
   sb_records -= sb_job_cells;
   sb_cells -= sb_job_cells;
   sb_job_cells = 0;
@@ -640,6 +679,7 @@ task automatic sb_check_completion(input int unsigned index, input record_t reco
   sb_completions++;
   sb_job++;
   sb_job_cells = 0;
+  apply_memory(sb_job);
 endtask
 
 // the complete SSB of the stream nearest to a record, within 64 SSB-rate samples

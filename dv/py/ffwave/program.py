@@ -319,15 +319,19 @@ class Program:
         the burst period, in input samples. from_period names the first period
         of the job, counted from START, in which the record may fall.
         """
-        period = int(self.wave.get("period_ms", 20)) // 5 * self.num.half_frame
         out = []
         for number, job in enumerate(self.case.get("jobs", [])):
+            segment = self.segment_of(job)
+            wave = self.waves[segment]
+            period = int(wave.get("period_ms", 20)) // 5 * self.numerologies[segment].half_frame
+            first_cell = sum(len(earlier.get("cells", [])) for earlier in self.waves[:segment])
             for entry in job.get("expect", []):
+                cell = first_cell + entry["cell"]
                 starts = [ssb["pss_start"] for ssb in truth["ssbs"]
-                          if ssb["cell"] == entry["cell"] and ssb["ssb_index"] == entry.get("ssb_index", 0)]
+                          if ssb["cell"] == cell and ssb["ssb_index"] == entry.get("ssb_index", 0)]
                 if not starts:
                     raise ValueError(f"job {number} expects cell {entry['cell']}, which has no such SSB")
-                nid = int(self.wave["cells"][entry["cell"]]["nid"])
+                nid = int(wave["cells"][entry["cell"]]["nid"])
                 after = 0
                 if "from_period" in entry:
                     after = int(job.get("start", 0)) + int(entry["from_period"]) * period
@@ -345,6 +349,16 @@ class Program:
                 raise ValueError(f"event {name} refers to an SSB that the stream does not hold")
             out.append((name, starts[occurrence] + int(event.get("after", 0))))
         return out
+
+    def memory(self, number, job):
+        """Ready percentages of AW, W, AR, B and R, latency bounds and seed of the memory while a job runs."""
+        memory = job["memory"]
+        ready = [int(value) for value in memory.get("ready", [100] * 5)]
+        low, high = (int(value) for value in memory.get("latency", [1, 8]))
+        seed = int(memory.get("seed", int(self.case.get("seed", 0)) + number))
+        if len(ready) != 5 or not all(1 <= value <= 100 for value in ready) or not 1 <= low <= high:
+            raise ValueError(f"job {number}: memory needs five percentages from 1 to 100 and 1 <= low <= high")
+        return ready + [low, high, seed]
 
     def write_testbench(self, path, truth=None):
         stream = self.case.get("stream", {})
@@ -365,6 +379,10 @@ class Program:
             for job, words in zip(self.jobs, self.testbench_words):
                 text = " ".join(f"{w:08x}" for w in words)
                 handle.write(f"job {job['ring_index']} {text}\n")
+            for number, job in enumerate(self.case.get("jobs", [])):
+                if "memory" in job:
+                    values = " ".join(str(value) for value in self.memory(number, job))
+                    handle.write(f"memory {number} {values}\n")
             if truth is not None:
                 for number, job in enumerate(self.case.get("jobs", [])):
                     if "expect" in job:
