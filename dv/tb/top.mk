@@ -92,6 +92,11 @@ $(eval $(call TB_TEST,top_search_duplicate,default,search_duplicate_240k,top_pro
 # a weak cell 1,500 SSB-rate samples after a cell 30 dB stronger, four jobs with new cells each
 $(eval $(call TB_TEST,top_search_weak_after_strong_240k,default,search_weak_after_strong_240k,top_program,model,+max_cycles=900000))
 $(eval $(call TB_TEST,top_search_weak_after_strong_min_30k,min,search_weak_after_strong_min_30k,top_program,model,+max_cycles=2500000))
+# the weak cell alone in four jobs and beside a cell 30 dB stronger in four, with the strong PSS 24, 38, 54 and 62
+# input samples into an ingress block
+$(eval $(call TB_TEST,top_search_weak_beside_strong_240k,default,search_weak_beside_strong_240k,top_program,model,+max_cycles=1200000))
+# a cell and its echo 3 dB weaker under slow memory writes, then the cell alone, which must average two SSBs
+$(eval $(call TB_TEST,top_search_duplicate_meas_240k,default,search_duplicate_meas_240k,top_program,model,+max_cycles=300000))
 $(eval $(call TB_TEST,top_search_stale,default,search_stale_120k,top_stale_window,model))
 $(eval $(call TB_TEST,top_malformed_window,default,malformed_window_240k,top_malformed_window,model))
 $(eval $(call TB_TEST,top_search_abort,default,search_abort_240k,top_abort_in_flight,model,+max_cycles=1000000,--abort at))
@@ -176,6 +181,8 @@ top_search_hold_restart: $(TB_OUT)/default/build.stamp
 	  $(TB_OUT)/default/Vff_tb_top +test=top_result_hold +case=$(WAVE_OUT)/$@ $(VERILATOR_RUN_FLAGS) \
 	  +max_cycles=6000000 +late=$(WAVE_OUT)/$@/late/expected'
 $(eval $(call TB_LONG_TEST,top_search_noise,default,search_noise_15k,top_program,model,+max_cycles=4000000))
+# the geometry of top_search_weak_beside_strong_240k at 30 kHz with one antenna, on two segments of the stream
+$(eval $(call TB_LONG_TEST,top_search_weak_beside_strong_min_30k,min,search_weak_beside_strong_min_30k,top_program,model,+max_cycles=3500000))
 
 # review case 3 at the reset values: two cells of one N_ID2 3 dB apart on the three-path channel, their first
 # paths 20 and 6 SSB-rate samples apart, each record held to the timing tolerance of its own first path
