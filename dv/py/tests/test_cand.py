@@ -23,13 +23,14 @@ def regions(rng, index, cells=(), exp=2):
     return out
 
 
-def run(model, rng, blocks, cells, float_model=False, slots=8):
+def run(model, rng, blocks, cells, float_model=False, slots=8, saturated=None):
+    """saturated maps a block number to the saturated samples of its frame."""
     for block in blocks:
         index = 128 * block
         data = regions(rng, index, cells)
         if float_model:
             data = [(0, power.astype(float) * 4.0 ** exp, hyp) for exp, power, hyp in data]
-        model.block(index, data)
+        model.block(index, data, saturated=(saturated or {}).get(block, 0))
         model.take(slots)
     model.stop()
     model.take(slots)
@@ -199,6 +200,47 @@ class DominanceTest(unittest.TestCase):
                 self.assertEqual(far, [(0, STRONG), (1, STRONG + 1600), (2, STRONG + 600)])
                 near = self.check_second(kind(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0), float_model, 2.0)
                 self.assertEqual(near, [(0, STRONG), (2, STRONG + 600)])
+
+
+class ClippedFrameTest(unittest.TestCase):
+    # a strong PSS clipped by the ingress, with its own SSS and PBCH symbols only 2.5 dB under the
+    # clipped peak, and a weak cell 1,500 samples (23 bins) after it
+    CELLS = [(0, STRONG, 10000.0, 2), (1, STRONG + 1500, 40.0, 2)]
+    CELLS += [(nid2, STRONG + k * SYMBOL, 10000.0 * 10.0 ** -0.25, 2) for k in (1, 2, 3) for nid2 in (0, 2)]
+    # the block whose lags hold the strong PSS
+    BLOCK = (STRONG + 27) // 256
+
+    def dispatched(self, kind, float_model, saturated):
+        model = kind(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0)
+        run(model, np.random.default_rng(9), range(4, 26), self.CELLS, float_model=float_model,
+            saturated={self.BLOCK: saturated})
+        return sorted((d["nid2"], d["coarse_timing"]) for d in model.dispatched)
+
+    def test_shadow_of_a_clipped_frame(self):
+        for float_model, kind in ((False, cand.CandModel), (True, cand.CandFloat)):
+            with self.subTest(float_model=float_model):
+                # unraised, the own symbols pass the mask and carry the shadow over the weak cell
+                plain = self.dispatched(kind, float_model, 0)
+                self.assertNotIn((1, STRONG + 1500), plain)
+                self.assertGreater(len(plain), 2)
+                # raised by 6 dB, the own symbols are masked and the shadow ends with the SSB
+                self.assertEqual(self.dispatched(kind, float_model, 128), [(0, STRONG), (1, STRONG + 1500)])
+
+    def test_raise_is_capped(self):
+        def shadow(saturated):
+            model = cand.CandModel(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0)
+            rng = np.random.default_rng(9)
+            highest = 0
+            for block in range(4, 16):
+                model.block(128 * block, regions(rng, 128 * block, self.CELLS[:1]),
+                            saturated=saturated if block == self.BLOCK else 0)
+                highest = max(highest, max(model.survivors))
+            return highest
+
+        plain = shadow(0)
+        self.assertEqual([shadow(count) - plain for count in (1, 50, 127, 128, 256)], [4, 200, 508, 510, 510])
+        self.assertEqual(cand.CandModel.shadow_level(65100, 510), 65535)
+        self.assertEqual(cand.CandFloat.shadow_level(1000.0, 255), 1000.0 + 3 * cand.CandFloat.level_per_db)
 
 
 class FloatTest(unittest.TestCase):

@@ -169,6 +169,19 @@ class SearchJobTest(unittest.TestCase):
             self.assertTrue(any(p - 18 + ADVANCE <= cell["timing"] <= p + ADVANCE for p in first_path), cell)
         self.check_counts(completions[0])
 
+    def test_deferred_duplicate_averages_nothing(self):
+        # a cell and its echo 3 dB weaker, the echo a duplicate, then the cell alone: two SSBs in its average
+        model, _ = run_case_file("search_duplicate_meas_240k")
+        expected = model.run()
+        cells, completions = decode(expected)
+        self.assertEqual([(c["job"], c["nid"], c["count"]) for c in cells], [(2491, 417, 1), (2492, 417, 2)])
+        self.assertEqual((completions[0]["reported"], completions[0]["duplicate"]), (1, 1))
+        for values, masks in expected.records:
+            if values[0] & 0xF == 1:
+                self.assertEqual((masks[1] >> 24, masks[5], masks[6] & 0xFFFF), (0xFF, 0xFFFF_FFFF, 0xFFFF))
+        for completion in completions:
+            self.check_counts(completion)
+
     def check_own_first_path(self, cells, truth):
         for cell in cells:
             paths = [s["pss_start"] for s in truth["ssbs"] if s["nid"] == cell["nid"]]
@@ -423,6 +436,47 @@ class PieceTest(unittest.TestCase):
         again = candidate(5010, 7)
         simulation.sss_exit(130, again)
         self.assertEqual(duplicates(), [again])
+
+    def test_deferred_duplicate_is_not_measured(self):
+        job = types.SimpleNamespace(retry=1, cells_wanted=32, job_id=1)
+        owner = types.SimpleNamespace(job=job, cfar=0x0C00, dispatch=0x1000, dominance=10, merge=15,
+                                      period_ssb=19200, delay=0, stages=0, ratio=0, samples=lambda count: count)
+        simulation = search.Simulation(owner, search.FAST, 0, 0)
+        simulation.grid_origin = 0
+        simulation.manager = types.SimpleNamespace(outcome=lambda *args, **fields: None)
+        point = types.SimpleNamespace(number=0)
+
+        def candidate(timing, tag):
+            out = {"end": chain.END_REPORTED, "sync": {"fine_timing": timing, "cfo": 0},
+                   "sss": {"nid": 417, "sss_metric": 4096, "second_metric": 0, "second_valid": 0, "second_nid1": 0},
+                   "dmrs": {"issb": 0, "residual_cfo": 0}}
+            return chain.Candidate(coarse_timing=timing, nid2=0,
+                                   extra={"out": out, "coarse": timing, "slot": tag % 8, "tag": tag, "point": point})
+
+        def measured():
+            return [(event["cand"].extra["tag"], event["state"]) for event in simulation.result.measured]
+
+        # the echo passes its DMRS end while held for the decision, and the reported cell kills it
+        cell, echo = candidate(5000, 0), candidate(5100, 1)
+        simulation.sss_exit(0, cell)
+        simulation.sss_exit(10, echo)
+        self.assertEqual(echo.extra["waits"], {id(cell)})
+        late = echo.extra["dmrs_end"] + 500
+        simulation.end(late, cell, cand.END_REPORTED)
+        simulation.end(late + 1, echo, cand.END_DUPLICATE)
+        self.assertEqual(simulation.result.counts["duplicate"], 1)
+        self.assertEqual(measured(), [(0, "report")])
+
+        # an abort kills a held echo after its DMRS end: still not measured
+        cell, echo = candidate(9000, 2), candidate(9100, 3)
+        simulation.sss_exit(1000, cell)
+        simulation.sss_exit(1010, echo)
+        simulation.end(echo.extra["dmrs_end"] + 10, echo, cand.END_ABORTED)
+        self.assertEqual(measured(), [(0, "report")])
+
+        # a candidate that waits for nothing may have been measured when the abort comes after its DMRS end
+        simulation.end(cell.extra["dmrs_end"] + 10, cell, cand.END_ABORTED)
+        self.assertEqual(measured(), [(0, "report"), (2, "maybe")])
 
     def test_dominance_ratio(self):
         self.assertEqual(search.dominance_ratio(0), 65536)
