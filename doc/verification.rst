@@ -121,15 +121,17 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
    * - ``job_id``, ``num_periods``, ``retry``, ``cells_wanted``, ``exp_floor``, ``start``
      - common descriptor fields; SCS, DEC_STAGES, LMAX, PERIOD, NCO_STEP and SYMBOL_PHASE come from ``wave``. CELLS_WANTED is 32 in search jobs and 0 in tracking jobs unless given
    * - ``segment``
-     - the segment of the stream (0 for ``wave``) whose numerology and cells the job uses
+     - the segment of the stream (0 for ``wave``) whose numerology and cells the job uses. START stays a sample of the whole stream
    * - ``cells``
-     - tracking cells: ``cell`` (index into ``wave.cells``), ``ssb_index``, ``timing_error`` (input samples), ``cfo_error_sc``; HALF_FRAME is the first burst half-frame whose SSB starts at or after input sample ``lead`` (0)
+     - tracking cells: ``cell`` (index into the cells of the job's segment), ``ssb_index``, ``timing_error`` (input samples), ``cfo_error_sc``; HALF_FRAME is the first burst half-frame whose SSB starts at or after input sample ``lead`` (0)
    * - ``raster_count``, ``raster_step_hz``, ``raster_point``
      - RASTER_COUNT of an initial job (1), the spacing of its raster points, and the point centred on the SSB (0), from which NCO_STEP, SYMBOL_PHASE, RASTER_NCO_STEP and RASTER_PHASE_STEP follow
    * - ``window_offset``, ``window_length``
      - timing window of a neighbour job in SSB-rate samples
    * - ``expect``
-     - cells a search job must report exactly once, each as ``cell``, ``ssb_index`` (0) and optionally ``from_period``, the first period counted from ``start`` in which its record may fall; an empty list means no cell record
+     - cells a search job must report exactly once, each as ``cell`` (index into the cells of the job's segment), ``ssb_index`` (0) and optionally ``from_period``, the first period counted from ``start`` in which its record may fall; an empty list means no cell record
+   * - ``memory``
+     - the AXI memory while the job runs: ``ready`` (the percentages of cycles with AWREADY, WREADY, ARREADY, BVALID and RVALID offered, 100 each), ``latency`` (the bounds of the delay of a write response after the last W beat and of read data after AR, 1 and 8 cycles) and ``seed`` (of the memory's draws, the case seed plus the job number). The testbench takes the setting of the first job before ENABLE and that of a later job when firmware reads the completion of the job before it. A job without the field leaves the memory as the job before left it
    * - ``allow_bad_count``
      - true lets a tracking job list no cell or more than eight, for a malformed NUM_CELLS
    * - ``words``, ``set_bits``
@@ -161,7 +163,7 @@ Generated files
 
 The ring index of an SSB's last sample is the capture-ring index that the last SSB-rate sample of the SSB receives after the ingress delay. SSB-rate sample n represents input sample n × 2^D − G(D), with the group delay G(D) of the ingress specification, so the index is the PSS start plus G(D), divided by 2^D and rounded to the nearest sample, plus 1,077.
 
-``program.txt`` also carries the timebase offset, the events, and per expected cell its job, N_ID, PSS start modulo the burst period and earliest timing. When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged. A timebase jump moves the descriptors of the jobs after it in the same way, and ``program.txt`` gives each jump as a ``jump`` line. ``program.json`` lists the jumps in ``timebase_jumps``, because the measurement table ages by the block's own timebase.
+``program.txt`` also carries the timebase offset, the events, per expected cell its job, N_ID, PSS start modulo the burst period and earliest timing, and per job with a ``memory`` field a ``memory`` line with the job number, the five percentages, the latency bounds and the seed. ``program.json`` has no memory setting, because the model does not depend on it within its limits (Reference model, Limits). When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged. A timebase jump moves the descriptors of the jobs after it in the same way, and ``program.txt`` gives each jump as a ``jump`` line. ``program.json`` lists the jumps in ``timebase_jumps``, because the measurement table ages by the block's own timebase.
 
 A segment is generated like ``wave`` with the case seed plus 7,919 times its number, and its SSBs are listed in ``truth.json`` and ``ssbs.txt`` at their place in the whole stream, with cell numbers counted on from those of the earlier segments. The SSB table is that of ``wave``, so the HALF_FRAME of a tracking cell in a later segment is set to put HALF_FRAME + 2^D × SSB_TABLE on the cell's PSS, which need not be a half-frame start.
 
@@ -367,7 +369,19 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_weak_after_strong_240k``, ``top_search_weak_after_strong_min_30k``
      - default, reduced
      - test
-     - the requirements' corner case of a cell 30 dB above a weak neighbour, in four neighbour jobs at 240 kHz with LMAX 8 (descriptor word 1 given in the case) and four at 30 kHz with one antenna, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200, at the reset search settings. Each job has its own two cells on a flat channel at 6 dB SNR: the weak cell with its PSS at phase 2,000, and a cell of another N_ID2 30 dB stronger with its PSS 1,500 SSB-rate samples earlier, so that the two SSBs do not overlap. Every record and completion is checked against the model, and both cells of every job must be reported. The cycle limits are 900,000 and 2.5 million. The 30 kHz test passes, with 3, 40, 28 and 6 candidates created. The 240 kHz test fails (Known issues) because the model finds the outcome of jobs 2 to 4 dependent on cycle timing. In those jobs 31 to 36 of the strong cell's own SSS and PBCH peaks survive the 8 dB mask, and how many of them find a slot before their windows go stale depends on the candidate times. The draw of the case is kept, because no other draw of the noise seed and the cell IDs was predicted: in 20 draws the model refused job 2, and in the 10 of them checked further also jobs 3 and 4, while it predicted job 1 in every draw
+     - the requirements' corner case of a cell 30 dB above a weak neighbour, in four neighbour jobs at 240 kHz with LMAX 8 (descriptor word 1 given in the case) and four at 30 kHz with one antenna, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200, at the reset search settings. Each job has its own two cells on a flat channel at 6 dB SNR: the weak cell with its PSS at phase 2,000, and a cell of another N_ID2 30 dB stronger with its PSS 1,500 SSB-rate samples earlier, so that the two SSBs do not overlap. Every record and completion is checked against the model, and both cells of every job must be reported. The strong PSS starts 244, 20, 52 and 84 input samples into its ingress block at 240 kHz and 244, 52, 116 and 180 at 30 kHz. The model, with the shadow level of a clipped frame, creates 5, 2, 3 and 2 candidates at 240 kHz and 3, 4, 3 and 3 at 30 kHz. The cycle limits are 900,000 and 2.5 million
+   * - ``top_search_weak_beside_strong_240k``
+     - default
+     - test
+     - the same corner case with the strong PSS clipped by the ingress, which scales a block with the exponent of the block before. Eight neighbour jobs at 240 kHz with LMAX 8, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200 run one after another on one stream at 6 dB SNR with no channel, each with new cell IDs. In the first four the weak cell is alone with its PSS at phase 2,000. In the last four a cell of another N_ID2 30 dB stronger has its PSS at phase 500, and only noise lies in the blocks before it. The starts place the strong PSS 24, 38, 54 and 62 input samples into its ingress block, so that its cyclic prefix and most of its samples fall into a block scaled for noise, and each job of the first four has its weak cell at the block position of the weak cell of the matching later job. Every cell must be reported, and every record and completion must match the model, whose shadow level of a clipped frame keeps the strong cell's own SSS and PBCH peaks masked. The model creates 4, 6, 4 and 2 candidates in the jobs of the weak cell alone and 4, 2, 2 and 4 in those with both cells. The cycle limit is 1.2 million
+   * - ``top_search_weak_beside_strong_min_30k``
+     - reduced
+     - top-long
+     - the case of ``top_search_weak_beside_strong_240k`` at 30 kHz with one antenna, with the strong PSS 24, 38, 54 and 62 input samples into its ingress block. A 5 ms period holds only four of the jobs at this rate, so the stream has two segments, the four jobs of the weak cell alone in the first and the four with both cells in the second. The first segment's ``level`` is set so that both segments have the same scale. The model creates 6, 2, 5 and 1 candidates in the jobs of the weak cell alone and 4, 3, 2 and 4 in those with both cells. The cycle limit is 3.5 million, which takes about 35 s of simulation on one core, so the test runs in ``make top-long``
+   * - ``top_search_duplicate_meas_240k``
+     - default
+     - test
+     - the measurement average of a cell whose echo ends as a deferred duplicate. A neighbour job at 240 kHz with LMAX 8, WINDOW_OFFSET 100, WINDOW_LENGTH 2,000 and the reset search registers holds N_ID 417 at 20 dB SNR with no channel and its PSS at phase 800 and at the start of an ingress block, and a copy of its SSB 3 dB weaker 100 SSB-rate samples later (seed 2496). During this job the memory offers AWREADY in 5% and WREADY in 10% of the cycles and answers 200 to 1,500 cycles after the last W beat (the case's ``memory`` field), so the echo leaves the SSS detector and passes the DMRS detector while the cell's record waits for its write responses. A second job of the same geometry follows with the cell alone and every response within 1 to 8 cycles. The first job must report the cell once with DUPLICATE 1, and no soft bits of the echo may precede the completion in its entry. The second job's record must carry MEAS_COUNT 2, and RSRP, RSSI and SINR averaged over the two reported SSBs, as the model gives them unmasked. The first job breaks the model's bound on the time a record takes to become visible (Reference model, Limits), but no field of the case depends on it, because the echo ends as a duplicate whenever the cell's record becomes visible and no other candidate of the job is reported. The cycle limit is 300,000
    * - ``top_search_hold``
      - default
      - top-long
@@ -860,6 +874,34 @@ Failures in the first runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In the first runs above, ``top_search_abort`` and ``top_search_hold`` stopped on two checks of the demodulator. An abort kill withdrew an FFT input beat that the engine had not yet taken, because the PSS search held the engine, and the demodulator's check of a held fine-sync result fired after fine sync had withdrawn the result of a killed slot while the demodulator's clock was stopped. The demodulator now presents a waiting beat from a copy until the engine takes it and pads the rest of the frame, and its fine-sync check covers only a result of the same slot that stays offered. ``top_search_abort``, ``top_search_neighbour``, ``top_search_enable_clear``, ``top_search_iverilog``, ``top_abort_in_flight``, ``top_track_240k``, ``test-demod``, ``test-demod-rx1`` and ``test-demod-icarus`` were run again on that RTL and passed, and ``top_search_hold`` then failed only on its own case, since reworked.
+
+Runs of the clipped-PSS and deferred-duplicate tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below were run one at a time with their make targets, with the model that raises the shadow level of a clipped frame and never measures a deferred duplicate, on the RTL before the same two changes. Each stops at its first error, so each was also run with a copy of the testbench that counts the errors, runs on to the end and leaves out the check of soft bits ahead of a completion, which gave the outcome of every job. The 17 groups of ``test-model-*`` passed. No test was run yet on RTL with the two changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Tests
+     - Result
+     - Measured
+   * - ``top_search_weak_beside_strong_240k``
+     - failed
+     - the four jobs of the weak cell alone as the model says. With the strong PSS 24 samples into its block the weak cell (N_ID 642) was not reported, and 39 candidates were created, 12 of them dropped. At 38, 54 and 62 samples both cells were reported, with 38, 32 and 38 candidates against the model's 2, 2 and 4, and CNT_OVERRUN ended at 17. The test stops on the strong cell's record of the first job with both cells, with SLOT 2 against the model's 0
+   * - ``top_search_weak_beside_strong_min_30k``
+     - failed
+     - the four jobs of the weak cell alone as the model says. At 24 samples N_ID 122 was not reported, with 44 candidates. At 38, 54 and 62 samples both cells were reported, with 39, 36 and 32 candidates against 3, 2 and 4. The test stops on SLOT 3 against 0 in the first job with both cells
+   * - ``top_search_duplicate_meas_240k``
+     - failed
+     - the first job reported the cell once with DUPLICATE 1 and CREATED 11 as the model says, but its completion was written to the entry after 768 bytes of the echo's soft bits. With that check left out, the second job's record carried MEAS_COUNT 3 against 2, and RSRP, RSSI and SINR of 0xD096, 0xE90E and 0x083C against 0xD0FD, 0xE8BD and 0x0CFB
+   * - ``top_search_weak_after_strong_240k``
+     - failed (known issue)
+     - the model predicts every job. The second job (strong PSS 20 samples into its block) reported the strong cell with SLOT 5 against 0, and the second to fourth jobs created 42, 38 and 35 candidates against 2, 3 and 2, reporting both cells in each
+   * - ``top_search_weak_after_strong_min_30k``
+     - failed
+     - the second job (strong PSS 52 samples into its block) reported the strong cell with SLOT 2 against 0, and the second to fourth jobs created 40, 28 and 6 candidates against 4, 3 and 3
 
 Gated state
 -----------
