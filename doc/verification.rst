@@ -875,34 +875,6 @@ Failures in the first runs
 
 In the first runs above, ``top_search_abort`` and ``top_search_hold`` stopped on two checks of the demodulator. An abort kill withdrew an FFT input beat that the engine had not yet taken, because the PSS search held the engine, and the demodulator's check of a held fine-sync result fired after fine sync had withdrawn the result of a killed slot while the demodulator's clock was stopped. The demodulator now presents a waiting beat from a copy until the engine takes it and pads the rest of the frame, and its fine-sync check covers only a result of the same slot that stays offered. ``top_search_abort``, ``top_search_neighbour``, ``top_search_enable_clear``, ``top_search_iverilog``, ``top_abort_in_flight``, ``top_track_240k``, ``test-demod``, ``test-demod-rx1`` and ``test-demod-icarus`` were run again on that RTL and passed, and ``top_search_hold`` then failed only on its own case, since reworked.
 
-Runs of the clipped-PSS and deferred-duplicate tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The tests below were run one at a time with their make targets, with the model that raises the shadow level of a clipped frame and never measures a deferred duplicate, on the RTL before the same two changes. Each stops at its first error, so each was also run with a copy of the testbench that counts the errors, runs on to the end and leaves out the check of soft bits ahead of a completion, which gave the outcome of every job. The 17 groups of ``test-model-*`` passed. No test was run yet on RTL with the two changes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Tests
-     - Result
-     - Measured
-   * - ``top_search_weak_beside_strong_240k``
-     - failed
-     - the four jobs of the weak cell alone as the model says. With the strong PSS 24 samples into its block the weak cell (N_ID 642) was not reported, and 39 candidates were created, 12 of them dropped. At 38, 54 and 62 samples both cells were reported, with 38, 32 and 38 candidates against the model's 2, 2 and 4, and CNT_OVERRUN ended at 17. The test stops on the strong cell's record of the first job with both cells, with SLOT 2 against the model's 0
-   * - ``top_search_weak_beside_strong_min_30k``
-     - failed
-     - the four jobs of the weak cell alone as the model says. At 24 samples N_ID 122 was not reported, with 44 candidates. At 38, 54 and 62 samples both cells were reported, with 39, 36 and 32 candidates against 3, 2 and 4. The test stops on SLOT 3 against 0 in the first job with both cells
-   * - ``top_search_duplicate_meas_240k``
-     - failed
-     - the first job reported the cell once with DUPLICATE 1 and CREATED 11 as the model says, but its completion was written to the entry after 768 bytes of the echo's soft bits. With that check left out, the second job's record carried MEAS_COUNT 3 against 2, and RSRP, RSSI and SINR of 0xD096, 0xE90E and 0x083C against 0xD0FD, 0xE8BD and 0x0CFB
-   * - ``top_search_weak_after_strong_240k``
-     - failed (known issue)
-     - the model predicts every job. The second job (strong PSS 20 samples into its block) reported the strong cell with SLOT 5 against 0, and the second to fourth jobs created 42, 38 and 35 candidates against 2, 3 and 2, reporting both cells in each
-   * - ``top_search_weak_after_strong_min_30k``
-     - failed
-     - the second job (strong PSS 52 samples into its block) reported the strong cell with SLOT 2 against 0, and the second to fourth jobs created 40, 28 and 6 candidates against 4, 3 and 3
-
 Gated state
 -----------
 
