@@ -26,6 +26,7 @@ module ff_cand_lag #(
     output logic                                                        block_buf_o,
     output ff_pkg::ff_sidx_t                                            block_index_o,
     output ff_cand_pkg::ff_cand_phase_t                                 block_phase_o,
+    output logic                        [  ff_cand_pkg::SaturatedW-1:0] block_saturated_o,
     output logic                                                        event_valid_o,
     input  logic                                                        event_ready_i,
     output logic                                                        event_flush_o,
@@ -346,6 +347,7 @@ module ff_cand_lag #(
   assign block_buf_o    = buffer_q;
   assign block_index_o  = block_index_q;
   assign block_phase_o  = phase_q;
+  assign block_saturated_o = beat_q.saturated;
   assign region_write_o = (state_q == StThrWait) && thr_valid;
   assign region_buf_o   = buffer_q;
   assign region_nid2_o  = beat_q.nid2;
@@ -543,6 +545,19 @@ module ff_cand_lag #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(beat_take && !block_start) || (pss_i.index == beat_q.index))
   else $error("index changed inside a block");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(beat_take && !block_start) || (pss_i.saturated == beat_q.saturated))
+  else $error("saturated count changed inside a block");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !beat_take || (pss_i.saturated <= SaturatedW'(FrameSamples)))
+  else $error("saturated count above the samples of a frame");
+
+  // the block record takes the count from the held first beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !block_write_o || ((beat_q.nid2 == '0) && (beat_q.group == '0)))
+  else $error("block record written without the first beat of its block");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !flush_step || !tail_sel.valid || (tail_sel.lag == LastLag))

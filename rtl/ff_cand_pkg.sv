@@ -15,6 +15,8 @@ package ff_cand_pkg;
   localparam int unsigned BinLagW = 5;
   localparam int unsigned BlockPeaks = NumNid2 * BinsPerBlock;
   localparam int unsigned TotalEntries = NumNid2 * ListLen;
+  localparam int unsigned SaturatedW = 9;
+  localparam int unsigned FrameSamples = 2 * NumLags;
 
   // number formats
   localparam int unsigned PowerW = 32;
@@ -30,10 +32,13 @@ package ff_cand_pkg;
   localparam int unsigned CellsW = 8;
   localparam int unsigned CountW = 16;
   localparam int unsigned PendingW = 6;
+  localparam int unsigned RaiseW = 9;
 
   // fixed rules
   localparam int unsigned MetricOffset = 2048;
   localparam int unsigned DbToLevel = 85;
+  localparam int unsigned RaiseStep = 4;
+  localparam int unsigned RaiseMax = 6 * DbToLevel;
   localparam int unsigned WindowBefore = 17;
   localparam int unsigned WindowAfter = 4;
   localparam int unsigned RetryLead = 512;
@@ -53,6 +58,8 @@ package ff_cand_pkg;
   typedef logic [MetricW-1:0] ff_cand_metric_t;
   typedef logic [PhaseW-1:0] ff_cand_phase_t;
   typedef logic [KeyW-1:0] ff_cand_key_t;
+  typedef logic [SaturatedW-1:0] ff_cand_saturated_t;
+  typedef logic [RaiseW-1:0] ff_cand_raise_t;
 
   typedef enum logic [2:0] {
     EntryEmpty     = 3'd0,

@@ -337,9 +337,9 @@ At the first beat of a block the unit checks contiguity and, if the block is not
 Dominance and peak buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level), the floor level of each region, the block index and phase, the bin maxima B of the block under test and the next block (eight bins), and the survivor maxima S of the 17 bins before the block under test. At the end of a block the four new bin maxima are shifted in. The window of each bin of the block under test is formed from B and the stored S in two cycles: the 14 stored S common to the four windows in four groups together with each bin's own edge values, then the largest of the groups and the edge. The same groups and the stored S of the edge give the stored part of S_before(q) in the second cycle. Both still lack S of the block's own earlier bins.
+``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level), the floor level of each region, the block index and phase, the raise of the block's shadow, the bin maxima B of the block under test and the next block (eight bins), and the survivor maxima S of the 17 bins before the block under test. ``ff_cand_lag`` hands on the ``saturated`` count of the block's first beat with the block index, and the mask stores the raise that the count gives (min(4 × ``saturated``, 510), see Dominance) in place of the count. At the end of a block the four new bin maxima are shifted in. The window of each bin of the block under test is formed from B and the stored S in two cycles: the 14 stored S common to the four windows in four groups together with each bin's own edge values, then the largest of the groups and the edge. The same groups and the stored S of the edge give the stored part of S_before(q) in the second cycle. Both still lack S of the block's own earlier bins.
 
-The bins are then judged one after another, two cycles each. In the first cycle the three peaks of the bin are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the same cycle each level plus 255 is compared with the stored part of S_before(q) and with the same three registers, and a survivor that fails this comparison offers level 0. In the second cycle the largest offered level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token carrying Q. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
+The bins are then judged one after another, two cycles each. In the first cycle the three peaks of the bin are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the same cycle each level plus 255 is compared with the stored part of S_before(q) and with the same three registers. A survivor that passes this comparison offers its shadow level, the sum of its level and the block's raise saturated at 65,535, and one that fails offers level 0. The sum is formed beside the comparisons and adds no cycle. In the second cycle the largest offered level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token carrying Q. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
 
 List engine
 ~~~~~~~~~~~
@@ -407,7 +407,7 @@ Storage
 Assertions
 ----------
 
-The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; that the survivor maximum of a bin is 0 until its peaks are judged; and that a bin's survivor maximum takes the level of a surviving peak when the peak is not below S_before(q) and never when the peak lies more than 3 dB under it.
+The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; that the survivor maximum of a bin is 0 until its peaks are judged; that a bin's survivor maximum takes the shadow level of a surviving peak when the peak is not below S_before(q) and never when the peak lies more than 3 dB under it; that every beat of a block carries the same ``saturated`` count, at most 256, and that the block record takes it while the first beat is held; and that no stored raise exceeds 510.
 
 Limitations
 -----------
@@ -424,7 +424,7 @@ Limitations
 Verification
 ------------
 
-``dv/unit/cand`` holds the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the candidate manager of the reference model (``ffmodel.cand``), checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. It also checks that ``idle_o`` is low in the cycle after any cycle with lag, mask or list work or an arriving outcome. Beats are sent back to back or with random gaps.
+``dv/unit/cand`` holds the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the candidate manager of the reference model (``ffmodel.cand``), checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. It also checks that ``idle_o`` is low in the cycle after any cycle with lag, mask or list work or an arriving outcome. Beats are sent back to back or with random gaps. Every beat of a block carries the block's ``saturated`` count, which is 0 outside the clipped cases.
 
 .. list-table::
    :header-rows: 1
@@ -468,8 +468,14 @@ Verification
      - as ssb_span without the sidelobe check, with the own symbols at −7 to −8 dB, so that some of them survive and are dispatched (answered with an identity failure). The cell 30 dB weaker 1,500 SSB-rate samples after the strong PSS is dispatched
    * - second_strong
      - SEARCH_DOMINANCE 8: a cell 45 dB above the floor and a second cell of another N_ID2 2 dB under it 600 SSB-rate samples later, each with its own symbols at −7 to −8 dB, and two cells 30 dB under the first, 960 and 1,500 SSB-rate samples after the second. The cell at 960 samples lies past the first cell's 17 bins and is masked by the second, and the cell at 1,500 samples is dispatched
+   * - clipped_0, clipped_100, clipped_cap
+     - SEARCH_DOMINANCE 8 (10 for clipped_cap): a cell 45 dB above the floor whose block and the next carry 0, 100 or 256 saturated samples, its own symbols 2.5, 4.5 and 6 dB under it one, two and three symbols later, and a cell 30 dB weaker 20 bins after it, past the strong cell's 17 bins and within those of the first own symbol. With 0 the own symbols are dispatched and the first adds to S and masks the weak cell. With 100 only the first own symbol survives, it adds nothing to S, and the weak cell is dispatched. With 256 the raise is held at 510, under which the first own symbol survives and the weak cell is dispatched, while four times the count would mask the own symbol
+   * - clipped_127, clipped_128
+     - SEARCH_DOMINANCE 10: a cell 45 dB above the floor in a block with 127 or 128 saturated samples, and two peaks of other N_ID2 one and two symbols later whose levels are set exactly 340 and 341 under its level, so that they lie 510 and 509 over its level with the dominance margin. Both are dispatched with a raise of 508, and only the first with 510
+   * - random_clipped0 to random_clipped2
+     - as random0 to random5, with a saturated count from 0 to 256 in about 30% of the blocks
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.5 million cycles, 20 s of simulation). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap and reset in Icarus (about 25 s). Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were three faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.6 million cycles, 40 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap and reset in Icarus (about 25 s). Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. With the peak's own level written into S in place of its shadow level, clipped_100, clipped_cap, clipped_128 and random_clipped2 fail, while clipped_0, clipped_127, random_clipped0 and random_clipped1 pass. Four faults of the shadow level were caught as well: the raise without its cap at 510, the raise added in the 3 dB test, the raise added in the dominance test, and the raise of the other block buffer. The saturation of the shadow level at 65,535 is not reached through the beat, because a level with an exponent of at most 63 is at most 40,447, so no case tests it. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------

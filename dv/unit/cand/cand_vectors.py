@@ -50,6 +50,10 @@ class Case:
         self.last_block = 0
         self.blocks_sent = 0
         self.checks = 0
+        # saturated count of the frame of a block, and a last change to its lag powers
+        self.saturation = lambda block: 0
+        self.edit = None
+        self.sent = {}
 
     # stimulus
     def block_powers(self, index, cells, exp_floor):
@@ -95,14 +99,18 @@ class Case:
 
     def send_block(self, block, cells, run=True):
         regions = self.block_powers(block * 128, cells, int(self.rng.integers(0, 3)))
+        if self.edit is not None:
+            self.edit(block, regions)
+        saturated = int(self.saturation(block))
+        self.sent[block] = regions
         index = (block * 128) & MASK32
-        self.lines.append("block %x" % index)
+        self.lines.append("block %x %d" % (index, saturated))
         for n in range(3):
             e, power, hyp = regions[n]
             for g in range(16):
                 self.lines.append("%d %s %s" % (e, " ".join("%x" % x for x in power[8 * g:8 * g + 8]),
                                                 " ".join(str(x) for x in hyp[8 * g:8 * g + 8])))
-        self.model.block(index, regions, run)
+        self.model.block(index, regions, run, saturated=saturated)
         self.blocks_sent += 1
         self.take(False)
 
@@ -112,6 +120,12 @@ class Case:
         for k in range(before, len(self.model.dispatched)):
             self.taken_late[k] = late
             self.taken_at[k] = self.position
+
+    def level_of(self, cell):
+        """level of the lag at a cell's peak, as sent"""
+        lag = (cell.position + 27) // 2
+        exp, power, _ = self.sent[lag // LAGS][cell.nid2]
+        return cm.level(power[lag % LAGS], exp)
 
     @property
     def position(self):
@@ -659,7 +673,92 @@ def case_second_strong(rng):
     return case
 
 
-def case_random(rng, name, bursts):
+def bin_of(cell):
+    return ((cell.position + 27) // 2) // 32
+
+
+def saturated_frame(cell, count):
+    """count for the frames that hold the block of a cell's peak, blocks b and b + 1"""
+    block = ((cell.position + 27) // 2) // LAGS
+    return lambda b: count if b in (block, block + 1) else 0
+
+
+def case_clipped(rng, name, saturated, dominance, dispatches):
+    """a strong PSS in a saturated frame, its own symbols 2.5 to 6 dB under it and a weak
+    cell 20 bins after it, which the first own symbol masks when it adds to the shadow"""
+    case = Case(name, rng, dominance=dominance)
+    case.run()
+    strong = Cell(0, 3125, 30000.0)
+    own = [Cell(k % 3, strong.position + k * SYMBOL, strong.power * 10.0 ** (-db / 10))
+           for k, db in ((1, 2.5), (2, 4.5), (3, 6.0))]
+    weak = Cell(2, strong.position + 1280, 30.0)
+    case.saturation = saturated_frame(strong, saturated)
+    case.burst(0, [strong, weak] + own, before=6, length=20)
+    case.stop()
+    case.answer_all(cells_reported([strong, weak]))
+    case.check()
+
+    require(bin_of(weak) - bin_of(strong) > cm.WINDOW_BEFORE >= bin_of(weak) - bin_of(own[0]),
+            "the weak cell lies past the strong cell's shadow and inside the first own symbol's")
+    raised = min(cm.SATURATION_STEP * saturated, cm.SATURATION_MAX)
+    strong_level = case.level_of(strong)
+    margins = [case.level_of(c) + cm.LEVEL_PER_DB * dominance - strong_level for c in own]
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(len(timings) == dispatches, "%d dispatches, expected %d" % (len(timings), dispatches))
+    require(strong.position in timings, "the strong cell is dispatched")
+    require([c.position in timings for c in own] == [m >= raised for m in margins],
+            "an own symbol survives when it lies within SEARCH_DOMINANCE of the shadow level")
+    shadowed = case.level_of(own[0]) + 3 * cm.LEVEL_PER_DB >= strong_level + raised
+    require((weak.position in timings) != shadowed,
+            "the weak cell is masked exactly when the first own symbol adds to the shadow")
+    if cm.SATURATION_STEP * saturated > cm.SATURATION_MAX:
+        require(cm.SATURATION_MAX <= margins[0] < cm.SATURATION_STEP * saturated,
+                "the first own symbol survives only under the capped raise")
+    return case
+
+
+def case_clipped_edge(rng, name, saturated):
+    """two peaks placed exactly at and one level step under the edge of a shadow raised by 510"""
+    dominance = 10
+    case = Case(name, rng, dominance=dominance)
+    case.run()
+    strong = Cell(0, 3125, 30000.0)
+    edge = Cell(1, strong.position + SYMBOL, strong.power * 10.0 ** (-4.0 / 10))
+    under = Cell(2, strong.position + 2 * SYMBOL, strong.power * 10.0 ** (-4.0 / 10))
+    placed = {}
+
+    # the two weaker peaks are set to an exact level over that of the strong one
+    def edit(block, regions):
+        for cell, margin in ((strong, None), (edge, cm.SATURATION_MAX), (under, cm.SATURATION_MAX - 1)):
+            lag = (cell.position + 27) // 2
+            if lag // LAGS != block:
+                continue
+            exp, power, _ = regions[cell.nid2]
+            if margin is None:
+                placed["strong"] = cm.level(power[lag % LAGS], exp)
+                continue
+            target = placed["strong"] + margin - cm.LEVEL_PER_DB * dominance
+            top = target // 256 - 2 * exp
+            require(top >= 8, "a placed level needs 8 fraction bits")
+            power[lag % LAGS] = (256 + target % 256) << (top - 8)
+            require(cm.level(power[lag % LAGS], exp) == target, "exact level of a placed peak")
+    case.edit = edit
+    case.saturation = saturated_frame(strong, saturated)
+    case.burst(0, [strong, edge, under], before=6, length=16)
+    case.stop()
+    case.answer_all(cells_reported([strong]))
+    case.check()
+
+    raised = min(cm.SATURATION_STEP * saturated, cm.SATURATION_MAX)
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(strong.position in timings and edge.position in timings,
+            "the strong cell and the peak at the edge are dispatched")
+    require((under.position in timings) == (raised < cm.SATURATION_MAX),
+            "the peak one step under the edge is masked by the full raise only")
+    return case
+
+
+def case_random(rng, name, bursts, seed=None):
     period = int(rng.integers(16384, 40000))
     case = Case(name, rng, cfar=int(rng.integers(0x0800, 0x1000)),
                 dispatch=int(rng.integers(0x0C00, 0x3000)), dominance=int(rng.integers(6, 16)),
@@ -667,6 +766,10 @@ def case_random(rng, name, bursts):
                 wanted=int(rng.choice([0, 0, 3])), slots=int(rng.integers(1, 9)),
                 gaps=int(rng.integers(0, 2)))
     case.run()
+    if seed is not None:
+        # saturated counts from a generator of their own
+        counts = np.random.default_rng(seed)
+        case.saturation = lambda block: int(counts.integers(0, 257)) if counts.random() < 0.3 else 0
     count = int(rng.integers(3, 9))
     cells = []
     for i in range(count):
@@ -717,6 +820,13 @@ def main():
         cases.append(case_ssb_span(rng))
         cases.append(case_own_survivors(rng))
         cases.append(case_second_strong(rng))
+        cases.append(case_clipped(rng, "clipped_0", 0, 8, 4))
+        cases.append(case_clipped(rng, "clipped_100", 100, 8, 3))
+        cases.append(case_clipped(rng, "clipped_cap", 256, 10, 3))
+        cases.append(case_clipped_edge(rng, "clipped_127", 127))
+        cases.append(case_clipped_edge(rng, "clipped_128", 128))
+        for seed in range(3):
+            cases.append(case_random(rng, "random_clipped%d" % seed, 5, seed))
     for case in cases:
         case.finish()
     with open(out, "w") as f:

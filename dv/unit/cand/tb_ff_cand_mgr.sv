@@ -77,12 +77,20 @@ module tb_ff_cand_mgr;
   logic [31:0] drive_index;
   logic [1:0] drive_nid2;
   logic [3:0] drive_group;
+  logic [8:0] drive_saturated;
   logic [5:0] drive_exp;
   logic [8*32-1:0] drive_power;
   logic [8*3-1:0] drive_hyp;
 
   assign pss = {
-    drive_index, drive_nid2, drive_group, drive_group == 4'd15, drive_exp, drive_power, drive_hyp
+    drive_index,
+    drive_nid2,
+    drive_group,
+    drive_group == 4'd15,
+    drive_saturated,
+    drive_exp,
+    drive_power,
+    drive_hyp
   };
 
   // expected dispatches of the case
@@ -167,7 +175,8 @@ module tb_ff_cand_mgr;
     $finish;
   endtask
 
-  task automatic send_beat(input logic [31:0] index, input integer position, output integer ok);
+  task automatic send_beat(input logic [31:0] index, input integer saturated,
+                           input integer position, output integer ok);
     integer e;
     logic [31:0] p[8];
     integer h[8];
@@ -199,10 +208,11 @@ module tb_ff_cand_mgr;
     if (gaps != 0) begin
       repeat ($urandom % 3) @(negedge clk);
     end
-    drive_index = index;
-    drive_nid2  = 2'(position / 16);
-    drive_group = 4'(position % 16);
-    drive_exp   = 6'(e);
+    drive_index     = index;
+    drive_nid2      = 2'(position / 16);
+    drive_group     = 4'(position % 16);
+    drive_saturated = 9'(saturated);
+    drive_exp       = 6'(e);
     for (int i = 0; i < 8; i++) begin
       drive_power[32*i+:32] = p[i];
       drive_hyp[3*i+:3]     = 3'(h[i]);
@@ -225,12 +235,14 @@ module tb_ff_cand_mgr;
     pss_valid = 1'b0;
   endtask
 
+  // every beat of a block carries the saturated count of its frame
   task automatic send_block(output integer ok);
     logic [31:0] index;
-    scanned = $fscanf(file, "%h\n", index);
-    ok = scanned == 1;
+    integer saturated;
+    scanned = $fscanf(file, "%h %d\n", index, saturated);
+    ok = scanned == 2;
     for (int position = 0; position < BlockBeats && ok != 0; position++) begin
-      send_beat(index, position, ok);
+      send_beat(index, saturated, position, ok);
     end
   endtask
 
@@ -503,32 +515,33 @@ module tb_ff_cand_mgr;
   integer ok;
 
   initial begin
-    errors        = 0;
-    cycle         = 0;
-    rst_n         = 1'b0;
-    job           = '0;
-    ctrl          = '0;
-    cells_wanted  = '0;
-    period        = 32'd19200;
-    start         = 1'b0;
-    clear         = 1'b0;
-    run           = 1'b0;
-    pss_valid     = 1'b0;
-    drive_index   = '0;
-    drive_nid2    = '0;
-    drive_group   = '0;
-    drive_exp     = '0;
-    drive_power   = '0;
-    drive_hyp     = '0;
-    outcome_valid = 1'b0;
-    outcome       = '0;
-    slots         = 0;
-    outstanding   = 0;
-    got           = 0;
-    hold          = 1'b0;
-    gaps          = 0;
-    expect_count  = 0;
-    name          = "reset";
+    errors          = 0;
+    cycle           = 0;
+    rst_n           = 1'b0;
+    job             = '0;
+    ctrl            = '0;
+    cells_wanted    = '0;
+    period          = 32'd19200;
+    start           = 1'b0;
+    clear           = 1'b0;
+    run             = 1'b0;
+    pss_valid       = 1'b0;
+    drive_index     = '0;
+    drive_nid2      = '0;
+    drive_group     = '0;
+    drive_saturated = '0;
+    drive_exp       = '0;
+    drive_power     = '0;
+    drive_hyp       = '0;
+    outcome_valid   = 1'b0;
+    outcome         = '0;
+    slots           = 0;
+    outstanding     = 0;
+    got             = 0;
+    hold            = 1'b0;
+    gaps            = 0;
+    expect_count    = 0;
+    name            = "reset";
     if (!$value$plusargs("cases=%s", path)) begin
       $display("TEST FAILED no +cases file");
       $finish;
