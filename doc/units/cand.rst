@@ -487,14 +487,14 @@ The candidate manager of the reference model (``ffmodel.cand``) offers:
    model = CandModel(cfar, dispatch, dominance, merge, period, budget, cells_wanted)
    model.start()
    model.clear()
-   model.block(index, regions, run=True)
+   model.block(index, regions, run=True, saturated=0)
    model.stop()
    model.take(slots)
    model.offer()
    model.take_one()
    model.outcome(tag, created, code, nid1=0, second_valid=0, second_nid1=0, second_dominant=0)
 
-- ``regions``: three tuples ``(exp, power, hyp)``, one per N_ID2 in order, each with 128 powers and hypotheses.
+- ``regions``: three tuples ``(exp, power, hyp)``, one per N_ID2 in order, each with 128 powers and hypotheses. ``saturated`` is the ``saturated`` field of the block's beats.
 - ``block`` with ``run`` false discards the block (after a flush if ``run_i`` was still high); ``stop`` is ``run_i`` low between blocks, which flushes.
 - ``take(slots)`` moves requests from the queue to the taken list while fewer than ``slots`` dispatches are outstanding and ``done`` is low, in the way a sequencer with ``slots`` candidate slots would. The vector script calls it after every block and wherever the testbench settles.
 - ``offer()`` returns the dispatch offered now, or None, and ``take_one()`` takes it, so a caller that models the sequencer can take dispatches one at a time.
