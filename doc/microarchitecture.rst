@@ -129,6 +129,10 @@ Each handshake is valid and ready, with the usual rule that a transfer happens i
      - kill mask
      - one-cycle pulse, one bit per slot
    * - sequencer
+     - measurement engine
+     - duplicate wait mask
+     - level, one bit per slot, set while the slot's duplicate decision is pending, search jobs only
+   * - sequencer
      - result DMA
      - completion record and descriptor fetch
      - valid and ready

@@ -163,6 +163,7 @@ module ff_cell_search #(
   logic sss_ready;
   ff_sss_res_t sss_res;
   ff_slot_mask_t kill;
+  ff_slot_mask_t dup_wait;
   logic ingress_run;
   logic fft_active;
   logic seq_job_ci_advance;
@@ -266,6 +267,7 @@ module ff_cell_search #(
       .end_dmrs_i          (end_dmrs_taken),
       .end_dma_i           (end_dma),
       .kill_o              (kill),
+      .dup_wait_o          (dup_wait),
       .ingress_run_o       (ingress_run),
       .pss_run_o           (pss_run),
       .cand_start_o        (cand_start),
@@ -625,6 +627,7 @@ module ff_cell_search #(
       .out_ready_i(meas_ready),
       .out_o      (meas_res),
       .kill_i     (kill),
+      .hold_i     (dup_wait),
       .idle_o     (meas_idle)
   );
 

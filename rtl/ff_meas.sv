@@ -14,6 +14,7 @@ module ff_meas #(
     input  logic                  out_ready_i,
     output meas_res_t             out_o,
     input  ff_pkg::ff_slot_mask_t kill_i,
+    input  ff_pkg::ff_slot_mask_t hold_i,
     output logic                  idle_o
 );
 
@@ -116,12 +117,14 @@ module ff_meas #(
   dmrs_res_t cand_q;
   logic [2:0] step_q;
   logic kill_cand;
+  logic hold_cand;
   logic accept;
   logic idle_q;
   logic unused;
 
   assign accept    = in_valid_i && in_ready_o;
   assign kill_cand = state_q != StIdle && kill_i[cand_q.sss.demod.sync.cand.slot];
+  assign hold_cand = hold_i[cand_q.sss.demod.sync.cand.slot];
 
   // four logarithms through one pipelined unit
   logic log_valid;
@@ -466,11 +469,15 @@ module ff_meas #(
         StUpdate: begin
           if (step_q == 3'd1) begin
             state_q     <= StOut;
-            out_valid_q <= 1'b1;
+            out_valid_q <= !hold_cand;
           end
         end
+        // The offer follows a cycle in which the hold was clear. The kill of a
+        // duplicate comes no later than the first such cycle, before the offer.
         StOut: begin
-          if (out_ready_i) begin
+          if (!out_valid_q) begin
+            out_valid_q <= !hold_cand;
+          end else if (out_ready_i) begin
             state_q     <= StIdle;
             out_valid_q <= 1'b0;
             idle_q      <= 1'b1;
@@ -515,6 +522,10 @@ module ff_meas #(
   a_phase_in_period :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StMatch |-> phase_q < period)
   else $error("timing phase outside the burst period");
+
+  a_hold_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q |-> !hold_cand)
+  else $error("hold of the offered SSB's slot raised");
 
   a_ready_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o |-> state_q == StIdle)

@@ -15,6 +15,7 @@ module ff_seq_dup (
     input  ff_pkg::ff_slot_mask_t       reported_i,
     input  ff_pkg::ff_slot_mask_t       owned_i,
     output ff_pkg::ff_slot_mask_t       dup_kill_o,
+    output ff_pkg::ff_slot_mask_t       dup_wait_o,
     output logic                        info_valid_o,
     output ff_pkg::ff_slot_t            info_slot_o,
     output logic                  [8:0] info_nid1_o,
@@ -84,6 +85,8 @@ module ff_seq_dup (
 
   // earlier claims each deferred candidate matched, per slot
   ff_slot_mask_t pending_q[NumSlots];
+  ff_slot_mask_t pending_next[NumSlots];
+  ff_slot_mask_t wait_q;
   ff_slot_mask_t deferred_kill;
 
   // a candidate that ends while in the pipeline leaves it
@@ -258,21 +261,32 @@ module ff_seq_dup (
   end
 
   // pending masks, cleared by the ends of the slots they name
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      pending_next[s] = ended_i[s] ? '0 : pending_q[s] & ~ended_i;
+    end
+    if (live_stage[NumStages-1] && !duplicate) begin
+      pending_next[slot_q[NumStages-1]] = matched;
+    end
+  end
+
+  // Each wait flag is registered beside its mask, so the measurement engine reads a flop. A report
+  // leaves the flag of its waiting slot set in its own cycle, and the kill follows in the next.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         pending_q[s] <= '0;
       end
+      wait_q <= '0;
     end else if (start_i) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         pending_q[s] <= '0;
       end
+      wait_q <= '0;
     end else begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        pending_q[s] <= ended_i[s] ? '0 : pending_q[s] & ~ended_i;
-      end
-      if (live_stage[NumStages-1] && !duplicate) begin
-        pending_q[slot_q[NumStages-1]] <= matched;
+        pending_q[s] <= pending_next[s];
+        wait_q[s]    <= pending_next[s] != '0;
       end
     end
   end
@@ -288,6 +302,7 @@ module ff_seq_dup (
 
   // outputs
   assign dup_kill_o = (dup_kill_valid_q ? NumSlots'(1) << dup_kill_slot_q : '0) | deferred_kill;
+  assign dup_wait_o = wait_q;
   assign info_valid_o = live_stage[2];
   assign info_slot_o = slot_q[2];
   assign info_nid1_o = nid1_q;
@@ -326,12 +341,20 @@ module ff_seq_dup (
     assert property (@(posedge clk_i) disable iff (!rst_ni) !reported_i[s] || (pending_q[s] == '0))
     else $error("slot reported while an earlier candidate it matched has not ended");
 
+    a_wait_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[s] == (pending_q[s] != '0))
+    else $error("wait flag differs from its pending mask");
+
     a_pending_claims :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ((pending_q[s] & ~claim_valid_q) == '0) && !pending_q[s][s] &&
         ((pending_q[s] == '0) || claim_valid_q[s]))
     else $error("pending mask names a slot without a claim");
   end
+
+  a_wait_in_search :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) search_i || (wait_q == '0))
+  else $error("duplicate wait outside a search job");
 
   a_claim_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (claim_valid_q & ~owned_i) == '0)

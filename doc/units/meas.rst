@@ -38,12 +38,16 @@ Ports
      - in
      - ``ff_slot_mask_t``
      - kill pulse, one bit per slot
+   * - ``hold_i``
+     - in
+     - ``ff_slot_mask_t``
+     - slots whose duplicate decision is pending (``dup_wait_o`` of the sequencer)
    * - ``idle_o``
      - out
      - flop
      - no SSB held
 
-The struct types are type parameters with the ``ff_pkg`` defaults. One SSB is held at a time. The output is offered about 19 cycles after acceptance.
+The struct types are type parameters with the ``ff_pkg`` defaults. One SSB is held at a time. The output is offered about 19 cycles after acceptance unless the SSB's slot is set in ``hold_i``.
 
 Logarithm
 ---------
@@ -97,15 +101,20 @@ The table is written in the cycle in which the output is taken, so an SSB killed
 
 The comparison with an entry's phase is an interval test. The moved phase for each of the three cases and the bounds 64 below and above it modulo P are formed in the key steps, so that the 64 entries need only a choice of bounds by their MSBs and two 24-bit compares each. The extended timing is formed in the same steps, with the functions ``index_side`` and ``index_high`` of ``ff_pkg`` that the result DMA uses for TIMING, and each entry compares its epoch for equality with the SSB's epoch and its two neighbours.
 
+Hold
+~~~~
+
+In search jobs a candidate whose cell matches an earlier candidate still in flight waits for that candidate's end (interface specification, Duplicates), and the sequencer sets its slot in ``hold_i`` meanwhile. While the bit of the SSB's slot is set, the output is not offered and the table is not written. The output is offered in the cycle after the first cycle in which the bit is clear, and from then on it is held until taken. When the earlier candidate is reported, the kill for the waiting slot arrives no later than the first cycle in which its bit is clear, so the SSB is dropped before it is offered (Kill). When the earlier candidate ends otherwise, the SSB goes on as if it had never waited. The bit of a slot rises 7 cycles after the candidate leaves the SSS detector, hundreds of cycles before its SSB can reach the output, so it never rises while the output is offered.
+
 Kill
 ~~~~
 
-A kill whose mask names the held SSB's slot drops it within one cycle. No output and no table write follow.
+A kill whose mask names the held SSB's slot drops it within one cycle, whether or not its slot is held. No output and no table write follow.
 
 Assertions
 ~~~~~~~~~~
 
-The module checks that the output is held until taken, that the phase lies below the period, and that ``in_ready_o`` is high only while idle. The logarithm unit checks its alignment.
+The module checks that the output is held until taken, that the hold bit of the SSB's slot is clear while the output is offered, that the phase lies below the period, and that ``in_ready_o`` is high only while idle. The logarithm unit checks its alignment.
 
 Model interface
 ---------------
@@ -137,3 +146,5 @@ Verification
      - four epochs after its last SSB, count 1
 
 On the table without the numerology key and the age rule, which keeps two timing bits, the testbench failed on seven of the hand-derived counts, at each SSB whose count here is 1 because of the key or the age, and at the two later SSBs of those entries.
+
+The vector file also holds an SSB whose slot is held for 60 cycles after acceptance and then released, one killed in the cycle in which its 45-cycle hold falls, the next SSB of that beam, whose average and count show the table unchanged by the killed one, and an SSB while another slot is held. The testbench fails on any output offered while its slot is held, and requires every SSB without a hold of its own to be offered at the same latency. The measurement engine without the hold failed on the two held SSBs and on the count of the SSB after the killed one.

@@ -24,7 +24,7 @@ The sequencer ``ff_seq`` runs the job ring, decodes descriptors, schedules the w
    * - ``ff_seq_dispatch``
      - dispatch intake, admission and coverage checks, search candidates, outcomes
    * - ``ff_seq_dup``
-     - duplicate rule, reported cells, claims and pending masks, second N_ID1 dominance
+     - duplicate rule, reported cells, claims, pending masks and wait flags, second N_ID1 dominance
    * - ``ff_seq_gate``
      - ingress run and clock-gate enables
    * - ``ff_seq_pkg``
@@ -147,6 +147,10 @@ Status outputs map one to one onto the fields of ``ff_csr_stat_t`` with the same
      - out
      - ``ff_slot_mask_t``
      - kill pulse to every candidate unit and the ring
+   * - ``dup_wait_o``
+     - out
+     - ``ff_slot_mask_t``
+     - flop per slot, set while the slot's duplicate decision is pending, to the measurement engine
    * - ``ingress_run_o``
      - out
      - level
@@ -367,9 +371,13 @@ Duplicates
 
 A slot that claims its cell also keeps a pending mask, the slots whose claims it matched and that have not ended. Every end clears its slot's bit in all masks and the slot's own mask. When a slot named in a pending mask is reported, ``dup_kill_o`` names the waiting slot in that cycle, so the kill mask of the next cycle holds it and it ends as a duplicate, whatever unit end it meets there. A slot whose mask has emptied goes on with its claim alone. The masks are cleared at the job start.
 
-The next cycle is early enough because the candidate path keeps its order. Candidates leave the SSS detector, pass the DMRS detector and the measurement engine and reach the result DMA one after another, and records become visible one per cycle in ring order, so a waiting slot cannot be reported before the slots in its mask have ended. The kill also never aborts a younger record. The DMA starts the next record only once the waiting candidate's record has been sent, which needs the responses of its soft-bit writes, and these return after the response that made the earlier record visible.
+Each slot has a wait flag in ``dup_wait_o``, a flop that is set exactly while the slot's pending mask is not empty. For a candidate that passes from the SSS detector to the DMRS detector in cycle t, the last stage compares and claims in cycle t + 6, and its flag is set from cycle t + 7. The flag falls in the cycle after the end of the last slot left in the mask, or after the slot's own end. The measurement engine does not pass on the SSB of a waiting slot (Measurement engine, Hold), so a candidate that ends as a duplicate never enters the measurement average. Tracking jobs snoop nothing, and their flags stay clear.
 
-Assertions check that no slot is reported while its pending mask names a slot, that a pending mask names only slots that hold a claim, and that every claim belongs to an owned slot.
+The next cycle is early enough because the candidate path keeps its order. Candidates leave the SSS detector, pass the DMRS detector and the measurement engine and reach the result DMA one after another, and records become visible one per cycle in ring order, so a waiting slot cannot be reported before the slots in its mask have ended. When one of them is reported, the waiting slot's flag is still set in that cycle, and the kill arrives in the next. The measurement engine offers an output only in the cycle after one in which the flag was clear, so the kill finds the SSB not yet offered, and a waiting candidate never reaches the result DMA. The kill therefore never reaches a record in the DMA, and no younger record dies with it.
+
+The hold cannot deadlock the path. The slots in a waiting slot's mask left the SSS detector ahead of it, so while it is held in the measurement engine they are in the result DMA or have ended. The DMRS detector accepted the waiting candidate only after the last soft-bit beat of every candidate ahead of it had been taken, and the DMA takes the beats of a candidate only after its measurement result. The earlier slots' soft bits and records are therefore in the DMA, and their ends wait only for AXI4 write responses, never on the DMRS detector or anything else that the held SSB stops.
+
+Assertions check that no slot is reported while its pending mask names a slot, that a pending mask names only slots that hold a claim, that each wait flag matches its pending mask, that no flag is set outside a search job, and that every claim belongs to an owned slot.
 
 The table is sized for every cell a search job can report. The early end is reached when REPORTED equals CELLS_WANTED (1 to 32), which is from the cycle after the record of the last wanted cell became visible. From then on no dispatch is taken, a dispatch under evaluation is refused and the search is cut short. The candidate manager raises ``cand_done_i`` for the same cell some cycles later, after its outcome, and the sequencer does not wait for it. At most the other 7 slots still hold candidates, so a job reports at most CELLS_WANTED + 7 = 39 cells, and the table never fills. An assertion checks that no reported cell finds it full.
 
@@ -421,7 +429,7 @@ Each enable follows the rule of the microarchitecture specification. The sequenc
 Verification
 ------------
 
-``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress, the candidate units, the PSS search and the candidate manager, and a reference model of the tracking and search schedules written from this section. Each stand-in advances only in cycles in which its enable is high. As in the real units, the stand-in manager can report idle before its counts have settled, and the stand-in ring trails the timebase by a few samples and writes whole words of 8 samples only, so a stopped run leaves its last partial word unwritten. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, that every valid or kill into a unit finds its enable high, and that D, NCO_STEP and EXP_FLOOR of ``job_o`` change only after a cycle in which the stand-in ingress was idle and not running. The stand-in ingress takes 12 cycles to drain, and the stand-in ring completes no window after a change of D until samples of the new D arrive. In search jobs it also checks the start of every point on the START grid, the on and off times of every search interval, the NCO step and symbol phase of every point, one outcome per dispatch with its identity fields, the refusals and the duplicate rule against its own table of reported cells and claims, including that no candidate is reported while an earlier one it matched is in flight, and the manager's rules on start, clear, run and dispatch.
+``dv/unit/seq`` holds a self-checking testbench with behavioural stand-ins for the register file, the DMA, the ring, the ingress, the candidate units, the PSS search and the candidate manager, and a reference model of the tracking and search schedules written from this section. Each stand-in advances only in cycles in which its enable is high. As in the real units, the stand-in manager can report idle before its counts have settled, and the stand-in ring trails the timebase by a few samples and writes whole words of 8 samples only, so a stopped run leaves its last partial word unwritten. The testbench checks every completion record field by field against its own count of the candidates, every window and candidate against the model, the issue order, that the ingress ran from its warm-up deadline to the completion of every window, that every valid or kill into a unit finds its enable high, and that D, NCO_STEP and EXP_FLOOR of ``job_o`` change only after a cycle in which the stand-in ingress was idle and not running. The stand-in ingress takes 12 cycles to drain, and the stand-in ring completes no window after a change of D until samples of the new D arrive. In search jobs it also checks the start of every point on the START grid, the on and off times of every search interval, the NCO step and symbol phase of every point, one outcome per dispatch with its identity fields, the refusals and the duplicate rule against its own table of reported cells and claims, including that no candidate is reported while an earlier one it matched is in flight, ``dup_wait_o`` in every cycle against its own record of the earlier slots each claim matched, and the manager's rules on start, clear, run and dispatch.
 
 .. list-table::
    :header-rows: 1
@@ -430,7 +438,7 @@ Verification
    * - Target
      - Content
    * - ``test-seq``
-     - Verilator: rejected descriptors through a ring of 4 entries (among them search descriptors with CELLS_WANTED 0 and 33), one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end in a job with CELLS_WANTED 255, abort with candidates in flight and at the completion decision, an abort while a window captures with a prefetched job of another D, NCO step and exponent floor behind it, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, a completion write failure with STATUS, the kill mask and JOB_EMPTY checked for 1,500 cycles after it, and five search cases: an initial job of three raster points with every end, duplicates within a period, across periods and across points, and retries pending at each point end; an early end after two cells, whose interval and refusal checks stop with the record of the second; an abort with candidates in flight and a dispatch under evaluation; a neighbour job with peaks inside and outside its window and dispatches after the ingress stopped; and deferred duplicates, a later candidate reported after the DMRS failure of the earlier one it matched, one killed by the earlier one's record and a chain of three
+     - Verilator: rejected descriptors through a ring of 4 entries (among them search descriptors with CELLS_WANTED 0 and 33), one cell over 11 periods reaching both drift limits, one cell with D = 1 and a HALF_FRAME about 10^11 samples old, one cell with D = 6 and the largest remainder of 2^D, eight cells with every kind of end and two kills meeting a unit end in a job with CELLS_WANTED 255, abort with candidates in flight and at the completion decision, an abort while a window captures with a prefetched job of another D, NCO step and exponent floor behind it, ENABLE cleared with a prefetched descriptor and with a read outstanding, the first period on both sides of its bound, a record bus error, a completion write failure with STATUS, the kill mask and JOB_EMPTY checked for 1,500 cycles after it, and five search cases: an initial job of three raster points with every end, duplicates within a period, across periods and across points, and retries pending at each point end; an early end after two cells, whose interval and refusal checks stop with the record of the second; an abort with candidates in flight and a dispatch under evaluation; a neighbour job with peaks inside and outside its window and dispatches after the ingress stopped; and deferred duplicates, a later candidate reported after the DMRS failure of the earlier one it matched, one killed by the earlier one's record and a chain of three, with four wait flags raised
    * - ``test-seq-power``
      - Verilator: one 20 ms period of one cell at 15 kHz with D = 0 at the real sample rate
    * - ``test-seq-icarus``

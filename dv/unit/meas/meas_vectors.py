@@ -26,10 +26,14 @@ def power_fields(rng, rsrp_db, sinr_db):
             "rssi_exp": int(rng.integers(0, 8))}
 
 
-def ssb(rng, nid, issb, timing, index_known=0, ssb_index=0, rsrp_db=-60, sinr_db=5, kill=0):
+def ssb(rng, nid, issb, timing, index_known=0, ssb_index=0, rsrp_db=-60, sinr_db=5, kill=0, hold=0,
+        hold_other=0):
+    """One SSB. hold is the number of cycles its slot is held after acceptance, and a kill with a
+    hold comes in the cycle in which the hold falls. hold_other holds another slot throughout."""
     # the testbench sets the timebase just after the timing, so the extended timing is the timing
     out = {"nid": nid, "issb": issb, "fine_timing": timing % 2**32, "extended_timing": timing,
-           "index_known": index_known, "ssb_index": ssb_index, "kill": kill}
+           "index_known": index_known, "ssb_index": ssb_index, "kill": kill, "hold": hold,
+           "hold_other": hold_other}
     out.update(power_fields(rng, rsrp_db, sinr_db))
     return out
 
@@ -49,6 +53,12 @@ def sequence(rng):
     # a killed SSB leaves the table alone
     out.append((fr2, ssb(rng, 501, 0, start + 6 * period, kill=1)))
     out.append((fr2, ssb(rng, 501, 0, start + 6 * period + 1, sinr_db=12)))
+    # held for its duplicate decision: released, then killed while held, then the next SSB of the
+    # beam, and a hold on another slot, which has no effect
+    out.append((fr2, ssb(rng, 501, 0, start + 7 * period - 2, sinr_db=6, hold=60)))
+    out.append((fr2, ssb(rng, 501, 0, start + 8 * period + 2, sinr_db=20, hold=45, kill=1)))
+    out.append((fr2, ssb(rng, 501, 0, start + 8 * period + 3, sinr_db=9)))
+    out.append((fr2, ssb(rng, 501, 0, start + beam_offset + 8 * period, sinr_db=3, hold_other=1)))
     # tracking keys by the full index
     track = {"scs": 120, "lmax": 64, "period_ms": 20}
     for burst in range(3):
@@ -69,7 +79,7 @@ def sequence(rng):
     # more cells than entries, so the oldest are replaced and 501 starts again
     for nid in range(600, 670):
         out.append((fr1, ssb(rng, nid, 1, nid)))
-    out.append((fr2, ssb(rng, 501, 0, start + 7 * period)))
+    out.append((fr2, ssb(rng, 501, 0, start + 10 * period)))
     return out
 
 
@@ -92,7 +102,8 @@ def main():
             SCS_CODE[job["scs"]], LMAX_CODE[job["lmax"]], period_code, item["nid"], item["issb"],
             item["fine_timing"], item["index_known"], item["ssb_index"], item["signal_power"],
             item["noise_power"], item["power_exp"], item["re_exp"], item["rssi_energy"],
-            item["rssi_exp"], item["kill"], rsrp, rssi, sinr, count)))
+            item["rssi_exp"], item["kill"], rsrp, rssi, sinr, count, item["hold"],
+            item["hold_other"])))
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(f"{len(items)}\n")
         handle.write("\n".join(lines) + "\n")

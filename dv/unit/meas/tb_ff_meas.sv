@@ -2,7 +2,7 @@ module tb_ff_meas;
 
   localparam ff_pkg::ff_cfg_t Cfg = ff_pkg::FfCfgBuild;
   localparam int unsigned MaxItems = 128;
-  localparam int unsigned Fields = 19;
+  localparam int unsigned Fields = 21;
   localparam int unsigned Watchdog = 100000;
   localparam int unsigned HandItems = 32;
   localparam int unsigned WrapCells = 8;
@@ -29,6 +29,7 @@ module tb_ff_meas;
   logic out_ready;
   ff_pkg::ff_meas_res_t out_data;
   ff_pkg::ff_slot_mask_t kill;
+  ff_pkg::ff_slot_mask_t hold;
   logic idle;
 
   int items[MaxItems][Fields];
@@ -38,6 +39,9 @@ module tb_ff_meas;
   int outputs = 0;
   int current = 0;
   logic stall;
+  int accepted_cycle;
+  int offer_latency;
+  int free_latency = -1;
 
   // SSBs with counts derived by hand: timings across the 32-bit wrap, extended timings of every
   // age, and other numerologies
@@ -67,6 +71,7 @@ module tb_ff_meas;
       .out_ready_i(out_ready),
       .out_o      (out_data),
       .kill_i     (kill),
+      .hold_i     (hold),
       .idle_o     (idle)
   );
 
@@ -136,6 +141,16 @@ module tb_ff_meas;
     end
   endtask
 
+  // the first offer of each SSB, and no offer while its slot is held
+  always @(posedge clk) begin
+    if (rst_n && out_valid && (offer_latency < 0)) begin
+      offer_latency <= cycle - accepted_cycle;
+    end
+    if (rst_n && out_valid && hold[out_data.dmrs.sss.demod.sync.cand.slot]) begin
+      fail("output offered while its slot is held");
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready && hand_phase) begin
       outputs <= outputs + 1;
@@ -199,6 +214,7 @@ module tb_ff_meas;
     in_valid = 1'b0;
     in_data = '0;
     kill = '0;
+    hold = '0;
     job = '0;
     timebase = '0;
     if (!$value$plusargs("vectors=%s", path)) begin
@@ -246,11 +262,33 @@ module tb_ff_meas;
       in_data.sss.demod.rssi_energy = 32'(items[i][12]);
       in_data.sss.demod.rssi_exp = 4'(items[i][13]);
       timebase = ff_pkg::ff_time_t'(items[i][5]) + ff_pkg::ff_time_t'(Latency);
+      if (items[i][19] != 0) begin
+        hold = ff_pkg::ff_slot_mask_t'(1) << (i % 8);
+      end else if (items[i][20] != 0) begin
+        hold = ff_pkg::ff_slot_mask_t'(1) << ((i + 1) % 8);
+      end
       in_valid = 1'b1;
       while (!in_ready) @(negedge clk);
+      accepted_cycle = cycle;
+      offer_latency  = -1;
       @(negedge clk);
       in_valid = 1'b0;
-      if (items[i][14] != 0) begin
+      if (items[i][19] != 0) begin
+        // the latest kill of a duplicate, in the first cycle in which its hold is clear
+        repeat (items[i][19]) @(negedge clk);
+        if (outputs != outputs_before) fail("held SSB produced an output");
+        hold = '0;
+        if (items[i][14] != 0) begin
+          kill = ff_pkg::ff_slot_mask_t'(1) << (i % 8);
+          @(negedge clk);
+          kill = '0;
+          repeat (40) @(negedge clk);
+          if (outputs != outputs_before) fail("SSB killed while held produced an output");
+          if (!idle) fail("not idle after the kill");
+        end else begin
+          while (outputs == outputs_before) @(negedge clk);
+        end
+      end else if (items[i][14] != 0) begin
         repeat (3) @(negedge clk);
         kill = ff_pkg::ff_slot_mask_t'(1) << (i % 8);
         @(negedge clk);
@@ -260,7 +298,14 @@ module tb_ff_meas;
         if (!idle) fail("not idle after the kill");
       end else begin
         while (outputs == outputs_before) @(negedge clk);
+        if (free_latency < 0) begin
+          free_latency = offer_latency;
+        end else if (offer_latency != free_latency) begin
+          fail($sformatf("output offered %0d cycles after acceptance, expected %0d", offer_latency,
+                         free_latency));
+        end
       end
+      hold = '0;
     end
 
     // FR2 search SSBs whose timings cross the wrap of the 32-bit index

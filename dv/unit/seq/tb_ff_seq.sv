@@ -120,6 +120,7 @@ module tb_ff_seq;
   ff_gate_mask_t unit_idle;
   ff_gate_mask_t wake;
   ff_gate_mask_t gate_en;
+  ff_slot_mask_t dup_wait;
 
   ff_seq #(
       .Cfg(Cfg)
@@ -180,6 +181,7 @@ module tb_ff_seq;
       .end_dmrs_i        (end_dmrs),
       .end_dma_i         (end_dma),
       .kill_o            (kill),
+      .dup_wait_o        (dup_wait),
       .ingress_run_o     (ingress_run),
       .pss_run_o         (pss_run),
       .cand_start_o      (cand_start),
@@ -470,6 +472,10 @@ module tb_ff_seq;
   longint snoop_cycle[8];
   int deferred_kills;
   int deferred_releases;
+  // earlier slots a claim matched, each until it ends, and the wait flags seen rising
+  logic [7:0] wait_match[8];
+  ff_slot_mask_t wait_seen;
+  int wait_rises;
 
   // claims and reported cells of the job, as the duplicate rule reads them
   logic claim_valid[8];
@@ -1295,6 +1301,7 @@ module tb_ff_seq;
       prev_since = 0;
       prev_until = 0;
       drop_q = '0;
+      wait_seen = '0;
       order_head = 0;
       order_tail = 0;
       for (int s = 0; s < 8; s++) begin
@@ -1362,6 +1369,7 @@ module tb_ff_seq;
       end
       pss_step();
       pss_q = pss_run;
+      check_dup_wait();
       for (int s = 0; s < 8; s++) begin
         if (search_valid && dup_expected[s] && slot_live[s]) begin
           dup_since[s]++;

@@ -908,6 +908,8 @@ task automatic case_search_deferred();
     fail($sformatf("%0d deferred kills and %0d releases, expected 2 and 2", deferred_kills,
                    deferred_releases));
   end
+  // the second candidates of 620, 630 and 640 and the third of 640 wait
+  if (wait_rises != 4) fail($sformatf("%0d duplicate waits, expected 4", wait_rises));
   if ((last_counts[0] != 9) || (last_counts[1] != 4) || (last_counts[2] != 3) ||
       (last_duplicate != 2)) begin
     fail($sformatf("counts c%0d r%0d f%0d u%0d, expected c9 r4 f3 u2", last_counts[0],

@@ -328,6 +328,7 @@ task automatic search_window_open(input int s, input logic [31:0] first, input l
   dup_expected[s] = 1'b0;
   dup_at_once[s] = 1'b0;
   dup_defer[s] = '0;
+  wait_match[s] = '0;
   if (e_plan[found] == PlanStale) begin
     win_open_stale <= 1'b1;
     e_state[found] = EntryStale;
@@ -396,6 +397,7 @@ task automatic search_snoop(input int s);
     claim_valid[s]  = 1'b1;
     claim_nid[s]    = e_nid[e];
     claim_timing[s] = t;
+    wait_match[s]   = dup_defer[s];
   end
   sss_snoop_valid <= 1'b1;
   sss_snoop <= '0;
@@ -425,6 +427,7 @@ task automatic search_end(input int s, input int code);
         dup_expected[x] = 1'b1;
         // a record that meets the compare pipeline of the later candidate kills it from there
         dup_at_once[x] = (cycle < snoop_cycle[x] + 8);
+        if (dup_at_once[x]) wait_match[x] = '0;
         dup_since[x] = 0;
         dup_defer[x] = '0;
         deferred_kills++;
@@ -433,8 +436,10 @@ task automatic search_end(input int s, input int code);
         if (dup_defer[x] == '0) deferred_releases++;
       end
     end
+    wait_match[x][s] = 1'b0;
   end
   claim_valid[s]  = 1'b0;
+  wait_match[s]   = '0;
   dup_expected[s] = 1'b0;
   dup_at_once[s]  = 1'b0;
   dup_defer[s]    = '0;
@@ -456,12 +461,29 @@ task automatic search_begin(input job_t j);
   stopping = 1'b0;
   deferred_kills = 0;
   deferred_releases = 0;
+  wait_rises = 0;
   for (int s = 0; s < 8; s++) begin
     claim_valid[s]  = 1'b0;
+    wait_match[s]   = '0;
     dup_expected[s] = 1'b0;
     dup_at_once[s]  = 1'b0;
     dup_defer[s]    = '0;
   end
+endtask
+
+// The wait flag of a slot, read here for the previous cycle, is set from the
+// cycle after its claim, seven cycles after the snooped transfer, while any
+// slot it matched has not ended. The ends of that cycle are not yet counted.
+task automatic check_dup_wait();
+  ff_slot_mask_t expected;
+  for (int s = 0; s < 8; s++) begin
+    expected[s] = search_valid && (wait_match[s] != '0) && (cycle >= snoop_cycle[s] + 8);
+    if (dup_wait[s] && !wait_seen[s]) wait_rises++;
+  end
+  if (dup_wait != expected) begin
+    fail($sformatf("duplicate wait flags %b, expected %b", dup_wait, expected));
+  end
+  wait_seen = dup_wait;
 endtask
 
 // every dispatch answered once, and no entry of a point that ran left out
