@@ -288,6 +288,7 @@ module tb_ff_chain;
       .out_ready_i(meas_ready),
       .out_o      (meas_res),
       .kill_i     (kill),
+      .hold_i     ('0),
       .idle_o     (meas_idle)
   );
 
