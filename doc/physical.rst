@@ -76,7 +76,7 @@ Constraints
      - 2 fF
      - every output
 
-A unit port meets a register of a neighbouring unit, so a fifth of the period is left outside the unit on either side, and a feed-through from an input to an output has the remaining three fifths. The minimum delays stand for the fast-corner clock-to-output of the driving register and the hold time of the receiving one. The port delays count from the clock of that neighbouring register, which arrives after the insertion delay of its own unit's tree. That delay is given as the source latency of the virtual clock ``clk_neighbour``, one figure for every unit and both corners. Before clock tree synthesis ``clk_i`` carries the same figure as ideal latency, so synthesis sees the same budgets as without it. The figure and its reason are given with the layout (Port timing in layout). The reset reaches thousands of flops and gets its buffer tree only in layout. Driven by one ``BUFx2`` it would show a slew of tens of nanoseconds after synthesis (a candidate manager path from ``rst_ni`` had −21 ns of slack that way), so it is given the slew of a buffered net instead. The constraints contain no false path, multicycle path or case analysis.
+A unit port meets a register of a neighbouring unit, so a fifth of the period is left outside the unit on either side, and a feed-through from an input to an output has the remaining three fifths. The minimum delays stand for the fast-corner clock-to-output of the driving register and the hold time of the receiving one. The port delays count from the clock of that neighbouring register, which arrives after the insertion delay of its own unit's tree. That delay is given as the source latency of the virtual clock ``clk_neighbour``, one figure for every unit and both corners. Before clock tree synthesis ``clk_i`` carries the same figure as ideal latency, so synthesis sees the same budgets as without it. The figure and its reason are given with the layout (Port timing in layout). The reset reaches thousands of flops and gets its buffer tree only in layout. Driven by one ``BUFx2`` it would show a slew of tens of nanoseconds after synthesis (a candidate manager path from ``rst_ni`` would have −21 ns of slack), so it is given the slew of a buffered net instead. The constraints contain no false path, multicycle path or case analysis.
 
 Timing after synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -92,7 +92,7 @@ The whole block is not synthesized in one run, because ABC maps the kept units o
 2. the top level with every unit as a black box (``synth-top``), which leaves the clock gates, the reset synchronizer and the wiring of the top,
 3. one OpenSTA run that reads the netlist of the top and those of the units, links them as ``ff_cell_search`` and times the whole block with ``syn/constraint.sdc`` at the slow corner.
 
-Every run uses the same configuration and constraints. In the top-level run, ``syn/canonicalize.tcl`` elaborates the whole design and then turns every unit named in ``FF_BLACKBOX_UNITS`` into an empty black box. The black box is renamed from the name slang derives from the instance path (``ff_fft$ff_cell_search.u_fft``) to the unit's own module name (``ff_fft``), which is the top module of the unit run. The flow's ``SYNTH_BLACKBOXES`` is not used, because slang refuses a black box with type parameters. A black-box unit must be instantiated exactly once, and the top must pass it its default parameters, since the unit run elaborates those. This holds for every unit today. The top-level run stops at the netlist, because the flow's next step loads it into OpenROAD, which refuses the black boxes.
+Every run uses the same configuration and constraints. In the top-level run, ``syn/canonicalize.tcl`` elaborates the whole design and then turns every unit named in ``FF_BLACKBOX_UNITS`` into an empty black box. The black box is renamed from the name slang derives from the instance path (``ff_fft$ff_cell_search.u_fft``) to the unit's own module name (``ff_fft``), which is the top module of the unit run. The flow's ``SYNTH_BLACKBOXES`` is not used, because slang refuses a black box with type parameters. A black-box unit must be instantiated exactly once, and the top must pass it its default parameters, since the unit run elaborates those. Every unit of the top level meets both conditions. The top-level run stops at the netlist, because the flow's next step loads it into OpenROAD, which refuses the black boxes.
 
 The timing run refuses a module defined in two netlists, since OpenSTA would keep the later one without a message. It then links with black boxes disabled and fails on any message of the link, such as a missing module, a port of the top that a unit netlist lacks, or a port of another width. A unit netlist older than the top is caught this way. A path between units is timed from flop to flop through both units and the wiring of the top, so the port budgets of the constraints apply only at the ports of the block. A path through a port of any unit is a crossing path, and the report lists the worst of them with the unit at either end.
 
@@ -407,69 +407,59 @@ A unit run uses the default parameters of the module, which are those the top le
      - 3
      - 8,260.0
 
-The DMRS detector failed the clock in the first runs, by −526.5 ps from the best hypothesis through the drift mux, the drift sum, the width search and the shift into the first CORDIC stage, by −101.2 ps from the pilot correlations through the width search of all hypotheses into the detection shift, and by −71.0 ps from the best hypothesis through the Gold sequence mux into the first channel estimate stage. Three changes of the RTL closed these paths without moving the latency of the unit, and the unit now has +768.1 ps.
+Three structures of the DMRS detector keep its longest paths within the period without adding latency:
 
-- The CORDIC vector input is registered in the cycle before the vector state.
-- The magnitudes of the 16 correlation components are merged with an OR into one register, and the detection shift is formed from its leading one in the last pilot drain cycle. The correlations are final several cycles before that cycle, which the assertion ``a_corr_settled`` checks.
-- The channel sweep loads the x2 states of the selected hypothesis into the first pair of Gold generators, so the channel estimate takes its sequence bits without a hypothesis mux.
+- The CORDIC vector input is registered in the cycle before the vector state. The path from the best hypothesis through the drift mux, the drift sum, the width search and the shift would otherwise end in the first CORDIC stage.
+- The magnitudes of the 16 correlation components are merged with an OR into one register, and the detection shift is formed from its leading one in the last pilot drain cycle, so no path runs from the pilot correlations through the width search of all hypotheses. The correlations are final several cycles before that cycle, which the assertion ``a_corr_settled`` checks.
+- The channel sweep loads the x2 states of the selected hypothesis into the first pair of Gold generators, so the channel estimate takes its sequence bits without a hypothesis mux in front of its first stage.
 
 Small arrays
 ~~~~~~~~~~~~
 
-Small arrays in flops took most of the area while ``ff_ram_1r1w`` built every array of at most 4,096 bits from flops. In ``ff_pss_search`` the eight spectrum banks (``g_spectrum``, 64 by 32 bits each) held 16,640 of the unit's flops, and with their write enables and read multiplexers they made up most of the 12,141.6 µm² of its top level, about 1,500 µm² per bank. The FFT engine had 16 banks of the same shape in flops, eight in its input frame buffer (``ff_fft_in``, 13,195.8 µm²) and eight in its output frame buffer (``ff_fft_out``, 13,315.4 µm²). These figures are from the unit runs before the change.
+The RAM wrappers choose flops or macros by estimated footprint, with 0.73 µm² per bit in flops (Common cells, Macro mapping). The estimate is taken from a 64 × 32 spectrum bank of the PSS search built from flops, which takes about 1,500 µm² with its write enables and read multiplexers. Of the arrays of at most 4,096 bits, only those below are built from macros, in either build. The last column gives the Liberty area of the macros less the flop estimate, without the wrapper's hold register of ``Width`` flops that comes with every macro array.
 
-The RAM wrappers now choose flops or macros by estimated footprint (Common cells, Macro mapping), with 0.73 µm² per bit in flops taken from the spectrum banks. The arrays below change, and no other array of either build does. The estimated change is the Liberty area of the macros less the flop estimate, without the wrapper's hold register of ``Width`` flops that comes with every macro array.
-
-.. list-table:: Arrays moved from flops to macros
+.. list-table:: Arrays of at most 4,096 bits in macros
    :header-rows: 1
-   :widths: 14 26 12 8 22 18
+   :widths: 16 28 12 24 20
 
    * - Unit
      - Instance
      - Depth × width
-     - Before
-     - After
-     - Estimated change (µm²)
+     - Macros
+     - Macro area less flop estimate (µm²)
    * - ``ff_fft``
      - ``u_in.g_bank[0..7].u_ram``
      - 64 × 32
-     - flops
      - 1 × ``fakeregfile_64x64`` each
      - −1,266 each, −10,125 in all
    * - ``ff_fft``
      - ``u_out.g_bank[0..7].u_ram``
      - 64 × 32
-     - flops
      - 1 × ``fakeregfile_64x64`` each
      - −1,266 each, −10,125 in all
    * - ``ff_pss_search``
      - ``g_spectrum[0..7].u_bank``
      - 64 × 32
-     - flops
      - 1 × ``fakeregfile_64x64`` each
      - −1,266 each, −10,125 in all
    * - ``ff_pss_search``
      - ``u_result.u_lag.g_store.u_antenna``
      - 16 × 256
-     - flops
      - 6 × ``fakeregfile_32x46``
      - −2,496
    * - ``ff_pss_search``, reduced build
      - ``g_spectrum[0..7].u_bank``
      - 32 × 32
-     - flops
      - 1 × ``fakeregfile_32x46`` each
      - −665 each, −5,321 in all
 
-The estimate is −20,250 µm² for the FFT engine and −12,621 µm² for the PSS search (−5,321 µm² in the reduced build, which has no antenna buffer and has not been synthesized). The lag power banks of fine sync (eight of 16 × 34 bits) stay in flops below the floor of 1,024 bits, and every array above 4,096 bits keeps the macro it had. The 30 new macros bring the macro count of the PSS search to 24 and that of the FFT engine to 16, and each needs its halo in the floorplan.
+The estimate totals −20,250 µm² for the FFT engine and −12,621 µm² for the PSS search. The reduced build has no antenna buffer and has not been synthesized. The lag power banks of fine sync (eight of 16 × 34 bits) are below the floor of 1,024 bits and are built from flops. The PSS search has 24 macros and the FFT engine 16, and each macro needs its halo in the floorplan.
 
-The read timing at the wrapper's ports does not change. Read data still appears in the cycle after the read, held until the next read, and a read and a write of one address in one cycle still return the old word. In the netlist, however, the read data of a macro array leaves the register file 218 ps after the clock at the slow corner (Liberty of ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and passes the wrapper's row and hold multiplexers, where a flop array starts from a flop.
+A macro array has the same read timing at the wrapper's ports as a flop array. Read data appears in the cycle after the read and is held until the next read, and a read and a write of one address in one cycle return the old word. In the netlist, however, the read data of a macro array leaves the register file 218 ps after the clock at the slow corner (Liberty of ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and passes the wrapper's row and hold multiplexers, where a flop array starts from a flop.
 
-``make synth-pss_search`` on the new wrappers gives 115,146 cells and 19,455.4 µm², against 222,133 cells and 32,088.4 µm² before. That is 12,633 µm² less, against the estimate of 12,621 µm². The top level of the unit, which holds the spectrum banks, fell from 12,141.6 µm² to 1,982.1 µm². The worst setup slack is 747.7 ps (728.5 ps before), still from ``fft_out_beat_i`` into the squares of ``ff_pss_lag``, and the worst hold slack stays at 15.0 ps. The worst path through a read port of a new macro has 2,188.0 ps of slack, from a spectrum bank into the issuer's bin registers (``u_issue/bin2_q``), and the worst from the antenna buffer has 2,109.0 ps, into ``u_lag.stored3_q``. The figures of the macro read paths here and below come from a separate OpenSTA run on the netlist of the target, with its libraries and constraints, that reports the worst path through the ``rdata_out`` pins of each array's macros. No make target runs it.
+In the PSS search the worst path through a read port of a spectrum bank has 2,188.0 ps of slack, into the issuer's bin registers (``u_issue/bin2_q``), and the worst from the antenna buffer has 2,109.0 ps, into ``u_lag.stored3_q``. In the FFT engine the worst from an input buffer bank has 2,084.5 ps, into the input side's output register (``u_in/data_o``), and the worst from an output buffer bank has 2,281.1 ps, into the output FIFO. These figures come from a separate OpenSTA run on the netlists of ``make synth-pss_search`` and ``make synth-fft`` on sources before the release, with the libraries and constraints of each target, that reports the worst path through the ``rdata_out`` pins of each array's macros. No make target runs it.
 
-The report takes the macro area of each unit from the cell statistics of the flow, which print some areas with three significant digits. The eight spectrum macros appear there as 1.83E+03 µm², so the report gives 4,617.7 µm² of macros for the PSS search, while the Liberty areas of its 24 macros add up to 4,622.3 µm².
-
-``make synth-fft`` gives 196,677 cells and 29,610.6 µm², against 370,354 cells and 50,013.0 µm² before. That is 20,402 µm² less, against the estimate of 20,250 µm². The input frame buffer fell from 13,195.8 µm² to 2,996.7 µm² and the output frame buffer from 13,315.4 µm² to 3,013.9 µm², each with eight macros. The worst setup slack is 1,028.0 ps (966.9 ps before), in the twiddle multipliers of the third stage, and the worst hold slack is 35.5 ps (29.8 ps before). The worst path through a macro read port has 2,084.5 ps of slack, from an input buffer bank into the input side's output register (``u_in/data_o``), and the worst from an output buffer bank has 2,281.1 ps, into the output FIFO. The report gives 3,660.0 µm² of macros, which the Liberty areas put at 3,669.2 µm² for the reason given above.
+The report takes the macro area of each unit from the cell statistics of the flow, which print some areas with three significant digits. The eight spectrum macros appear there as 1.83E+03 µm², so the report gives 4,617.7 µm² of macros for the PSS search, while the Liberty areas of its 24 macros add up to 4,622.3 µm². For the FFT engine the report gives 3,660.0 µm² and the Liberty areas 3,669.2 µm².
 
 The candidate list (``ff_cand_list``, 75,171 cells) holds its sorted entries as one wide register that every operation rewrites, and the check pass of Yosys takes about three minutes on it.
 
@@ -609,9 +599,9 @@ Port timing in layout
 
 After clock tree synthesis every flop and macro of an entry sees the insertion delay of its own tree, while the port delays count from the clock of the virtual neighbour, which arrives 150 ps after the edge at both corners. An input path therefore has a hold margin of about 150 ps plus its own delay less the entry's insertion delay, and an output path one of the entry's insertion delay plus its own delay less 150 ps. Input hold is tightest at the slow corner, where the trees are deepest, and output hold at the fast corner, where they are shortest. The flow makes up a shortfall with hold buffers, which are fastest at the fast corner, so a shortfall at the outputs takes the most buffers.
 
-The trees below were built by clock tree synthesis on the placements of the first layout runs and timed with placement parasitics, in an OpenROAD session that no make target runs.
+The insertion delays below are from clock tree synthesis on placements of these entries from sources before the release, timed with placement parasitics in an OpenROAD session that no make target runs.
 
-.. list-table:: Clock insertion delay of the first trees
+.. list-table:: Clock insertion delay after clock tree synthesis
    :header-rows: 1
    :widths: 28 36 36
 
@@ -628,9 +618,11 @@ The trees below were built by clock tree synthesis on the placements of the firs
      - 255 (macros) to 352
      - 149 (macros) to 247
 
-No single figure fits every tree at both corners. The stream interface needs no hold buffer at its ports for a figure between about 100 and 120 ps, the result DMA for one between about 180 and 185 ps, and the RE buffer has no such range (its inputs need 295 ps and its outputs allow 250 ps). With the first figure of 330 ps, the stream interface stopped in clock tree synthesis when the repair reached its limit of one buffer per instance (1,431 hold buffers, −156 ps left on ``timebase_o``), the result DMA took 16,319 hold buffers on its outputs (one per cell of the unit), and the RE buffer 2,061 in clock tree synthesis and 2,172 more after global routing. The figure is therefore 150 ps, the fast-corner delay of the result DMA's tree. At that figure the stream interface's outputs are short by up to 27 ps at the fast corner, the result DMA's inputs by up to 30 ps at the slow corner, and the inputs of a larger entry by its slow-corner depth less about 170 ps.
+No single figure fits every tree at both corners. The stream interface needs no hold buffer at its ports for a figure between about 100 and 120 ps, the result DMA for one between about 180 and 185 ps, and the RE buffer has no such range (its inputs need 295 ps and its outputs allow 250 ps). A figure of 330 ps would need thousands of hold buffers in the result DMA (16,319 on its outputs, one per cell of the unit) and in the RE buffer, and more than one per instance in the stream interface. The figure is therefore 150 ps, the fast-corner delay of the result DMA's tree. At that figure the stream interface's outputs are short by up to 27 ps at the fast corner, the result DMA's inputs by up to 30 ps at the slow corner, and the inputs of a larger entry by its slow-corner depth less about 170 ps.
 
-``syn/pnr_repair.tcl`` raises the resizer's limit on inserted buffers from 20 % to 100 % of the instance count in the two repairs after clock tree synthesis, and widens the legalization range of detailed placement to 2,000 µm across and 400 µm up and down. Hold buffers on an input are placed at its pin on the die edge, and where macros line that edge the nearest free row lies a whole macro height away (42 µm for a ``fakeram7_256x32``), past the default search of 100 rows. Synthesis does not read the file, so ``synth-UNIT`` gives the same netlist.
+``syn/pnr_repair.tcl`` changes the two repairs after clock tree synthesis. It raises the resizer's limit on inserted buffers from 20 % to 100 % of the instance count, because the short paths at the ports of a small entry such as the stream interface need more hold buffers than the default allows. It repairs hold to a margin of 40 ps, because detailed routing takes some of the margin back. With 25 ps, three outputs of the result DMA (``desc_o[631]``, ``desc_o[636]``, ``desc_word0_ok_o``), whose fast-corner tree is 92 ps deep against the neighbour's 150 ps, end 2.7 ps short of hold at the fast corner.
+
+The file also widens the legalization range of detailed placement to 2,000 µm across and 400 µm up and down. Hold buffers on an input are placed at its pin on the die edge, and where macros line that edge the nearest free row lies a whole macro height away (42 µm for a ``fakeram7_256x32``), past the default search of 100 rows. Synthesis does not read the file, so ``synth-UNIT`` gives the same netlist.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -658,7 +650,7 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 48.8
      - 1,557.7
      - 14.0
-     - pass, ``gate-stream_in`` pass
+     - pass with the 25 ps hold margin, ``gate-stream_in`` pass
    * - ``rebuf``
      - 7,683
      - 9,437.7
@@ -667,7 +659,7 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 77.1
      - 1,779.1
      - 50.6
-     - pass, ``gate-rebuf`` pass
+     - pass with the 25 ps hold margin, ``gate-rebuf`` pass
    * - ``csr``
      - 15,082
      - 1,839.4
@@ -676,7 +668,7 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 53.2
      - 1,169.0
      - 1.1
-     - pass, ``gate-csr`` pass
+     - pass with the 25 ps hold margin, ``gate-csr`` pass
    * - ``cordic``
      - 17,304
      - 2,452.1
@@ -685,7 +677,7 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 61.5
      - 1,746.2
      - 0.3
-     - pass, ``gate-cordic`` pass
+     - pass with the 25 ps hold margin, ``gate-cordic`` pass
    * - ``seq_track``
      - 21,128
      - 2,843.0
@@ -694,7 +686,7 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 73.6
      - 1,432.4
      - 15.7
-     - pass with the 40 ps margin, ``gate-seq_track`` pass. The run on the sources before the reset of the grid's term shift passed its sign-off with the 25 ps margin (BC hold +0.5 ps) and failed ``gate-seq_track``
+     - pass, ``gate-seq_track`` pass
    * - ``ingress_nco``
      - 21,016
      - 2,686.0
@@ -721,7 +713,7 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 70.7
      - 1,357.3
      - 11.5
-     - pass with the 40 ps margin, ``gate-dma`` pass. The first run, with the 25 ps margin, missed by −2.7 ps of fast-corner hold on three outputs (``desc_o[631]``, ``desc_o[636]``, ``desc_word0_ok_o``), whose fast-corner tree was 92 ps deep against the neighbour's 150 ps
+     - pass, ``gate-dma`` pass
    * - ``ring``
      - 41,558
      - 12,116.0
@@ -730,7 +722,7 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 84.1
      - 1,180.7
      - 38.3
-     - pass, ``gate-ring`` pass. The first run on the release sources stopped in detailed routing when the machine ran out of memory beside two other layouts. The second ran with four router threads (``NUM_CORES=4``), beside the tracking engine's layout for its first hour, in 2 hours 10 minutes with a peak of about 15.5 GB in detailed routing
+     - pass, ``gate-ring`` pass. It ran with four router threads (``NUM_CORES=4``) in 2 hours 10 minutes, with a peak of about 15.5 GB in detailed routing
    * - ``sss_prod``
      - 37,178
      - 4,990.0
@@ -746,7 +738,7 @@ Every die is square, and its side is given. Every run routed every net with no r
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-ENTRY`` compiles a synthesized netlist with the platform's standard-cell models and the macro models in Icarus. Every flop starts unknown and data inputs stay unknown, and a layout run tests the netlist it synthesized. The final netlist is not simulated, because the cell models have no delays and flops at different depths of its clock tree would race. Every testbench below except that of the FFT engine belongs to an entry. A row that names a netlist of ``make synth-pnr-ENTRY`` or ``make synth-fft`` was run on sources before the release and not run again on the release sources. The testbenches of the stream interface, the RE buffer, the register file, the result DMA and the four submodule entries also pass against the RTL in Icarus.
+``make gate-ENTRY`` compiles a synthesized netlist with the platform's standard-cell models and the macro models in Icarus. Every flop starts unknown and data inputs stay unknown, and a layout run tests the netlist it synthesized. The final netlist is not simulated, because the cell models have no delays and flops at different depths of its clock tree would race. Every testbench below except that of the FFT engine belongs to an entry. The FFT engine's test ran on the netlist of ``make synth-fft`` on sources before the release and was not run again on the release sources. The testbenches of the stream interface, the RE buffer, the register file, the result DMA and the four submodule entries also pass against the RTL in Icarus.
 
 .. list-table:: Gate-level tests (``make gate-ENTRY``)
    :header-rows: 1
@@ -766,10 +758,10 @@ Gate-level simulation
      - netlist of ``make pnr-csr`` on the release sources, pass
    * - ``ff_fft``
      - three frames of unknown samples, every control output known for 600 cycles, every beat out
-     - netlist of ``make synth-fft`` with the frame buffers in register-file macros, passed with ``GATE_NETLIST``, pass (the netlist with flop frame buffers passed too)
+     - netlist of ``make synth-fft``, given with ``GATE_NETLIST``, pass
    * - ``ff_ring``
      - one window of 1,400 samples, eight words read back, every control output known
-     - netlist of ``make pnr-ring`` on the release sources, pass. A netlist of the ring with its window bounds not yet reset failed (the completion of slot 0 unknown in the first cycle after reset)
+     - netlist of ``make pnr-ring`` on the release sources, pass. The window bounds are reset, since they would otherwise make the completion of slot 0 unknown in the first cycle after reset
    * - ``ff_dma``
      - two descriptor fetches from a memory model that returns zero words, every control output known
      - netlist of ``make pnr-dma`` on the release sources, pass
@@ -778,7 +770,7 @@ Gate-level simulation
      - netlist of ``make pnr-cordic`` on the release sources, pass
    * - ``ff_seq_track``
      - a tracking job of one cell and one period, the window request, its answer and the candidate end, every control output and the SSB table index known from reset
-     - netlist of ``make pnr-seq_track`` on the release sources, pass. The netlist of the same run on the sources before the grid's term shift was reset failed (see below)
+     - netlist of ``make pnr-seq_track`` on the release sources, pass
    * - ``ff_ingress_nco``
      - 134 samples with a gap every third cycle, every control output known, every sample out in order
      - netlist of ``make pnr-ingress_nco`` on the release sources, pass
@@ -789,24 +781,24 @@ Gate-level simulation
      - 16 groups of four words, every control output known, four pairs per group in order with their tags
      - netlist of ``make pnr-sss_prod`` on the release sources, pass
 
-The tracking engine's test failed on the netlists of the sources before the release's last change: ``create_valid_o``, ``done_o`` and ``skipped_o`` turned unknown about 15 cycles after the job start and stayed so, while the RTL passed. A dump of the netlist simulation, traced back from the first unknown flop, led to the term shift of ``ff_seq_grid``, which the period division writes in its first step before it reads it and which was not reset. Synthesis had merged its decode with the operand selection of the grid's shared adder, so its unknown reached the sum in every step, although for any known value of the shift the sum did not depend on it outside the division. The sum latched an unknown threshold, and the unknown spread through the grid's step and the engine state to every cell. The RTL reads the shift only in the division, so the netlist's unknown is a property of the simulation and not of the hardware. The shift is now reset, and the test passes on the netlist of these sources.
+The term shift of ``ff_seq_grid`` is reset, although the period division writes it in its first step before it reads it and the RTL reads it only in the division. Synthesis merges its decode with the operand selection of the grid's shared adder. In a simulation from unknown state an unreset shift would therefore reach the sum in every step, although for any known value of the shift the sum does not depend on it outside the division. The sum would latch an unknown threshold, and the unknown would spread through the grid's step and the engine state to every cell and turn ``create_valid_o``, ``done_o`` and ``skipped_o`` unknown about 15 cycles after the job start. Such an unknown is a property of the simulation and not of the hardware.
 
 Whole block at gate level
 -------------------------
 
-``make gate-top`` and ``make top_track_240k_gate`` simulate the netlist of the top-level run linked with the netlists of every unit run, the design that ``make sta`` times. Neither simulator can take the platform models as 2.0 million module instances. Compiling the result DMA (16,335 cells) took Icarus about 23 kB per cell instance with the timing checks of the models (``-gspecify``), over 40 GB for the whole block, and Verilator about 18 kB per instance even with one-line models of the cells. ``scripts/inline_cells.py`` therefore writes a copy of each netlist in which every standard-cell instance is replaced by the body of its model, with the cell's local nets renamed per instance and its pins replaced by the nets they connect to. Macro instances and the unit modules are left as they are.
+``make gate-top`` and ``make top_track_240k_gate`` simulate the netlist of the top-level run linked with the netlists of every unit run, the design that ``make sta`` times. Neither simulator can take the platform models as 2.0 million module instances. Compiling the result DMA (16,335 cells) takes Icarus about 23 kB per cell instance with the timing checks of the models (``-gspecify``), over 40 GB for the whole block, and Verilator about 18 kB per instance even with one-line models of the cells. ``scripts/inline_cells.py`` therefore writes a copy of each netlist in which every standard-cell instance is replaced by the body of its model, with the cell's local nets renamed per instance and its pins replaced by the nets they connect to. Macro instances and the unit modules are left as they are.
 
 For ``make gate-top`` the bodies are those of the platform models, primitives and table primitives unchanged, without the timing part of each model (``// Timing`` to ``endmodule``). The timing checks of the flops drive the delayed copies of data and clock (``delayed_D``, ``delayed_CLK``), which stand for the pins themselves in the inlined copy. The platform files are still read for their table primitives. Inlined, the result DMA compiles in 5 kB per cell and runs in 1.5 kB per cell, and its gate-level test passes as it does on the original netlist.
 
 ``make top_track_240k_gate`` runs the top-level testbench with the define ``FF_TB_NETLIST``, under which ``ff_tb_top`` instantiates ``ff_cell_search`` without parameters, because a netlist has none. The bind files are left out, since they reach into RTL internals. Verilator has two states, so this test does not repeat the check from unknown state. ``scripts/gen_cell_models.py`` models every cell from its Liberty file, a combinational output from its ``function``, a flop or latch from its ``ff`` or ``latch`` group and a clock gate as a latch open while the clock is low. These models are inlined in the same way, which brings Verilator to about 8 kB per cell on the result DMA.
 
-Verilator parses every source file it is given before it elaborates, and its hierarchical mode (``--hierarchical``) passes the whole file list to the run of each block, so every one of those runs parsed all the netlists in about 10 GB. Each unit is therefore verilated on its own, from its inlined netlist and the macro models, into a library (``--lib-create``), and the testbench is built over the inlined netlist of the top level, the SystemVerilog wrapper that Verilator writes for each library and the compiled libraries. A lock lets one Verilator process run at a time, also under ``make -j``. The C++ of each unit is compiled with ``GATE_JOBS`` jobs (2 by default) at ``GATE_OPT_FAST`` (``-O0`` by default). On the library of the capture ring, compiled and run by hand, ``-O1`` took 2.3 times as long to compile and evaluated 6 times faster. For one run of the case the compile time dominates, so ``-O0`` is the default.
+Verilator parses every source file it is given before it elaborates, and its hierarchical mode (``--hierarchical``) passes the whole file list to the run of each block, so each of those runs would parse all the netlists in about 10 GB. Each unit is therefore verilated on its own, from its inlined netlist and the macro models, into a library (``--lib-create``), and the testbench is built over the inlined netlist of the top level, the SystemVerilog wrapper that Verilator writes for each library and the compiled libraries. A lock lets one Verilator process run at a time, also under ``make -j``. The C++ of each unit is compiled with ``GATE_JOBS`` jobs (2 by default) at ``GATE_OPT_FAST`` (``-O0`` by default). On the library of the capture ring, outside the make targets, ``-O1`` takes 2.3 times as long to compile and evaluates 6 times faster. For one run of the case the compile time dominates, so ``-O0`` is the default.
 
-The wrapper of a unit calls its library through DPI. A change of a data input evaluates the unit at once and returns its outputs, so a path from an input to an output settles in the same cycle, also when it runs through several units. A change of an input that the unit uses as a clock (its clock, its asynchronous reset and, in the FFT engine, the inputs that reach its clock gates) evaluates the flops and latches of the unit. The process that does this also reads every data input, which makes Verilator schedule it before any logic that changes those inputs after the clock edge, so each unit samples its inputs as they were before the edge. The clock gates of the top level drive the clock inputs of the units and are evaluated as in a flat build. Because one call returns every output of a unit from all of its data inputs, Verilator sees a loop wherever an output of a unit reaches a data input of the same unit through the top level, reports it (``UNOPTFLAT``) and settles it by iteration. This was checked by hand on a small design with gated clocks and paths from inputs to outputs through two units, which gave the same outputs in every cycle as a flat build.
+The wrapper of a unit calls its library through DPI. A change of a data input evaluates the unit at once and returns its outputs, so a path from an input to an output settles in the same cycle, also when it runs through several units. A change of an input that the unit uses as a clock (its clock, its asynchronous reset and, in the FFT engine, the inputs that reach its clock gates) evaluates the flops and latches of the unit. The process that does this also reads every data input, which makes Verilator schedule it before any logic that changes those inputs after the clock edge, so each unit samples its inputs as they were before the edge. The clock gates of the top level drive the clock inputs of the units and are evaluated as in a flat build. Because one call returns every output of a unit from all of its data inputs, Verilator sees a loop wherever an output of a unit reaches a data input of the same unit through the top level, reports it (``UNOPTFLAT``) and settles it by iteration. On a small design with gated clocks and paths from inputs to outputs through two units, which no make target builds, this gives the same outputs in every cycle as a flat build.
 
 A unit named in ``GATE_RTL_UNITS`` is linked from its RTL in place of its netlist, to find the unit behind a failure. Such a run has its own build folder and test name, for example ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync``, and is never a result on the whole-block netlist.
 
-The build of ``make top_track_240k_gate`` on the netlists of the current sources took 36 minutes from an empty build folder on an eight-core machine that ran other jobs beside it. The table gives the steps of a build of the same kind on the netlists of the release sources, whose peak of 3.1 GB for the whole process tree was reached while Verilator read the DMRS detector. The inline step writes about 2.03 million standard-cell instances.
+The build of ``make top_track_240k_gate`` on the netlists of the current sources took 36 minutes from an empty build folder on an eight-core machine. The table gives the steps of a build of the same kind on the netlists of the release sources, whose peak of 3.1 GB for the whole process tree was reached while Verilator read the DMRS detector. The inline step writes about 2.03 million standard-cell instances.
 
 .. list-table:: Build steps of ``make top_track_240k_gate``
    :header-rows: 1
@@ -903,7 +895,7 @@ The report is written to ``build/power/report.txt``. Per scenario it gives the w
 Power results
 ~~~~~~~~~~~~~
 
-``make power`` ran on the netlists of the current sources (Whole block), and its simulations ran on the same sources. The simulations match 182,504 of the 182,535 register bits of the netlist by name, and the carried-over activity covers 186,720 of 2,040,557 nets (9.2%). OpenSTA propagates the rest. The run took about 30 minutes with two jobs, beside other runs.
+``make power`` ran on the netlists of the current sources (Whole block), and its simulations ran on the same sources. The simulations match 182,504 of the 182,535 register bits of the netlist by name, and the carried-over activity covers 186,720 of 2,040,557 nets (9.2%). OpenSTA propagates the rest. The run took about 30 minutes with two jobs.
 
 .. list-table:: Power of the whole block at the typical corner (``make power``)
    :header-rows: 1
@@ -1010,4 +1002,4 @@ Not run
 
 - Synthesis of the reduced build.
 - ``make top_track_240k_gate_iverilog`` to its end.
-- ``make pnr`` from start to end. Each entry was run with ``make pnr-ENTRY``, two or three together.
+- ``make pnr`` from start to end. Each entry was run with its own ``make pnr-ENTRY``.
