@@ -159,7 +159,7 @@ Every figure below was measured by the make target named in its table at the slo
 Whole block
 ~~~~~~~~~~~
 
-The whole block was built from the runs that ``make synth`` makes, one ``make synth-UNIT`` per unit and ``make synth-top``, run two or three at a time on an eight-core machine, and then timed by ``make sta``. Every unit run synthesized the current sources of its unit. The block meets the clock at the slow corner with +340.8 ps of setup slack.
+The whole block was built from the runs that ``make synth`` makes, one ``make synth-UNIT`` per unit and ``make synth-top``, and then timed by ``make sta``. Every unit run synthesized the current sources of its unit. The block meets the clock at the slow corner with +340.8 ps of setup slack.
 
 .. list-table:: Whole block (``make synth``)
    :header-rows: 1
@@ -168,9 +168,9 @@ The whole block was built from the runs that ``make synth`` makes, one ``make sy
    * - Figure
      - Value
    * - cells
-     - 2,036,428 (90 of them in the top level)
+     - 2,036,703 (90 of them in the top level)
    * - area
-     - 286,746.8 µm², of which 23,417.4 µm² in macros
+     - 286,864.3 µm², of which 23,417.4 µm² in macros
    * - worst setup slack
      - 340.8 ps, in fine sync's correlator (``u_fine_sync/half_q[1]`` to ``u_fine_sync/u_corr/part1_im_q[3][31]``)
    * - worst hold slack
@@ -184,7 +184,7 @@ The whole block was built from the runs that ``make synth`` makes, one ``make sy
    * - RAM macros
      - 16 ``fakeregfile_64x64`` in the FFT engine, 18 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46`` in the PSS search, 20 ``fakeram7_256x32`` in the capture ring, 3 ``fakeram7_256x256`` in the RE buffer
 
-The timing run takes about 3 to 8 minutes in 6.1 GB, ``make synth-seq`` about 2 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 6,261 s, the longest being fine sync (1,370 s), the DMRS detector (1,269 s) and the demodulator (647 s).
+The timing run takes about 3 to 8 minutes in 6.1 GB, ``make synth-seq`` about 2 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 13,389 s with up to four runs sharing an eight-core machine, the longest being fine sync (2,923 s), the DMRS detector (2,792 s) and the demodulator (1,718 s).
 
 Units
 ~~~~~
@@ -214,14 +214,14 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,184.3
      - 33.3
    * - ``ff_seq``
-     - 65,579
-     - 9,115.7
+     - 65,133
+     - 9,089.2
      - 0
-     - 1,150.1
+     - 1,105.0
      - 5.3
    * - ``ff_ingress``
-     - 217,200
-     - 29,082.2
+     - 218,825
+     - 29,243.4
      - 0
      - 765.2
      - 39.7
@@ -238,16 +238,16 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,036.1
      - 35.5
    * - ``ff_pss_search``
-     - 115,343
-     - 19,482.0
+     - 115,747
+     - 19,565.8
      - 4,617.7
-     - 772.5
-     - 15.0
+     - 819.0
+     - 16.2
    * - ``ff_cand_mgr``
-     - 121,320
-     - 14,979.7
+     - 121,235
+     - 14,984.5
      - 0
-     - 735.8
+     - 826.9
      - 34.5
    * - ``ff_fine_sync``
      - 351,347
@@ -280,10 +280,10 @@ A unit run uses the default parameters of the module, which are those the top le
      - 725.7
      - 47.4
    * - ``ff_meas``
-     - 74,633
-     - 9,805.2
+     - 73,410
+     - 9,699.4
      - 0
-     - 978.1
+     - 1,072.8
      - 59.4
    * - ``ff_dma``
      - 16,407
@@ -313,9 +313,9 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``ssb_offset_o[12]``
    * - ``ff_seq``
      - ``ff_seq``
-     - 1,150.1
+     - 1,105.0
      - ``u_slots/win_open_o[65]$_DFFE_PN0P_/QN``
-     - ``g_track.u_track.skipped_o[1]$_DFFE_PN0P_/D``
+     - ``g_track.u_track.skipped_o[2]$_DFFE_PN0P_/D``
    * - ``ff_ingress``
      - ``u_nco``
      - 765.2
@@ -333,14 +333,14 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``g_stage[2].u_stage.g_twiddle.u_twiddle.g_lane[6].g_mult.rr_q[29]$_DFF_P_/D``
    * - ``ff_pss_search``
      - ``u_result``
-     - 772.5
-     - ``fft_out_beat_i[197]``
-     - ``u_result/u_lag.square_re_q[222]$_DFFE_PP_/D``
+     - 819.0
+     - ``fft_out_beat_i[112]``
+     - ``u_result/u_lag.square_im_q[127]$_DFFE_PP_/D``
    * - ``ff_cand_mgr``
      - ``u_lag``
-     - 735.8
-     - ``period_i[1]``
-     - ``u_lag/block_phase_o[19]$_DFFE_PN0P_/D``
+     - 826.9
+     - ``ctrl_i[42]``
+     - ``u_lag/u_floor.product_q[46]$_DFFE_PN0P_/D``
    * - ``ff_fine_sync``
      - ``u_corr``
      - 340.8
@@ -368,9 +368,9 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``u_own/u_excluded_seq.x1_q[5]$_DFFE_PP_/D``
    * - ``ff_meas``
      - ``ff_meas``
-     - 978.1
-     - ``job_i[64]``
-     - ``center_q[38]$_DFF_P_/D``
+     - 1,072.8
+     - ``job_i[58]``
+     - ``high_q[15]$_DFF_P_/D``
    * - ``ff_dma``
      - ``outputs``
      - 1,158.8
@@ -527,8 +527,8 @@ A submodule laid out alone keeps the parameters its unit passes it, which are it
    * - ``cand_lag``
      - candidate manager
      - ``ff_cand_lag`` (``u_lag``)
-     - ``period_i`` to ``block_phase_o``
-     - 15,610
+     - ``ctrl_i`` (SEARCH_CFAR) to the CFAR product of ``ff_cand_floor``
+     - 15,621
    * - ``sss_prod``
      - SSS detector
      - ``ff_sss_prod`` (``u_prod``), ``TagW`` 1
@@ -627,7 +627,7 @@ The file also widens the legalization range of detailed placement to 2,000 µm a
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock, on the release sources. The logic of every entry is the same in the current sources. The only change inside an entry is to the candidate manager's package, which the lag stage reads, and ``make synth-pnr-cand_lag`` gives the same netlist on both trees, apart from the source attributes. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. The entries ran two or three at a time on a machine that ran the whole-block synthesis and simulations as well, and each took between 16 and 130 minutes. The hold margin of ``syn/pnr_repair.tcl`` was 25 ps for the runs of the stream interface, the RE buffer, the register file and the CORDIC, and 40 ps for the runs started after the result DMA missed with 25 ps.
+Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock. The ``cand_lag`` entry ran on the current sources. The other nine ran on the release sources, and their logic is the same in the current sources: ``make synth-pnr-ENTRY`` gives the same netlist on both trees for each of them, apart from the source attributes. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. Each entry took between 16 and 130 minutes, the ``cand_lag`` entry 45 minutes.
 
 .. list-table:: Layout results (``make pnr-ENTRY``)
    :header-rows: 1
@@ -697,13 +697,13 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 18.8
      - pass, ``gate-ingress_nco`` pass
    * - ``cand_lag``
-     - 17,805
-     - 2,144.7
-     - 74.5
-     - 498.9
-     - 67.4
-     - 1,421.9
-     - 11.4
+     - 17,910
+     - 2,155.1
+     - 74.6
+     - 409.4
+     - 70.1
+     - 1,376.7
+     - 15.0
      - pass, ``gate-cand_lag`` pass
    * - ``dma``
      - 21,384
@@ -776,7 +776,7 @@ Gate-level simulation
      - netlist of ``make pnr-ingress_nco`` on the release sources, pass
    * - ``ff_cand_lag``
      - six blocks of 48 beats with unknown powers and hypotheses, every control output known, block writes and events out
-     - netlist of ``make pnr-cand_lag`` on the release sources, pass
+     - netlist of ``make pnr-cand_lag`` on the current sources, pass
    * - ``ff_sss_prod``
      - 16 groups of four words, every control output known, four pairs per group in order with their tags
      - netlist of ``make pnr-sss_prod`` on the release sources, pass

@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 7.5 minutes with six jobs on an eight-core machine that ran other jobs beside it. `make test` took 11.5 minutes with two jobs on two cores of the same machine (see Known issues).
+`.ci/run` took 15.1 minutes with six jobs on an eight-core machine that ran synthesis and layout beside it. `make test` took 11.5 minutes with two jobs on two cores of the same machine, with two tests fewer than now (see Known issues).
 
 ## Measured results
 
@@ -88,7 +88,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
 | setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit +211.6 ps or more (capture ring +211.6 ps from its timebase input to its bad-window flags, fine sync +340.8 ps) | `make synth-UNIT` |
 | setup slack of the whole block, linked netlists, slow corner | 0 ps | +340.8 ps, in fine sync; +503.2 ps on the worst path between units; hold +33.3 ps | `make synth` |
-| cells and area of the whole block | — | 2,036,428 cells, 286,747 µm² (23,417 µm² of macros) | `make synth` |
+| cells and area of the whole block | — | 2,036,703 cells, 286,864 µm² (23,417 µm² of macros) | `make synth` |
 | power of the whole block, typical corner, initial search at 30 kHz reporting two cells (6.29 ms window) | no budget | 26.60 mW: 14.81 internal, 3.36 switching, 8.43 leakage | `make power` |
 | the same, tracking at 15 kHz with one SSB, average over one 20 ms period | no budget | 15.30 mW: 6.38 internal, 0.44 switching, 8.47 leakage | `make power` |
 | the same, while the tracking datapath runs (0.44 ms of the period) | no budget | 21.90 mW: 11.14 internal, 2.30 switching, 8.46 leakage | `make power` |
@@ -109,7 +109,7 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | capture ring | `ff_ring`, whole | 41,558 | 12,116.0 | +106.0 / +84.1 | +1,180.7 / +38.3 | `make pnr-ring` |
 | FFT engine | none: the twiddle stage that holds the worst path has 43,813 cells | — | — | — | — | `make synth-pnr-fft_twiddle PNR_PARAMS.fft_twiddle='Stage 2'` |
 | PSS search | none: the lag stage that holds the worst path has 45,346 cells with one antenna | — | — | — | — | `make synth-pnr-pss_lag PNR_PARAMS.pss_lag='Cfg 3'` |
-| candidate manager | lag stage `ff_cand_lag`, which holds the worst path | 17,805 | 2,144.7 | +498.9 / +67.4 | +1,421.9 / +11.4 | `make pnr-cand_lag` |
+| candidate manager | lag stage `ff_cand_lag`, which holds the worst path | 17,910 | 2,155.1 | +409.4 / +70.1 | +1,376.7 / +15.0 | `make pnr-cand_lag` |
 | fine sync | none: the correlator that holds the worst path has 57,566 cells with one antenna | — | — | — | — | `make synth-pnr-fine_sync_corr PNR_PARAMS.fine_sync_corr='NumAnt 1'` |
 | CORDIC (shared) | `ff_cordic`, whole | 17,304 | 2,452.1 | +1,383.9 / +61.5 | +1,746.2 / +0.3 | `make pnr-cordic` |
 | demodulator | none: the RE extraction that holds the worst path has 90,716 cells | — | — | — | — | `make synth-pnr-demod_extract` |
@@ -119,13 +119,12 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | measurement unit | none: its top level holds 61,149 of its 62,460 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
 | result DMA | `ff_dma`, whole | 21,384 | 2,760.2 | +1,029.7 / +70.7 | +1,357.3 / +11.5 | `make pnr-dma` |
 
-Every figure of the table was measured by the make target in its row. `make latency`, `make top-long` (18 tests) and `make perf` ran in one clone of sources that differ from the current ones only in tests and documents. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, each on the current sources of its part, timed together by `make sta`. `make power` ran on the same netlists. `make gate-top` passed in Icarus on those netlists, with every control output known after reset from unknown state, and `make top_track_240k_gate` (Verilator, one library per unit netlist) passed on them with its records matching the model. The layouts ran on the release sources, and no entry's logic has changed since (physical design document, Layout results). `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 141 tests passed with one known failure, 99.0% of lines and 97.3% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 7.5 minutes with six jobs.
+Every figure of the table was measured by the make target in its row. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, each on the current sources of its part, timed together by `make sta`. `make pnr-cand_lag` ran on the current sources. The other nine layouts ran on the release sources, and their logic has not changed since (physical design document, Layout results). `make perf-earliest`, `make perf-quant` and `make perf-detect` ran on the current model and gave the figures of the release run unchanged. `make latency`, `make top-long`, `make perf-rtl-exact`, `make power`, `make gate-top` and `make top_track_240k_gate` ran on the release sources and have not yet been run on the current ones. `.ci/run` passed on a clean clone of the current sources with an empty HOME: 6 steps and 144 tests passed, 99.0% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 15.1 minutes with six jobs.
 
 ## Known issues
 
 `doc/known_issues.rst` lists every known issue with its reason. The main ones of release 1.0:
 
-- `top_search_weak_after_strong_240k`, the requirements' case of a cell 30 dB above a weak neighbour at 240 kHz, is a listed failing test, because the model finds its second job dependent on cycle timing. Its twin at 30 kHz in the reduced build passes.
 - The search settings are not calibrated for cells that send data in the symbols next to their SSBs.
 - Six large units (FFT engine, PSS search, fine sync, demodulator, DMRS detector, measurement unit) have no layout entry below 40,000 cells, and four (sequencer, ingress, candidate manager, SSS detector) are laid out only by the submodule that holds their worst path.
 - The layouts time their ports against one neighbour clock latency at both corners, which no unit's own tree matches at both, so they carry hold buffers for a skew that the block's own tree would not have.
