@@ -16,6 +16,7 @@ package ff_pss_pkg;
   localparam int unsigned SlotW = 2;
   localparam int unsigned BlockNumW = ff_pkg::SampleIndexW - BlockSampleW;
   localparam int unsigned SatCountW = 9;
+  localparam int unsigned LagSatW = 8;
   localparam int unsigned BlockSatW = 8;
 
   // numeric formats
@@ -32,6 +33,7 @@ package ff_pss_pkg;
   typedef logic [Nid2W-1:0] ff_pss_nid2_t;
   typedef logic [BlockNumW-1:0] ff_pss_block_t;
   typedef logic [SatCountW-1:0] ff_pss_sat_t;
+  typedef logic [LagSatW-1:0] ff_pss_lag_sat_t;
   typedef logic [BlockSatW-1:0] ff_pss_block_sat_t;
 
   typedef struct packed {
@@ -66,7 +68,7 @@ package ff_pss_pkg;
     ff_pss_nid2_t nid2;
     logic [GroupW-1:0] group;
     logic last;
-    ff_pss_sat_t saturated;
+    ff_pss_lag_sat_t [LagsPerBeat-1:0] saturated;
     ff_pss_exp_t exp;
     ff_pss_power_t [LagsPerBeat-1:0] power;
     ff_pss_hyp_t [LagsPerBeat-1:0] hyp;

@@ -159,24 +159,30 @@ Peaks
 
 The lags of one N_ID2 form a sequence across the regions of contiguous blocks. Lag l is a peak when it passes the CFAR test, its value is greater than that of the lag before it and not less than that of the lag after it. A neighbour that does not exist (the first lag after start, clear or a flush, or the last lag at a flush) satisfies its comparison. The comparisons across a region boundary are exact over the two exponents.
 
-Bin j of a region holds lags 32j to 32j + 31. Of the peaks in a bin only the strongest is kept (largest P, the lowest lag on a tie). The bin maximum B of a block's bin j is the largest λ(P_l, E) over the 32 lags of the bin in all three regions of the block, whether they pass the CFAR test or not.
+Bin j of a region holds lags 32j to 32j + 31. Of the peaks in a bin only the strongest is kept (largest P, the lowest lag on a tie). The bin maxima B are given under Dominance.
 
 Dominance
 ~~~~~~~~~
 
-The bins of the processed blocks are numbered in order, four per block, and each bin has a survivor maximum S. For a kept peak in bin q, S_before(q) is the largest S of bins q − 17 to q − 1, and W is the largest of S_before(q) and the bin maxima B of bins q to q + 4. Bins before the first block after start, clear or a flush, and bins after a flushed block, count as 0 in both. With DOM the value of SEARCH_DOMINANCE, the peak survives when
+The mask works on raised levels. Lag l of a block with lag power P, exponent E and the count c_l of saturated search-rate samples in its window (``saturated`` of the PSS search's output beat) has the raised level
 
-  λ(P, E) + 85 × DOM ≥ W
+  λ'(l) = min(λ(P, E) + min(4 × c_l, 510), 65,535)
 
-A surviving peak adds its shadow level to S of its bin only when it lies no more than 3 dB under the survivor maxima before it:
+85 in Q8 is one decibel in base-2 logarithm (0.332), so 255 is 3 dB and 510 is 6 dB. Both figures are fixed. The bin maximum B of a block's bin j is the largest λ' over the 32 lags of the bin in all three regions of the block, whether they pass the CFAR test or not.
 
-  λ(P, E) + 255 ≥ S_before(q)
+The bins of the processed blocks are numbered in order, four per block, and each bin has a survivor maximum S. For a kept peak in bin q, S_before(q) is the largest S of bins q − 17 to q − 1, and W is the largest of S_before(q) and the bin maxima B of bins q to q + 4. Bins before the first block after start, clear or a flush, and bins after a flushed block, count as 0 in both. With DOM the value of SEARCH_DOMINANCE, the peak with raised level λ' survives when
 
-The shadow level is min(λ(P, E) + min(4 × ``saturated``, 510), 65,535), with ``saturated`` the count of saturated search-rate samples in the frame of the peak's block (PSS search, Output beat). S of a bin is the largest shadow level of these peaks over the three N_ID2, and 0 where there is none. 85 in Q8 is one decibel in base-2 logarithm (0.332), so 255 is 3 dB and 510 is 6 dB. Both figures are fixed. The peaks of a block are judged in bin order, so S of its earlier bins is known when its later bins are judged. The peaks of one bin do not depend on each other, because their own bin takes B and S_before(q) ends before it.
+  λ' + 85 × DOM ≥ W
+
+A surviving peak adds its raised level to S of its bin only when it lies no more than 3 dB under the survivor maxima before it:
+
+  λ' + 255 ≥ S_before(q)
+
+S of a bin is the largest raised level of these peaks over the three N_ID2, and 0 where there is none. The peaks of a block are judged in bin order, so S of its earlier bins is known when its later bins are judged. The peaks of one bin do not depend on each other, because their own bin takes B and S_before(q) ends before it.
 
 Every lag masks its own bin and the 4 bins before it through B, and a peak that adds to S also masks the 17 bins after it. That is 137 lags (one symbol) before to 548 lags (four symbols, the SSB) after it, rounded out to whole bins. A strong cell's own SSS and PBCH symbols correlate 7 to 10 dB under its PSS peak. Where they lie within SEARCH_DOMINANCE of it they survive and are listed and dispatched, but they lie more than 3 dB under the PSS in S_before(q), so they add nothing to S and the shadow of the cell ends with its SSB. A second cell within 3 dB of an earlier survivor adds to S and masks the 17 bins after itself.
 
-The ingress scales a block with the exponent of the block before it, so a strong PSS that starts early in a block after noise saturates, and its peak falls by up to about 5 dB while the cell's later symbols, scaled with the exponent that the PSS set, keep their level. The shadow level restores the PSS level for the mask. In model runs of a cell 30 dB above the noise at 240 kHz, run outside the make targets, the peak fell by about 0.045 dB per saturated sample of its frame, from 0.2 dB at 11 samples to 4.6 dB at 104. The peak's own dominance test and its 3 dB test use its level unchanged, and so do the bin maxima B, so that no peak is masked by its own bin.
+The ingress scales a block with the exponent of the block before it, so a strong PSS that starts early in a block after noise saturates. Its peak falls by up to about 5 dB, while the cell's later symbols, scaled with the exponent that the PSS set, keep their level and would come within 3 dB of it. The raise restores the level of each lag by the saturation in its own window, so the PSS is judged and casts its shadow near its unsaturated level, a second cell whose PSS saturates in the same block is raised alike, and a later symbol outside the saturated block is not raised. In model runs of a cell 30 dB above the noise at 240 kHz, run outside the make targets, the peak fell by about 0.045 dB per saturated sample, from 0.2 dB at 11 samples to 4.6 dB at 104. The peak metric below uses the level without the raise.
 
 Metric, timing and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -113,9 +113,9 @@ Output beat
    * - ``last``
      - 1
      - set on group 15
-   * - ``saturated``
-     - 9
-     - number of search-rate samples of the block's frame (blocks b − 1 and b) whose ``sat`` flag is set, 0 to 256
+   * - ``saturated[i]``
+     - 8 × 8
+     - number of search-rate samples in the window of lag 8 × ``group`` + i (``index`` + l to ``index`` + l + 127) whose ``sat`` flag is set, 0 to 128
    * - ``exp``
      - 6
      - exponent E shared by all 128 lags of the block and N_ID2

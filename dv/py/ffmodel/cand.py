@@ -23,7 +23,7 @@ LEVEL_MAX = 65535
 WINDOW_BEFORE = 17
 WINDOW_AFTER = 4
 SHADOW_DB = 3
-# mask levels added per saturated search-rate sample of a frame, and at most
+# mask levels added per saturated search-rate sample of a lag's window, and at most
 SATURATION_STEP = 4
 SATURATION_MAX = 510
 RETRY_LEAD = 512
@@ -219,7 +219,8 @@ class CandModel:
     def block(self, index, regions, run=True, saturated=0):
         """One block of three regions (exp, power[128], hyp[128]) in N_ID2 order.
 
-        saturated is the count of saturated search-rate samples in the block's frame.
+        saturated holds, per lag or for every lag at once, the count of saturated search-rate
+        samples in the lag's window.
         """
         index = int(index) & MASK32
         if not run:
@@ -235,18 +236,21 @@ class CandModel:
             self.phase = (self.phase + 2 * ((index - self.last_index) & MASK32)) % self.period
         self.last_index = index
 
+        counts = np.zeros(LAGS, dtype=np.int64) + np.asarray(saturated, dtype=np.int64)
+        raised = np.minimum(SATURATION_STEP * counts, SATURATION_MAX)
         current = {"index": index, "phase": self.phase, "position": len(self.history),
-                   "raise": min(SATURATION_STEP * int(saturated), SATURATION_MAX),
+                   "raise": raised,
                    "bins": [[None] * BINS for _ in range(NUM_NID2)]}
         maxima = [0] * BINS
         for nid2, (exp, power, hyp) in enumerate(regions):
             power = np.asarray(power, dtype=self.array_type)
             hyp = np.asarray(hyp, dtype=np.int64)
             self._region(current, nid2, int(exp), power, hyp)
-            # levels never decrease with the power, so the largest power of a bin gives its maximum
-            tops = power.reshape(BINS, BIN_LAGS).max(axis=1)
-            for number in range(BINS):
-                maxima[number] = max(maxima[number], self.level(self.power_type(tops[number]), exp))
+            # every lag enters its bin maximum at its raised level
+            for lag in range(LAGS):
+                number = lag // BIN_LAGS
+                maxima[number] = max(maxima[number],
+                                     self.raised_level(self.level(self.power_type(power[lag]), exp), int(raised[lag])))
         self.history.extend(maxima)
         self.survivors.extend([0] * BINS)
 
@@ -324,14 +328,13 @@ class CandModel:
                 if peak is None:
                     continue
                 peak_level = self.level(peak.power, peak.exp)
-                if peak_level + self.level_per_db * self.dominance >= window:
+                raised_level = self.raised_level(peak_level, int(block["raise"][peak.lag]))
+                if raised_level + self.level_per_db * self.dominance >= window:
                     passed[nid2][number] = (peak, peak_level)
 
-                    # a survivor far under an earlier one (a cell's own SSS or PBCH) casts no shadow,
-                    # and a clipped frame casts its shadow above its own level
-                    if peak_level + self.level_per_db * SHADOW_DB >= behind:
-                        shadow = self.shadow_level(peak_level, block["raise"])
-                        self.survivors[q] = max(self.survivors[q], shadow)
+                    # a survivor far under an earlier one (a cell's own SSS or PBCH) casts no shadow
+                    if raised_level + self.level_per_db * SHADOW_DB >= behind:
+                        self.survivors[q] = max(self.survivors[q], raised_level)
 
         survivors = [kept for row in passed for kept in row if kept is not None]
         self.peaks = survivors
@@ -339,7 +342,7 @@ class CandModel:
             self._update(block, peak, peak_level)
 
     @staticmethod
-    def shadow_level(peak_level, raised):
+    def raised_level(peak_level, raised):
         return min(peak_level + raised, LEVEL_MAX)
 
     # lists
@@ -524,7 +527,7 @@ class CandFloat(CandModel):
         return a[0] * 4.0 ** a[1] > b[0] * 4.0 ** b[1]
 
     @classmethod
-    def shadow_level(cls, peak_level, raised):
+    def raised_level(cls, peak_level, raised):
         return peak_level + raised * cls.level_per_db / LEVEL_PER_DB
 
     @staticmethod

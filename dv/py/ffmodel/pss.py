@@ -84,8 +84,8 @@ def align(values, steps):
 def _collect(runs, dropped):
     """Processed blocks in order as (b, exp_prev, mant_prev, exp_cur, mant_cur, saturated).
 
-    A run holds (k, exp, mantissa) or (k, exp, mantissa, sat). saturated counts the
-    samples of the frame (both blocks) whose sat flag is set.
+    A run holds (k, exp, mantissa) or (k, exp, mantissa, sat). saturated is an array of
+    128 counts, for each lag l the samples l to l + 127 of the frame whose sat flag is set.
     """
     dropped = {int(b) & BLOCK_MASK for b in dropped}
     processed = []
@@ -107,20 +107,20 @@ def _collect(runs, dropped):
                     current = None
                     history = None
                     continue
-                current = {"number": number, "exp": int(exp), "samples": [], "sat": 0}
+                current = {"number": number, "exp": int(exp), "samples": [], "sat": []}
             if current is None:
                 continue
             if int(exp) != current["exp"]:
                 raise ValueError(f"search sample {k} changes the block exponent within its block")
             current["samples"].append(as_int(mantissa))
-            current["sat"] += sat
+            current["sat"].append(sat)
             if len(current["samples"]) < BLOCK:
                 continue
             block = {"number": current["number"], "exp": current["exp"],
                      "mantissa": np.stack(current["samples"], axis=-1), "sat": current["sat"]}
             if history is not None and (history["number"] + 1) & BLOCK_MASK == block["number"]:
                 processed.append((block["number"], history["exp"], history["mantissa"],
-                                  block["exp"], block["mantissa"], history["sat"] + block["sat"]))
+                                  block["exp"], block["mantissa"], lag_saturation(history["sat"] + block["sat"])))
             history = block
             current = None
     return processed
@@ -240,14 +240,21 @@ def block_regions(runs, num_ant, dropped=()):
     return out
 
 
+def lag_saturation(flags):
+    """Per-lag counts of set flags over the 128-sample windows of a 256-sample frame."""
+    prefix = np.concatenate(([0], np.cumsum(np.asarray(flags, dtype=np.int64))))
+    return prefix[BLOCK:2 * BLOCK] - prefix[:BLOCK]
+
+
 def beats_of(index, regions, saturated=0):
     """The 48 output beats of one block."""
     beats = []
+    counts = np.zeros(LAGS, dtype=np.int64) + np.asarray(saturated, dtype=np.int64)
     for nid2, (exp, power, hyp) in enumerate(regions):
         for group in range(GROUPS):
             lanes = slice(LANES * group, LANES * group + LANES)
             beats.append({"index": index, "nid2": nid2, "group": group, "last": int(group == GROUPS - 1),
-                          "saturated": int(saturated), "exp": exp, "power": [int(v) for v in power[lanes]],
+                          "saturated": [int(v) for v in counts[lanes]], "exp": exp, "power": [int(v) for v in power[lanes]],
                           "hyp": [int(v) for v in hyp[lanes]]})
     return beats
 
@@ -271,7 +278,9 @@ def regions_of(beats):
             power = np.array([v for beat in part for v in beat["power"]], dtype=np.int64)
             hyp = np.array([v for beat in part for v in beat["hyp"]], dtype=np.int64)
             regions.append((part[0]["exp"], power, hyp))
-        blocks.append((chunk[0]["index"], regions, chunk[0].get("saturated", 0)))
+        part = chunk[:GROUPS]
+        saturated = np.array([v for beat in part for v in beat.get("saturated", [0] * LANES)], dtype=np.int64)
+        blocks.append((chunk[0]["index"], regions, saturated))
     return blocks
 
 

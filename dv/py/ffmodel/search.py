@@ -180,7 +180,7 @@ class SearchJob:
         return self.regions[key]
 
     def block_saturation(self, point, block, run_start=None):
-        """Saturated search-rate samples in the frame of a block that block_regions gave."""
+        """Per-lag counts of saturated search-rate samples of a block that block_regions gave."""
         begin = self._batch_begin(block)
         origin = None
         if run_start is not None and self.model.stream.drops_between(min(begin, run_start), self._batch_end(block)):
@@ -248,7 +248,7 @@ class SearchJob:
             self.regions[(point.number, origin, number)] = [(int(exp[row, n]), power[row, n], hyp[row, n])
                                                              for n in range(pss.NUM_NID2)]
             low = positions[row]
-            self.saturation[(point.number, origin, number)] = int(saturated[low:low + 2 * SEARCH_BLOCK].sum())
+            self.saturation[(point.number, origin, number)] = pss.lag_saturation(saturated[low:low + 2 * SEARCH_BLOCK])
 
     def run(self, start_low, start_high, abort=None, error=None):
         """Records, soft bits and counts, checked for agreement over the timing bounds.

@@ -239,8 +239,8 @@ class ClippedFrameTest(unittest.TestCase):
 
         plain = shadow(0)
         self.assertEqual([shadow(count) - plain for count in (1, 50, 127, 128, 256)], [4, 200, 508, 510, 510])
-        self.assertEqual(cand.CandModel.shadow_level(65100, 510), 65535)
-        self.assertEqual(cand.CandFloat.shadow_level(1000.0, 255), 1000.0 + 3 * cand.CandFloat.level_per_db)
+        self.assertEqual(cand.CandModel.raised_level(65100, 510), 65535)
+        self.assertEqual(cand.CandFloat.raised_level(1000.0, 255), 1000.0 + 3 * cand.CandFloat.level_per_db)
 
 
 class FloatTest(unittest.TestCase):
