@@ -60,14 +60,14 @@ The candidate manager model follows the model interface of its section. ``offer(
 
 Only the retry is passed to ``dmrs_detect`` with its excluded N_ID1, which makes it an own-SSS candidate of the DMRS detector: the channel of the band pilots comes from the cell's own SSS with the excluded cell's SSS cancelled, and the coherent test adds M_F to every M_i. ``sss_detect`` cancels the excluded cell's SSS in that retry, and for every other passing search candidate it returns the second metric m_2 formed on the products with h1 cancelled, together with ``second_power`` and ``second_energy``. The floating-point functions apply the same cancellation without rounding (c is T / 16), form the coherent test on complex values and limit M* only at 0.
 
-The floating-point functions take complex samples at the ingress output scale. Their metrics are in the units of the bit-accurate fields (Q8.8 metrics, CFO in 2^-12 subcarrier) but unrounded, so the two modes can be compared field by field. In the DMRS channel estimate the floating-point mode uses √2 where the unit multiplies by 181/128, and exact weights of 1/8, 1/3 and 1/2 for the averages. The floating-point PSS search computes the correlation of every lag exactly, with the bin shift as a rotation of the samples. The floating-point candidate manager keeps the floor as an exact power, uses 256 × log2 of the power for the levels and 256 × log2(10) / 10 per decibel, and accumulates the power over the floor without rounding. It raises the shadow level of a clipped frame by the same number of decibels as the bit-accurate manager, with no limit at 65,535.
+The floating-point functions take complex samples at the ingress output scale. Their metrics are in the units of the bit-accurate fields (Q8.8 metrics, CFO in 2^-12 subcarrier) but unrounded, so the two modes can be compared field by field. In the DMRS channel estimate the floating-point mode uses √2 where the unit multiplies by 181/128, and exact weights of 1/8, 1/3 and 1/2 for the averages. The floating-point PSS search computes the correlation of every lag exactly, with the bin shift as a rotation of the samples. The floating-point candidate manager keeps the floor as an exact power, uses 256 × log2 of the power for the levels and 256 × log2(10) / 10 per decibel, and accumulates the power over the floor without rounding. It raises the level of a lag with saturated samples in its window by the same number of decibels as the bit-accurate manager, with no limit at 65,535.
 
 Block model
 -----------
 
 ``block.BlockModel(program, base_dir)`` takes the program that ``ffwave`` writes (build options, register writes, descriptors in ring order and the beat file) and returns the records, soft bits and final register values that the block must produce. It applies the register writes with their access rules, decodes each descriptor, and completes it as malformed, unsupported or done with the rules of the interface specification. A tracking job follows the schedule of the sequencer section: the first period of each cell, the window and coarse timing of each period, the issue order by window completion with the lowest slot first, the late skip, and the timing and drift update after each end. For every window the model runs the ingress from the warm-up deadline of the window's first block, takes the window through the ring and passes the candidate through the chain. Each reported candidate updates the measurement table, which is kept across jobs as in the block, and gives a cell record and its soft bits. The table is keyed by the job's SCS and DEC_STAGES as well, and ages its entries by the extended timing N of the measurement section, which the model forms from the record's TIMING moved by the timebase jumps of the program. The completion follows the job's cell records.
 
-A search job follows the search rules of the interface specification and the search schedule of the sequencer section. For each raster point the model forms the shift and the per-symbol phase, sets the point up after the previous one has drained, finds its first period and the search intervals of its periods, and merges the intervals that meet. An interval that starts while the ingress still runs for the previous one (its ingress tail or a window that has not completed) continues that run, so its first block needs no warm-up and the coverage rule counts the run from its start. Otherwise the ingress starts again with the interval. The PSS search output of every block comes from the ingress output with the point's shift, computed once per block, together with the number of saturated search-rate samples in the block's frame, which the manager takes for the shadow level of the block's peaks. The candidate manager model takes the processed blocks of each interval and flushes at its end, and it is cleared at every new point. A candidate keeps the number of the point in which it was created, and its cell record gives that number as RASTER_POINT. An event list in timebase order then plays the sequencer: block ends, dispatches taken while a slot is free, the refusal rules (neighbour window, bound on the offset to the period grid, ingress coverage, early end), the stale answer of the ring, issue in the order of window completion, and the ends of fine sync, the SSS detector, the DMRS detector and the result DMA. The duplicate rule is applied when a candidate leaves the SSS detector, against every cell the job has reported and the claims of the candidates ahead of it. A match with a reported cell ends the candidate as a duplicate at once. A match with claims only defers the decision, and the candidate keeps its own claim meanwhile. It ends as a duplicate one input sample after the end of the first of those candidates that is reported, and goes on as if it had matched none when they have all ended otherwise. The model stops with an error if a candidate would be reported before a candidate that it matched has ended. The measurement engine holds a deferred candidate until its decision, so a deferred candidate that ends as a duplicate, or is killed while it waits, never updates the measurement table. The model stops with an error if a job reports more than CELLS_WANTED + 7 cells, the size of the block's table. Each end returns its outcome with the identity fields of the SSS result and the dominance of the second N_ID1. The completion counts come from the same list, and RETIRED is the manager's count after the last point.
+A search job follows the search rules of the interface specification and the search schedule of the sequencer section. For each raster point the model forms the shift and the per-symbol phase, sets the point up after the previous one has drained, finds its first period and the search intervals of its periods, and merges the intervals that meet. An interval that starts while the ingress still runs for the previous one (its ingress tail or a window that has not completed) continues that run, so its first block needs no warm-up and the coverage rule counts the run from its start. Otherwise the ingress starts again with the interval. The PSS search output of every block comes from the ingress output with the point's shift, computed once per block, together with the number of saturated search-rate samples in the window of each lag, which the manager takes for the raised levels of the block's lags. The candidate manager model takes the processed blocks of each interval and flushes at its end, and it is cleared at every new point. A candidate keeps the number of the point in which it was created, and its cell record gives that number as RASTER_POINT. An event list in timebase order then plays the sequencer: block ends, dispatches taken while a slot is free, the refusal rules (neighbour window, bound on the offset to the period grid, ingress coverage, early end), the stale answer of the ring, issue in the order of window completion, and the ends of fine sync, the SSS detector, the DMRS detector and the result DMA. The duplicate rule is applied when a candidate leaves the SSS detector, against every cell the job has reported and the claims of the candidates ahead of it. A match with a reported cell ends the candidate as a duplicate at once. A match with claims only defers the decision, and the candidate keeps its own claim meanwhile. It ends as a duplicate one input sample after the end of the first of those candidates that is reported, and goes on as if it had matched none when they have all ended otherwise. The model stops with an error if a candidate would be reported before a candidate that it matched has ended. The measurement engine holds a deferred candidate until its decision, so a deferred candidate that ends as a duplicate, or is killed while it waits, never updates the measurement table. The model stops with an error if a job reports more than CELLS_WANTED + 7 cells, the size of the block's table. Each end returns its outcome with the identity fields of the SSS result and the dominance of the second N_ID1. The completion counts come from the same list, and RETIRED is the manager's count after the last point.
 
 An abort of a search job is taken at a timebase value. From then on every dispatch is refused as aborted, the PSS search keeps only the blocks whose last sample came before the abort, the manager flushes, and every live candidate ends as aborted two cycles later, whatever stage it has reached. Candidates that ended before that keep their ends, and no later point is searched. The completion has status aborted, and RETIRED is the manager's count once the point has drained, so it includes entries still waiting for a retry but not retry requests that were refused after the abort. An abort that falls before the job starts, or after the job has decided its completion, is discarded and is tested against the next job. An ENABLE clear changes no record of the job in which it falls, and it delays the start of the next job by the time firmware takes to set ENABLE again.
 
@@ -239,7 +239,7 @@ Self-tests
    * - ``pss``
      - the stored spectra against an FFT of py3gpp's ``nrPSS`` and their bounds, the lag relation around the 32-bit wrap, the rounded alignment, the peak lag and hypothesis of a noiseless PSS for every N_ID2 at offsets of 0, ±0.5 and ±1 subcarrier, the scale of an aligned PSS (127 × 128), agreement with the floating-point search within 1% RMS of the power, the collector rules for a gap, a new run and an overflow, a search index that wraps, and the floating-point search stage against the bit-accurate one
    * - ``cand``
-     - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, the same dispatches from the floating-point manager, and in both modes the dominance mask of a strong cell whose SSS and PBCH symbols lie 9 dB or more under its PSS in two lists, which hides weak cells 100 SSB-rate samples before and 400 after its PSS and none 1,500 samples after it, the same cell with its symbols 7 dB under its PSS, which survive and still hide none 1,500 samples after it, and a second survivor 600 samples after the strong PSS that hides a cell 1,000 samples after it when it lies 2 dB under the strong PSS and not when it lies 5 dB under it. For a clipped frame, in both modes, a strong PSS whose own SSS and PBCH peaks lie 2.5 dB under it carries the mask over a cell 1,500 samples (23 bins) after it when its frame holds no saturated sample, and with 128 saturated samples the raised shadow masks those peaks and the later cell is dispatched. The raise is 4 levels per saturated sample up to 510, and the shadow level stops at 65,535
+     - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, the same dispatches from the floating-point manager, and in both modes the dominance mask of a strong cell whose SSS and PBCH symbols lie 9 dB or more under its PSS in two lists, which hides weak cells 100 SSB-rate samples before and 400 after its PSS and none 1,500 samples after it, the same cell with its symbols 7 dB under its PSS, which survive and still hide none 1,500 samples after it, and a second survivor 600 samples after the strong PSS that hides a cell 1,000 samples after it when it lies 2 dB under the strong PSS and not when it lies 5 dB under it. For saturated lags, in both modes, a strong PSS whose own SSS and PBCH peaks lie 2.5 dB under it carries the mask over a cell 1,500 samples (23 bins) after it when no lag window holds a saturated sample, and with 128 saturated samples in the window of every lag of its block the raised levels mask those peaks and the later cell is dispatched. The raise is 4 levels per saturated sample up to 510, and the raised level stops at 65,535
    * - ``search``
      - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the weaker one within the timing tolerance of its own first path, the cases of ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` with their first candidate measured and every record within the tolerance of its own first path, the case of ``top_search_same_nid2_early_weak`` with its candidate measured although SECOND_VALID is clear and the fine lag lies inside the half range, the fine timing on the weaker cell's first path outside the tolerance and the record within it, the choice of a measured candidate, set for every search candidate and clear for every tracking candidate over combinations of retry, SECOND_VALID, fine lag and half range (0 included), the fine lag across the 32-bit wrap, and in both modes of the chain a later cell reported with the earlier one's N_ID1 second, an earlier cell outside the half range, a lone cell measured at the end of the range and inside it, a tracking candidate that keeps its fine timing and a retry that alone is an own-SSS candidate of the DMRS detector, the cell timing of both modes on a cell 3 dB below another of its N_ID2 with path delays from −40 to 60 samples, a duplicate table that still holds the first of 39 reported cells with CELLS_WANTED 32 and stops the model at the 40th, a later candidate that goes on after the earlier candidate it matched fails, one that ends as a duplicate after the earlier one is reported and never before, a chain of three in which the third waits for the second once the first has failed, a deferred candidate that passes its DMRS end and is then killed, as a duplicate of the reported earlier candidate or by an abort while it waits, and is never measured, while a candidate that waits for nothing and is aborted after its DMRS end may have been, the case of ``top_search_duplicate_meas_240k`` with the echo a duplicate and MEAS_COUNT 1 and 2 in the two records, unmasked with the averages, the dominance constant R(d), and the check that the two timing bounds agree
    * - ``search_control``
