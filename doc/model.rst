@@ -27,7 +27,7 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``ingress(samples, first_index, dec_stages, nco_step, exp_floor, headroom, num_ant, received=None, start=None)`` as in the ingress section, whose search-rate entries are ``(k, exp, mantissa, sat)``, and ``run(...)`` with the same arguments returning arrays
      - ``ingress_float(samples, first_index, dec_stages, nco_step, num_ant)``, and ``search_float(ssb_index, z)`` for the search stage
    * - ``pss``
-     - ``pss_search(runs, num_ant, dropped=())``, ``pss_spectra()`` and ``lag_to_ssb(index, lag)`` as in the PSS search section, and ``process_blocks(...)`` on arrays of blocks. A run holds ``(k, exp, mantissa)`` or ``(k, exp, mantissa, sat)`` per sample, and every output beat carries ``saturated``. ``block_regions(runs, num_ant, dropped=())`` and ``regions_of(beats)`` give ``(index, regions, saturated)`` per processed block
+     - ``pss_search(runs, num_ant, dropped=())``, ``pss_spectra()`` and ``lag_to_ssb(index, lag)`` as in the PSS search section, and ``process_blocks(...)`` on arrays of blocks. A run holds ``(k, exp, mantissa)`` or ``(k, exp, mantissa, sat)`` per sample, and every output beat carries ``saturated``, one count per lane. ``block_regions(runs, num_ant, dropped=())`` and ``regions_of(beats)`` give ``(index, regions, saturated)`` per processed block, with ``saturated`` the 128 counts of the lags
      - ``pss_search_float(first, x)``, which returns 2^32 times the summed correlation power per lag with its hypothesis
    * - ``cand``
      - ``CandModel(cfar, dispatch, dominance, merge, period, budget, cells_wanted)`` with ``start``, ``clear``, ``block(index, regions, run=True, saturated=0)``, ``stop``, ``take``, ``offer``, ``take_one`` and ``outcome``, where ``saturated`` is the ``saturated`` field of the block's beats
