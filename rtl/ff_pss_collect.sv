@@ -74,6 +74,9 @@ module ff_pss_collect #(
   ff_pss_block_sat_t block_sat_q;
   ff_pss_block_sat_t prev_sat_q;
   ff_pss_block_sat_t block_sat;
+  ff_pss_flags_t block_flags_q;
+  ff_pss_flags_t prev_flags_q;
+  ff_pss_flags_t block_flags;
 
   ff_pss_block_t in_block;
   logic [BlockSampleW-1:0] in_offset;
@@ -142,17 +145,23 @@ module ff_pss_collect #(
         block_exp_q <= in_exp_q;
       end
       if (collect_next) begin
-        block_sat_q <= block_sat;
+        block_sat_q   <= block_sat;
+        block_flags_q <= block_flags;
       end
       if (collect_next && block_end) begin
-        prev_exp_q <= block_start ? in_exp_q : block_exp_q;
-        prev_sat_q <= block_sat;
+        prev_exp_q   <= block_start ? in_exp_q : block_exp_q;
+        prev_sat_q   <= block_sat;
+        prev_flags_q <= block_flags;
       end
     end
   end
 
   // saturated samples of the block so far, this one included
-  assign block_sat = (block_start ? '0 : block_sat_q) + ff_pss_block_sat_t'(in_sat_q);
+  assign block_sat   = (block_start ? '0 : block_sat_q) + ff_pss_block_sat_t'(in_sat_q);
+
+  // The flags shift in from the top, so sample n sits in bit n once the block is
+  // complete. A new block clears the register to keep the count and the flags equal.
+  assign block_flags = {in_sat_q, block_start ? '0 : block_flags_q[BlockSamples-1:1]};
 
   // word gather, written one cycle after its eighth sample
   logic [Lanes-1:0][NumAnt-1:0][SampleW-1:0] gather_q;
@@ -173,10 +182,9 @@ module ff_pss_collect #(
   assign queue_in.block = in_block;
   assign queue_in.exp_prev = prev_exp_q;
   assign queue_in.exp_cur = block_exp_q;
-
-  // the last sample of the block enters as the carry, so the frame sum is a single addition
-  assign queue_in.saturated = ff_pss_sat_t'(prev_sat_q) + ff_pss_sat_t'(block_sat_q) +
-      ff_pss_sat_t'(in_sat_q);
+  assign queue_in.sat.count_prev = prev_sat_q;
+  assign queue_in.sat.prev = prev_flags_q;
+  assign queue_in.sat.cur = block_flags;
 
   always_ff @(posedge clk_i) begin
     if (queue_push) begin
@@ -242,10 +250,21 @@ module ff_pss_collect #(
       collecting_q |-> block_sat_q <= ff_pss_block_sat_t'(BlockSamples))
   else $error("more saturated samples than the block holds");
 
-  a_frame_sat_range :
+  int unsigned block_flag_count;
+  int unsigned history_flag_count;
+
+  assign block_flag_count   = $countones(block_flags_q);
+  assign history_flag_count = $countones(push_entry_q.sat.prev);
+
+  a_block_flags_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_q |-> push_entry_q.saturated <= ff_pss_sat_t'(2 * BlockSamples))
-  else $error("more saturated samples than the frame holds");
+      collecting_q |-> block_flag_count == int'(block_sat_q))
+  else $error("sat flags of the block disagree with its count");
+
+  a_history_flags_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_q |-> history_flag_count == int'(push_entry_q.sat.count_prev))
+  else $error("sat flags of the history block disagree with its count");
 
   a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_pop_i |-> block_valid_o)

@@ -147,8 +147,8 @@ module ff_pss_issue #(
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      info_o.index     <= {block_i.block - 1'b1, BlockSampleW'(0)};
-      info_o.saturated <= block_i.saturated;
+      info_o.index <= {block_i.block - 1'b1, BlockSampleW'(0)};
+      info_o.sat   <= block_i.sat;
     end
   end
 

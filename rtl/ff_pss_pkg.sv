@@ -41,18 +41,27 @@ package ff_pss_pkg;
     logic signed [TableW-1:0] re;
   } ff_iq12_t;
 
-  // a processed block waiting for its forward frames, saturated counts its whole frame
+  typedef logic [BlockSamples-1:0] ff_pss_flags_t;
+
+  // sat flags of a frame, sample n of a block in bit n, and the count of the first block
+  typedef struct packed {
+    ff_pss_block_sat_t count_prev;
+    ff_pss_flags_t prev;
+    ff_pss_flags_t cur;
+  } ff_pss_frame_sat_t;
+
+  // a processed block waiting for its forward frames
   typedef struct packed {
     ff_pss_block_t block;
     ff_pkg::ff_bexp_t exp_prev;
     ff_pkg::ff_bexp_t exp_cur;
-    ff_pss_sat_t saturated;
+    ff_pss_frame_sat_t sat;
   } ff_pss_block_entry_t;
 
   // what the result side keeps of a block in the engine
   typedef struct packed {
-    ff_pkg::ff_sidx_t index;
-    ff_pss_sat_t saturated;
+    ff_pkg::ff_sidx_t  index;
+    ff_pss_frame_sat_t sat;
   } ff_pss_block_info_t;
 
   // engine frame tag

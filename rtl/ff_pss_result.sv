@@ -44,6 +44,7 @@ module ff_pss_result #(
   localparam int unsigned LastNid2 = NumNid2 - 1;
   localparam logic [BeatW-1:0] LastBeat = '1;
   localparam logic [GroupW-1:0] LastGroup = '1;
+  localparam int unsigned OnesW = $clog2(LagsPerBeat + 1);
 
   typedef struct packed {
     ff_pss_hyp_t   hyp;
@@ -74,6 +75,19 @@ module ff_pss_result #(
       end
     end
     return (length > PeakLenW'(ProductShiftBias)) ? ShiftW'(length - PeakLenW'(ProductShiftBias)) : '0;
+  endfunction
+
+  // set flags among the lowest lanes of a group
+  function automatic logic [OnesW-1:0] ones_below(logic [LagsPerBeat-1:0] flags,
+                                                  int unsigned lanes);
+    logic [OnesW-1:0] count;
+    count = '0;
+    for (int unsigned lane = 0; lane < LagsPerBeat; lane++) begin
+      if (lane < lanes) begin
+        count = count + OnesW'(flags[lane]);
+      end
+    end
+    return count;
   endfunction
 
   // acceptance
@@ -291,6 +305,12 @@ module ff_pss_result #(
   logic read_pending_q;
   ff_pss_nid2_t pending_nid2_q;
   logic [GroupW-1:0] pending_group_q;
+  ff_pss_block_sat_t pending_first_q;
+  logic [LagsPerBeat-1:0] pending_prev_q;
+  logic [LagsPerBeat-1:0] pending_cur_q;
+  ff_pss_frame_sat_t read_sat;
+  ff_pss_flags_t read_prev;
+  ff_pss_flags_t read_cur;
   logic read_issue;
   logic out_ready_fifo;
   logic [OutCountW-1:0] out_count;
@@ -317,10 +337,44 @@ module ff_pss_result #(
     end
   end
 
+  // Icarus takes no variable part select of a struct member, so the flags are
+  // copied to plain vectors first.
+  assign read_sat  = region_info_q[read_nid2_q].sat;
+  assign read_prev = read_sat.prev;
+  assign read_cur  = read_sat.cur;
+
   always_ff @(posedge clk_i) begin
     if (read_issue) begin
       pending_nid2_q  <= read_nid2_q;
       pending_group_q <= read_group_q;
+      pending_first_q <= read_sat.count_prev;
+      pending_prev_q  <= read_prev[read_group_q*LagsPerBeat+:LagsPerBeat];
+      pending_cur_q   <= read_cur[read_group_q*LagsPerBeat+:LagsPerBeat];
+    end
+  end
+
+  // saturation of the lag windows, one group per read
+  ff_pss_lag_sat_t sat_base;
+  ff_pss_lag_sat_t sat_next_q;
+  ff_pss_lag_sat_t [LagsPerBeat:0] sat_lag;
+
+  // The window of lag l holds samples l to 127 of the first block and 0 to l - 1
+  // of the second. The counts wrap in 8 bits, which is exact because each lies
+  // within 0 to 128.
+  assign sat_base = (pending_group_q == '0) ? ff_pss_lag_sat_t'(pending_first_q) : sat_next_q;
+
+  for (genvar lane = 0; lane <= LagsPerBeat; lane++) begin : g_sat_lag
+    logic [OnesW-1:0] ones_cur;
+    logic [OnesW-1:0] ones_prev;
+
+    assign ones_cur = ones_below(pending_cur_q, lane);
+    assign ones_prev = ones_below(pending_prev_q, lane);
+    assign sat_lag[lane] = sat_base + ff_pss_lag_sat_t'(ones_cur) - ff_pss_lag_sat_t'(ones_prev);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_pending_q) begin
+      sat_next_q <= sat_lag[LagsPerBeat];
     end
   end
 
@@ -353,7 +407,7 @@ module ff_pss_result #(
     out_entry.nid2 = pending_nid2_q;
     out_entry.group = pending_group_q;
     out_entry.last = pending_group_q == LastGroup;
-    out_entry.saturated = region_info_q[pending_nid2_q].saturated;
+    out_entry.saturated = sat_lag[LagsPerBeat-1:0];
     out_entry.exp = region_exp_q[pending_nid2_q];
     out_entry.power = read_power;
     out_entry.hyp = read_hyp;
@@ -401,10 +455,22 @@ module ff_pss_result #(
       best_we |-> !full_q[best_waddr[BestAddrW-1-:Nid2W]])
   else $error("region written while it waits to be read out");
 
-  a_out_sat_range :
+  for (genvar lane = 0; lane < LagsPerBeat; lane++) begin : g_sat_range
+    a_out_sat_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_o |-> out_o.saturated[lane] <= ff_pss_lag_sat_t'(BlockSamples))
+    else $error("saturation count beyond the lag window");
+  end
+
+  int unsigned second_block_count;
+
+  assign second_block_count = $countones(region_info_q[pending_nid2_q].sat.cur);
+
+  a_sat_second_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o |-> out_o.saturated <= ff_pss_sat_t'(2 * BlockSamples))
-  else $error("saturation count beyond the frame");
+      read_pending_q && pending_group_q == LastGroup |->
+      int'(sat_lag[LagsPerBeat]) == second_block_count)
+  else $error("window count past the last lag disagrees with the second block");
 
   a_last_on_beat31 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -218,7 +218,7 @@ The unit has four parts: the collector, which accepts samples, writes the sample
 Collector
 ~~~~~~~~~
 
-The collector registers every accepted sample and gathers 8 samples into one word of the sample ring. It keeps the exponent of the block being collected and a count of its samples with ``sat`` set (8 bits, at most 128), and when the block is complete it keeps both for the next block as its history. A processed block enters the block queue with its number, the two exponents and the ``saturated`` count of its frame, the history count plus the count of the block. The last sample of the block enters that sum as the carry, so the entry needs one addition. The issuer hands the index of lag 0 and the count to the result side when it starts the block, and the result side puts both on every output beat of the block.
+The collector registers every accepted sample and gathers 8 samples into one word of the sample ring. It keeps the exponent of the block being collected, its ``sat`` flags in a 128-bit register and a count of the flags that are set (8 bits, at most 128). The flags enter the register from the top, so sample n of a complete block sits in bit n, and the first sample of a block clears the rest of the register. When the block is complete the collector keeps the exponent, the flags and the count for the next block as its history. A processed block enters the block queue with its number, the two exponents, the flags of both blocks of its frame and the count of the history block. The issuer hands the index of lag 0, the flags and the count to the result side when it starts the block.
 
 Issuer
 ~~~~~~
@@ -236,6 +236,8 @@ Result side
 Result beats are accepted at one per cycle and, once accepted, pass through a pipeline that never stalls. The lag pipeline squares the 8 lanes (two 16 × 16 multipliers per lane), adds, aligns and combines. With RX2, the antenna 0 powers of the current hypothesis wait in an antenna buffer of 16 words of 8 powers (``ff_ram_1r1w``, 16 × 256 bits, mapped to register-file macros). The running maximum of each N_ID2 is kept in a best buffer of three regions, one per N_ID2, each 16 words of 8 lags of 35 bits (``ff_ram_1r1w``, 48 × 280 bits, mapped to register-file macros). Each pass over a region reads a word 4 cycles before it writes it back, and two passes over the same word are at least 32 cycles apart, so no bypass is needed.
 
 When the last pass of a region has been written, the region is read out in free read cycles of the best buffer into a 4-entry output FIFO. A region that has not been read out blocks the next block's first write to it by holding ``fft_out_ready_o`` low, which stalls the engine. Nothing is dropped on the result side.
+
+A finished region keeps the index, the flags and the history count of its block, because the three regions of one block can wait beside regions of the next. The ``saturated`` counts are formed during readout. The window of lag l holds samples l to 127 of the first block of the frame and samples 0 to l − 1 of the second, so c(8g + i) = c(8g) − F(8g, i) + S(8g, i) for i = 0 to 8, where F and S count the flags set among bits 8g to 8g + i − 1 of the first and the second block and c(0) is the history count. A read of group g registers the 8 flags of each block at bits 8g to 8g + 7. In the next cycle the 8 lane counts and c(8g + 8) are formed from c(8g) in parallel, with 8-bit arithmetic that wraps, and c(8g + 8) is kept for the next group. Every region starts again from the history count.
 
 Budget
 ------
@@ -291,6 +293,9 @@ The unit uses 48 multipliers (32 of 16 × 12 bits in the issuer and 16 of 16 × 
    * - PSS spectra
      - 3 × 256 × 24 bits
      - constant function in ``ff_pss_spectra_pkg``
+   * - ``sat`` flags and history count
+     - 264 bits in each of 10 entries (3 block queue, 1 queue input, 1 issuer, 2 block information queue, 3 regions), and 256 bits in the collector
+     - flops
 
 Idle and clock gating
 ---------------------
@@ -300,7 +305,7 @@ Idle and clock gating
 Assertions
 ----------
 
-The RTL asserts that the engine results arrive in the order in which frames were sent, with the expected tag and direction; that ``fft_in_valid_o`` and ``out_valid_o`` hold their data until accepted; that no inverse frame exponent sent to the engine exceeds 54; that the sample block exponent is constant within a block; that the saturation count of a block never exceeds 128 and that of a queued or output frame never exceeds 256; that the spectrum buffer is not read before the antenna's spectrum is complete; that no region is written while it waits to be read out; and that the output FIFO and the block queue never overflow.
+The RTL asserts that the engine results arrive in the order in which frames were sent, with the expected tag and direction; that ``fft_in_valid_o`` and ``out_valid_o`` hold their data until accepted; that no inverse frame exponent sent to the engine exceeds 54; that the sample block exponent is constant within a block; that the count of set ``sat`` flags of the block being collected and of a queued history block equals the number of set bits of its flags and never exceeds 128; that every ``saturated`` count of an output beat is at most 128, and that the count past the last lag of a region equals the number of flags set in the second block; that the spectrum buffer is not read before the antenna's spectrum is complete; that no region is written while it waits to be read out; and that the output FIFO and the block queue never overflow.
 
 Model interface
 ---------------
@@ -314,12 +319,12 @@ The bit-accurate model should offer:
 - ``runs``: a list of runs, each a list of ``(k, exp, mantissa, sat)`` in acceptance order for one stretch of ``run_i`` high, with ``mantissa`` an int array ``[num_ant, 2]`` of I and Q (the ``search`` list of the ingress model). ``sat`` may be left out and is then taken as clear.
 - ``dropped``: block numbers lost to an overflow, which are then neither collected nor processed.
 
-It returns the list of output beats in order, each a dict with ``index``, ``nid2``, ``group``, ``last``, ``saturated``, ``exp``, ``power`` (8 ints) and ``hyp`` (8 ints). The model also provides ``pss_spectra()``, the table T as an int array ``[3, 256, 2]``, and ``lag_to_ssb(index, lag)`` = (2 × (index + lag) − 27) mod 2^32. The forward and inverse transforms are those of the FFT engine model.
+It returns the list of output beats in order, each a dict with ``index``, ``nid2``, ``group``, ``last``, ``saturated`` (8 ints), ``exp``, ``power`` (8 ints) and ``hyp`` (8 ints). The model also provides ``pss_spectra()``, the table T as an int array ``[3, 256, 2]``, and ``lag_to_ssb(index, lag)`` = (2 × (index + lag) − 27) mod 2^32. The forward and inverse transforms are those of the FFT engine model.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, whose second client port either stays idle or offers dummy frames back to back. ``pss_vectors.py`` builds SSBs with py3gpp through ``ffwave`` at the SSB rate, passes them through the ingress model without a decimation stage to obtain search-rate samples with block exponents and ``sat`` flags, and writes the expected output beats from the PSS search of the reference model (``ffmodel.pss``). The testbench presents one sample every 12 cycles (240 kHz) or every 96 cycles (30 kHz), compares every output beat bit for bit, ``saturated`` included, and checks from the RTL output that the strongest lag of the cell's N_ID2 lies within one lag of the known PSS start (by the relation of lag and SSB-rate index above), is a local maximum over four lags either side, and carries a hypothesis within a quarter subcarrier of the applied offset.
+The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, whose second client port either stays idle or offers dummy frames back to back. ``pss_vectors.py`` builds SSBs with py3gpp through ``ffwave`` at the SSB rate, passes them through the ingress model without a decimation stage to obtain search-rate samples with block exponents and ``sat`` flags, and writes the expected output beats from the PSS search of the reference model (``ffmodel.pss``). The testbench presents one sample every 12 cycles (240 kHz) or every 96 cycles (30 kHz), compares every output beat bit for bit, the 8 ``saturated`` counts included, and checks from the RTL output that the strongest lag of the cell's N_ID2 lies within one lag of the known PSS start (by the relation of lag and SSB-rate index above), is a local maximum over four lags either side, and carries a hypothesis within a quarter subcarrier of the applied offset.
 
 .. list-table::
    :header-rows: 1
@@ -354,10 +359,10 @@ The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, w
    * - index wraps
      - six blocks at 240 kHz starting just below the wrap of the 32-bit SSB-rate index, and six starting just below the wrap of the search-rate index, bit-exact across both
 
-The noiseless, two-cell, strong and rising-noise cases must contain saturated samples, and the vector script stops when the model gives one of them no frame with a ``saturated`` count above 0.
+The noiseless, two-cell, strong and rising-noise cases must contain saturated samples, and the vector script stops when the model gives one of them no block whose ``saturated`` counts are above 0 and differ from lag to lag. The testbench reports, for every case, the beats with a count above 0 and those whose 8 counts are not all equal.
 
 ``make test-pss`` runs all cases with RX2 and ``make test-pss-rx1`` without it, both in Verilator with random initial state and assertions on (about 2 s of simulation each). ``make test-pss-icarus`` runs a short budget case, the two-cell case and a short search-index wrap in Icarus. All three passed in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree). The vector log lists the model's own peak for every case beside the known timing and offset.
 
-Eight one-line faults put into the RTL by hand were each caught: the tie rule of the maximum, the peak measure of the spectrum, the bank address of a shifted read, the product rounding increment, the stall of a region waiting for readout, the read-port priority of the power pipeline, the overflow distance and the history rule of the collector. The read-port priority and the history rule were caught only after the slow-consumer and index-jump cases had been added for them. Three faults in the saturation count, each put into a copy of the sources, were caught by ``make test-pss-rx1``: the last sample of a block left out of the frame sum, the count of the history block left out, and the count taken from the head of the block information queue instead of the finished region.
+Eight one-line faults put into the RTL by hand were each caught: the tie rule of the maximum, the peak measure of the spectrum, the bank address of a shifted read, the product rounding increment, the stall of a region waiting for readout, the read-port priority of the power pipeline, the overflow distance and the history rule of the collector. The read-port priority and the history rule were caught only after the slow-consumer and index-jump cases had been added for them. Three faults in the ``saturated`` counts, each put into a copy of the sources, were caught by ``make test-pss-rx1``: every window taken one sample late, the flags of the two blocks swapped at readout, and the flags of a block stored in reverse order. The swapped flags also stop the simulation on the range assertion of the output counts, and ``make test-pss-icarus``, which runs without assertions, catches them by the comparison alone.
 
 Verilator lint with ``-Wall`` and slang accept both builds of the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it. ``make test-pss-spectra`` reads ``ff_pss_spectra_pkg`` as data and checks every entry against an FFT of py3gpp's ``nrPSS``, independently of the table generator.

@@ -181,10 +181,12 @@ def main():
         beats = pss.pss_search(runs, antennas)
         mask = hyp_mask(p["cfo"])
         evaluate(beats, nid2, starts, mask, name)
-        saturated = [beat["saturated"] for beat in beats if beat["group"] == 0 and beat["nid2"] == 0]
-        print(f"{name}: saturated samples per processed frame {saturated}")
-        if p["saturates"] and not any(saturated):
-            sys.exit(f"{name}: no frame with a saturated sample")
+        # lag window counts of every processed block, shown as their range
+        counts = [saturated for _, _, saturated in pss.regions_of(beats)]
+        print(f"{name}: saturated samples per lag window, lowest and highest per block "
+              f"{[(int(c.min()), int(c.max())) for c in counts]}")
+        if p["saturates"] and not any(c.max() > 0 and c.min() != c.max() for c in counts):
+            sys.exit(f"{name}: no block whose lag windows hold different nonzero saturated counts")
         samples = [(1 if (r > 0 and i == 0) else 0, s) for r, run in enumerate(runs) for i, s in enumerate(run)]
         # a skipped stretch keeps its time, so the stream is silent for as many sample periods
         checks = [] if p["reset"] else [(nid2, signed32(n0), 1, mask, int(round(100 * rel)))
@@ -197,7 +199,7 @@ def main():
                          + " ".join(str(v) for v in values))
         for beat in beats:
             lines.append(f"B {beat['index']:08x} {beat['nid2']} {beat['group']} {beat['exp']} "
-                         f"{beat['saturated']} "
+                         + " ".join(str(v) for v in beat["saturated"]) + " "
                          + " ".join(f"{v:08x}" for v in beat["power"]) + " "
                          + " ".join(str(v) for v in beat["hyp"]))
         for check in checks:

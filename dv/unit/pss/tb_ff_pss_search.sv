@@ -135,7 +135,7 @@ module tb_ff_pss_search;
   integer exp_nid2[MaxBeats];
   integer exp_group[MaxBeats];
   integer exp_exp[MaxBeats];
-  integer exp_saturated[MaxBeats];
+  integer exp_saturated[MaxBeats][8];
   logic [31:0] exp_power[MaxBeats][8];
   integer exp_hyp[MaxBeats][8];
   integer check_nid2[MaxChecks];
@@ -171,17 +171,19 @@ module tb_ff_pss_search;
   integer got_group[MaxBeats];
   integer got_last[MaxBeats];
   integer got_exp[MaxBeats];
-  integer got_saturated[MaxBeats];
+  integer got_saturated[MaxBeats][8];
   logic [31:0] got_power[MaxBeats][8];
   integer got_hyp[MaxBeats][8];
   integer got_count;
   integer case_start;
   ff_pss_power_t [7:0] out_power;
   ff_pss_hyp_t [7:0] out_hyp;
+  ff_pss_lag_sat_t [7:0] out_saturated;
 
   // flat copies, Icarus reads no element of a packed array member with a variable index
   assign out_power = out.power;
-  assign out_hyp   = out.hyp;
+  assign out_hyp = out.hyp;
+  assign out_saturated = out.saturated;
   integer case_active;
 
   always @(posedge clk) begin
@@ -204,15 +206,15 @@ module tb_ff_pss_search;
         $display("more output beats than the testbench holds");
         errors = errors + 1;
       end else begin
-        got_index[got_count]     = out.index;
-        got_nid2[got_count]      = int'(out.nid2);
-        got_group[got_count]     = int'(out.group);
-        got_last[got_count]      = int'(out.last);
-        got_exp[got_count]       = int'(out.exp);
-        got_saturated[got_count] = int'(out.saturated);
+        got_index[got_count] = out.index;
+        got_nid2[got_count]  = int'(out.nid2);
+        got_group[got_count] = int'(out.group);
+        got_last[got_count]  = int'(out.last);
+        got_exp[got_count]   = int'(out.exp);
         for (int lane = 0; lane < 8; lane++) begin
           got_power[got_count][lane] = out_power[lane];
-          got_hyp[got_count][lane]   = int'(out_hyp[lane]);
+          got_hyp[got_count][lane] = int'(out_hyp[lane]);
+          got_saturated[got_count][lane] = int'(out_saturated[lane]);
         end
         got_count = got_count + 1;
       end
@@ -295,7 +297,7 @@ module tb_ff_pss_search;
     integer beat_nid2;
     integer beat_group;
     integer beat_exp;
-    integer beat_saturated;
+    integer saturated[8];
     logic [31:0] powers[8];
     ok = 0;
     scanned = $fscanf(
@@ -345,12 +347,19 @@ module tb_ff_pss_search;
     for (int n = 0; n < num_beats; n++) begin
       scanned = $fscanf(
           file,
-          "B %h %d %d %d %d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d\n",
+          "B %h %d %d %d %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d\n",
           index,
           beat_nid2,
           beat_group,
           beat_exp,
-          beat_saturated,
+          saturated[0],
+          saturated[1],
+          saturated[2],
+          saturated[3],
+          saturated[4],
+          saturated[5],
+          saturated[6],
+          saturated[7],
           powers[0],
           powers[1],
           powers[2],
@@ -368,17 +377,17 @@ module tb_ff_pss_search;
           values[6],
           values[7]
       );
-      if (scanned != 21) begin
+      if (scanned != 28) begin
         return;
       end
-      exp_index[n]     = index;
-      exp_nid2[n]      = beat_nid2;
-      exp_group[n]     = beat_group;
-      exp_exp[n]       = beat_exp;
-      exp_saturated[n] = beat_saturated;
+      exp_index[n] = index;
+      exp_nid2[n]  = beat_nid2;
+      exp_group[n] = beat_group;
+      exp_exp[n]   = beat_exp;
       for (int lane = 0; lane < 8; lane++) begin
-        exp_power[n][lane] = powers[lane];
-        exp_hyp[n][lane]   = values[lane];
+        exp_saturated[n][lane] = saturated[lane];
+        exp_power[n][lane]     = powers[lane];
+        exp_hyp[n][lane]       = values[lane];
       end
     end
     for (int n = 0; n < num_checks; n++) begin
@@ -470,9 +479,11 @@ module tb_ff_pss_search;
     integer expected;
     integer bad;
     integer saturated;
+    integer varying;
     bad = 0;
     expected = 0;
     saturated = 0;
+    varying = 0;
     for (int n = 0; n < num_beats; n++) begin
       if (is_dropped(exp_index[n]) != 0) continue;
       if (expected >= got_count) begin
@@ -485,28 +496,38 @@ module tb_ff_pss_search;
       end
       if (got_index[expected] != exp_index[n] || got_nid2[expected] != exp_nid2[n] ||
           got_group[expected] != exp_group[n] || got_exp[expected] != exp_exp[n] ||
-          got_saturated[expected] != exp_saturated[n] ||
           got_last[expected] != (exp_group[n] == 15 ? 1 : 0)) begin
-        $display(
-            "%s: beat %0d header index %h nid2 %0d group %0d exp %0d saturated %0d, expected %h %0d %0d %0d %0d",
-            name, expected, got_index[expected], got_nid2[expected], got_group[expected],
-            got_exp[expected], got_saturated[expected], exp_index[n], exp_nid2[n], exp_group[n],
-            exp_exp[n], exp_saturated[n]);
+        $display("%s: beat %0d header index %h nid2 %0d group %0d exp %0d, expected %h %0d %0d %0d",
+                 name, expected, got_index[expected], got_nid2[expected], got_group[expected],
+                 got_exp[expected], exp_index[n], exp_nid2[n], exp_group[n], exp_exp[n]);
         bad = bad + 1;
       end else begin
         for (int lane = 0; lane < 8; lane++) begin
-          if (got_power[expected][lane] != exp_power[n][lane] || got_hyp[expected][lane] != exp_hyp[n][lane]) begin
+          if (got_power[expected][lane] != exp_power[n][lane] || got_hyp[expected][lane] != exp_hyp[n][lane] ||
+              got_saturated[expected][lane] != exp_saturated[n][lane]) begin
             if (bad < 8) begin
-              $display("%s: beat %0d lane %0d power %h hyp %0d, expected %h %0d", name, expected,
-                       lane, got_power[expected][lane], got_hyp[expected][lane],
-                       exp_power[n][lane], exp_hyp[n][lane]);
+              $display("%s: beat %0d lane %0d power %h hyp %0d saturated %0d, expected %h %0d %0d",
+                       name, expected, lane, got_power[expected][lane], got_hyp[expected][lane],
+                       got_saturated[expected][lane], exp_power[n][lane], exp_hyp[n][lane],
+                       exp_saturated[n][lane]);
             end
             bad = bad + 1;
           end
         end
       end
-      if (got_saturated[expected] != 0) begin
-        saturated = saturated + 1;
+
+      // beats with saturated windows, and those whose lanes differ
+      for (int lane = 0; lane < 8; lane++) begin
+        if (got_saturated[expected][lane] != 0) begin
+          saturated = saturated + 1;
+          break;
+        end
+      end
+      for (int lane = 1; lane < 8; lane++) begin
+        if (got_saturated[expected][lane] != got_saturated[expected][0]) begin
+          varying = varying + 1;
+          break;
+        end
       end
       expected = expected + 1;
     end
@@ -517,8 +538,9 @@ module tb_ff_pss_search;
     if (bad != 0) begin
       errors = errors + 1;
     end
-    $display("%s: %0d beats compared bit for bit, %0d with saturated samples, %0d mismatches",
-             name, expected, saturated, bad);
+    $display(
+        "%s: %0d beats compared bit for bit, %0d with saturated samples, %0d with varying counts, %0d mismatches",
+        name, expected, saturated, varying, bad);
   endtask
 
   // peak of the N_ID2 near the known PSS start, from the RTL output
