@@ -26,7 +26,6 @@ module ff_cand_lag #(
     output logic                                                        block_buf_o,
     output ff_pkg::ff_sidx_t                                            block_index_o,
     output ff_cand_pkg::ff_cand_phase_t                                 block_phase_o,
-    output logic                        [  ff_cand_pkg::SaturatedW-1:0] block_saturated_o,
     output logic                                                        event_valid_o,
     input  logic                                                        event_ready_i,
     output logic                                                        event_flush_o,
@@ -68,6 +67,7 @@ module ff_cand_lag #(
   typedef struct packed {
     logic valid;
     ff_cand_key_t key;
+    ff_cand_level_t raised;
     logic candidate;
     logic [LagW-1:0] lag;
     logic [HypW-1:0] hyp;
@@ -78,6 +78,7 @@ module ff_cand_lag #(
   typedef struct packed {
     logic valid;
     ff_cand_key_t key;
+    ff_cand_level_t raised;
     logic [LagW-1:0] lag;
     logic [HypW-1:0] hyp;
   } best_t;
@@ -90,6 +91,7 @@ module ff_cand_lag #(
     logic [HypW-1:0] hyp;
     logic buffer;
     ff_cand_exp_t exponent;
+    ff_cand_raise_t raise;
   } lag_info_t;
 
   state_e state_q;
@@ -131,6 +133,11 @@ module ff_cand_lag #(
   ff_cand_key_t s2_key_q;
   logic s2_pass_q;
   logic [SumW-1:0] sum_q;
+  logic s3_valid_q;
+  lag_info_t s3_info_q;
+  ff_cand_key_t s3_key_q;
+  logic s3_pass_q;
+  ff_cand_level_t s3_raised_q;
 
   tail_t tail_q[NumNid2];
   best_t best_q[NumNid2];
@@ -317,7 +324,7 @@ module ff_cand_lag #(
         end
 
         StDrain: begin
-          if (!s1_valid_q && !s2_valid_q) begin
+          if (!s1_valid_q && !s2_valid_q && !s3_valid_q) begin
             state_q <= state_e'((beat_q.nid2 == LastNid2) ? StBlockEvent : StIdle);
           end
         end
@@ -347,7 +354,6 @@ module ff_cand_lag #(
   assign block_buf_o    = buffer_q;
   assign block_index_o  = block_index_q;
   assign block_phase_o  = phase_q;
-  assign block_saturated_o = beat_q.saturated;
   assign region_write_o = (state_q == StThrWait) && thr_valid;
   assign region_buf_o   = buffer_q;
   assign region_nid2_o  = beat_q.nid2;
@@ -361,17 +367,21 @@ module ff_cand_lag #(
   assign event_index_o = block_index_q;
   assign event_bins_o  = (state_q == StFlushEvent) ? '0 : bins_q;
 
-  // stage 1: lane select, CFAR test and clip
+  // stage 1: lane select, CFAR test, clip and raise
   ff_cand_power_t lane_power;
   logic [HypW-1:0] lane_hyp;
+  ff_cand_saturated_t lane_saturated;
   ff_cand_power_t [LagsPerBeat-1:0] beat_power;
   logic [LagsPerBeat-1:0][HypW-1:0] beat_hyp;
+  ff_cand_saturated_t [LagsPerBeat-1:0] beat_saturated;
   lag_info_t lane_info;
 
-  assign beat_power = beat_q.power;
-  assign beat_hyp   = beat_q.hyp;
-  assign lane_power = beat_power[lane_q];
-  assign lane_hyp   = beat_hyp[lane_q];
+  assign beat_power     = beat_q.power;
+  assign beat_hyp       = beat_q.hyp;
+  assign beat_saturated = beat_q.saturated;
+  assign lane_power     = beat_power[lane_q];
+  assign lane_hyp       = beat_hyp[lane_q];
+  assign lane_saturated = beat_saturated[lane_q];
 
   always_comb begin
     lane_info.first    = (beat_q.group == '0) && (lane_q == '0);
@@ -381,6 +391,7 @@ module ff_cand_lag #(
     lane_info.hyp      = lane_hyp;
     lane_info.buffer   = buffer_q;
     lane_info.exponent = beat_q.exp;
+    lane_info.raise    = saturation_raise(lane_saturated);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -395,9 +406,15 @@ module ff_cand_lag #(
       s2_key_q     <= '0;
       s2_pass_q    <= 1'b0;
       sum_q        <= '0;
+      s3_valid_q   <= 1'b0;
+      s3_info_q    <= '0;
+      s3_key_q     <= '0;
+      s3_pass_q    <= 1'b0;
+      s3_raised_q  <= '0;
     end else if (clear_i) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= state_q == StLag;
       if (state_q == StLag) begin
@@ -415,10 +432,19 @@ module ff_cand_lag #(
         s2_pass_q <= s1_pass_q;
         sum_q     <= (s1_info_q.first ? '0 : sum_q) + SumW'(s1_clipped_q);
       end
+
+      // stage 3: raised level
+      s3_valid_q <= s2_valid_q;
+      if (s2_valid_q) begin
+        s3_info_q   <= s2_info_q;
+        s3_key_q    <= s2_key_q;
+        s3_pass_q   <= s2_pass_q;
+        s3_raised_q <= raise_level(key_level(s2_key_q), s2_info_q.raise);
+      end
     end
   end
 
-  // stage 3: local maximum, bin selection and bin maxima
+  // stage 4: local maximum, bin selection and bin maxima
   logic [Nid2W-1:0] tail_nid2;
   tail_t tail_sel;
   best_t best_sel;
@@ -426,7 +452,6 @@ module ff_cand_lag #(
   logic tail_close;
   logic current_greater;
   best_t best_offered;
-  ff_cand_level_t current_level;
   logic flush_step;
 
   // flat copies, Icarus selects no bits of a struct member
@@ -434,15 +459,17 @@ module ff_cand_lag #(
   logic [LagW-1:0] current_lag;
   logic [BinW-1:0] current_bin;
   ff_pkg::ff_sidx_t take_index;
+  ff_cand_saturated_t [LagsPerBeat-1:0] take_saturated;
 
-  assign tail_lag    = tail_sel.lag;
-  assign current_lag = s2_info_q.lag;
-  assign current_bin = current_lag[LagW-1-:BinW];
-  assign take_index  = pss_i.index;
-  assign flush_step  = state_q == StFlushTail;
-  assign tail_nid2  = flush_step ? flush_nid2_q : s2_info_q.nid2;
-  assign tail_sel   = tail_q[tail_nid2];
-  assign best_sel   = best_q[tail_nid2];
+  assign tail_lag       = tail_sel.lag;
+  assign current_lag    = s3_info_q.lag;
+  assign current_bin    = current_lag[LagW-1-:BinW];
+  assign take_index     = pss_i.index;
+  assign take_saturated = pss_i.saturated;
+  assign flush_step     = state_q == StFlushTail;
+  assign tail_nid2      = flush_step ? flush_nid2_q : s3_info_q.nid2;
+  assign tail_sel       = tail_q[tail_nid2];
+  assign best_sel       = best_q[tail_nid2];
 
   // a missing right neighbour at a flush counts as smaller
   always_comb begin
@@ -454,21 +481,20 @@ module ff_cand_lag #(
         tail_decide = tail_sel.candidate;
         tail_close  = 1'b1;
       end else begin
-        tail_decide     = tail_sel.candidate && (tail_sel.key >= s2_key_q);
+        tail_decide     = tail_sel.candidate && (tail_sel.key >= s3_key_q);
         tail_close      = tail_lag[BinLagW-1:0] == LastBinLag;
-        current_greater = s2_key_q > tail_sel.key;
+        current_greater = s3_key_q > tail_sel.key;
       end
     end
     best_offered = best_sel;
     if (tail_decide && (!best_sel.valid || tail_sel.key > best_sel.key)) begin
-      best_offered.valid = 1'b1;
-      best_offered.key   = tail_sel.key;
-      best_offered.lag   = tail_sel.lag;
-      best_offered.hyp   = tail_sel.hyp;
+      best_offered.valid  = 1'b1;
+      best_offered.key    = tail_sel.key;
+      best_offered.raised = tail_sel.raised;
+      best_offered.lag    = tail_sel.lag;
+      best_offered.hyp    = tail_sel.hyp;
     end
   end
-
-  assign current_level = key_level(s2_key_q);
 
   // whole-entry updates of the per-N_ID2 registers
   tail_t tail_new;
@@ -477,18 +503,19 @@ module ff_cand_lag #(
   always_comb begin
     tail_new           = '0;
     tail_new.valid     = 1'b1;
-    tail_new.key       = s2_key_q;
-    tail_new.candidate = s2_pass_q && current_greater;
+    tail_new.key       = s3_key_q;
+    tail_new.raised    = s3_raised_q;
+    tail_new.candidate = s3_pass_q && current_greater;
     tail_new.lag       = current_lag;
-    tail_new.hyp       = s2_info_q.hyp;
-    tail_new.buffer    = s2_info_q.buffer;
+    tail_new.hyp       = s3_info_q.hyp;
+    tail_new.buffer    = s3_info_q.buffer;
     best_new           = best_offered;
     if (current_lag[BinLagW-1:0] == '0) begin
       best_new = '0;
     end
   end
 
-  assign bin_write_o = (s2_valid_q || flush_step) && tail_sel.valid && tail_close;
+  assign bin_write_o = (s3_valid_q || flush_step) && tail_sel.valid && tail_close;
   assign bin_buf_o = tail_sel.buffer;
   assign bin_nid2_o = tail_nid2;
   assign bin_index_o = tail_lag[LagW-1-:BinW];
@@ -496,6 +523,7 @@ module ff_cand_lag #(
   assign bin_peak_o.lag = best_offered.lag;
   assign bin_peak_o.hyp = best_offered.hyp;
   assign bin_peak_o.level = key_level(best_offered.key);
+  assign bin_peak_o.raised = best_offered.raised;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,7 +541,7 @@ module ff_cand_lag #(
       if (flush_step) begin
         tail_q[tail_nid2] <= '0;
         best_q[tail_nid2] <= '0;
-      end else if (s2_valid_q) begin
+      end else if (s3_valid_q) begin
         tail_q[tail_nid2] <= tail_new;
         best_q[tail_nid2] <= best_new;
       end
@@ -521,19 +549,26 @@ module ff_cand_lag #(
       // bin maxima over all three regions of the block
       if (state_q == StPhase) begin
         bins_q <= '0;
-      end else if (s2_valid_q && current_level > bins_q[current_bin]) begin
-        bins_q[current_bin] <= current_level;
+      end else if (s3_valid_q && s3_raised_q > bins_q[current_bin]) begin
+        bins_q[current_bin] <= s3_raised_q;
       end
     end
   end
 
-  assign busy_o = (state_q != StIdle) || flush_due || s1_valid_q || s2_valid_q || floor_busy;
+  assign busy_o = (state_q != StIdle) || flush_due || s1_valid_q || s2_valid_q || s3_valid_q ||
+      floor_busy;
 
   logic unused;
 
-  assign unused = ^{beat_q.last, s2_info_q.first, phase_next[PhaseW], take_index[ff_pkg::SampleIndexW-1:LagW]};
+  assign unused = ^{beat_q.last, s2_info_q.first, s3_info_q.first, s3_info_q.last,
+      s3_info_q.exponent, s3_info_q.raise, phase_next[PhaseW],
+      take_index[ff_pkg::SampleIndexW-1:LagW]};
 
   // assertions
+  ff_cand_level_t s3_level;
+
+  assign s3_level = key_level(s3_key_q);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !beat_take || ({pss_i.nid2, pss_i.group} == position_q))
   else $error("lag beats out of N_ID2 and group order");
@@ -546,25 +581,26 @@ module ff_cand_lag #(
       !(beat_take && !block_start) || (pss_i.index == beat_q.index))
   else $error("index changed inside a block");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(beat_take && !block_start) || (pss_i.saturated == beat_q.saturated))
-  else $error("saturated count changed inside a block");
+  for (genvar i = 0; i < LagsPerBeat; i++) begin : gen_saturated
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !beat_take || (take_saturated[i] <= SaturatedW'(WindowSamples)))
+    else $error("saturated count above the samples of a lag window");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !beat_take || (pss_i.saturated <= SaturatedW'(FrameSamples)))
-  else $error("saturated count above the samples of a frame");
+      !s1_valid_q || (s1_info_q.raise <= RaiseW'(RaiseMax)))
+  else $error("lag raise above 6 dB");
 
-  // the block record takes the count from the held first beat
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !block_write_o || ((beat_q.nid2 == '0) && (beat_q.group == '0)))
-  else $error("block record written without the first beat of its block");
+      !s3_valid_q || ((s3_raised_q >= s3_level) && (s3_raised_q - s3_level <= LevelW'(RaiseMax))))
+  else $error("raised level not within 6 dB over the level");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !flush_step || !tail_sel.valid || (tail_sel.lag == LastLag))
   else $error("flush of a region that did not end");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(s2_valid_q && tail_sel.valid && tail_close) || (current_lag[BinLagW-1:0] == '0))
+      !(s3_valid_q && tail_sel.valid && tail_close) || (current_lag[BinLagW-1:0] == '0))
   else $error("bin closed by a lag that does not open the next bin");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,7 +20,6 @@ module ff_cand_mask (
     input  logic                                                        block_buf_i,
     input  ff_pkg::ff_sidx_t                                            block_index_i,
     input  ff_cand_pkg::ff_cand_phase_t                                 block_phase_i,
-    input  logic                        [  ff_cand_pkg::SaturatedW-1:0] block_saturated_i,
     input  logic                                                        event_valid_i,
     output logic                                                        event_ready_o,
     input  logic                                                        event_flush_i,
@@ -44,10 +43,8 @@ module ff_cand_mask (
   localparam int unsigned RawPhaseW = PhaseW + 2;
   localparam int unsigned ExpandW = 2 * MetricW;
   localparam int unsigned ShadowMargin = 3 * DbToLevel;
-  localparam int unsigned ScaledW = SaturatedW + 2;
   localparam logic [BinW-1:0] LastBin = BinW'(BinsPerBlock - 1);
   localparam ff_cand_metric_t MetricMax = '1;
-  localparam ff_cand_level_t LevelMax = '1;
 
   typedef enum logic [2:0] {
     MaskIdle,
@@ -72,13 +69,6 @@ module ff_cand_mask (
     return level_max(level_max(a, b), level_max(c, d));
   endfunction
 
-  // 4 levels per saturated sample of the frame, at most 6 dB
-  function automatic ff_cand_raise_t shadow_raise(ff_cand_saturated_t saturated);
-    logic [ScaledW-1:0] scaled;
-    scaled = ScaledW'(saturated) * ScaledW'(RaiseStep);
-    return (scaled > ScaledW'(RaiseMax)) ? RaiseW'(RaiseMax) : RaiseW'(scaled);
-  endfunction
-
   function automatic logic [PeakW-1:0] slot(logic [Nid2W-1:0] nid2, logic [BinW-1:0] bin);
     return PeakW'(nid2) * PeakW'(BinsPerBlock) + PeakW'(bin);
   endfunction
@@ -88,14 +78,12 @@ module ff_cand_mask (
   ff_cand_level_t floor_level_q[Buffers][NumNid2];
   ff_pkg::ff_sidx_t index_q[Buffers];
   ff_cand_phase_t phase_q[Buffers];
-  ff_cand_raise_t raise_q[Buffers];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned b = 0; b < Buffers; b++) begin
         index_q[b] <= '0;
         phase_q[b] <= '0;
-        raise_q[b] <= '0;
         for (int unsigned n = 0; n < NumNid2; n++) begin
           floor_level_q[b][n] <= '0;
           for (int unsigned j = 0; j < BinsPerBlock; j++) begin
@@ -113,7 +101,6 @@ module ff_cand_mask (
       if (block_write_i) begin
         index_q[block_buf_i] <= block_index_i;
         phase_q[block_buf_i] <= block_phase_i;
-        raise_q[block_buf_i] <= shadow_raise(block_saturated_i);
       end
     end
   end
@@ -214,31 +201,26 @@ module ff_cand_mask (
 
   assign common = level_max4(part_q[0], part_q[1], part_q[2], part_q[3]);
 
-  // the peaks of one bin are judged together, against the window and the
-  // survivor maxima of the block's earlier bins, which are still 0 from bin_q on
+  // the peaks of one bin are judged together at their raised levels, against the
+  // window and the survivor maxima of the block's earlier bins, which are still 0
+  // from bin_q on
   ff_cand_peak_t [NumNid2-1:0] judged;
   logic [NumNid2-1:0] judged_keep;
   logic [NumNid2-1:0] judged_shadow;
-  ff_cand_level_t [NumNid2-1:0] judged_raised;
 
   always_comb begin
     for (int unsigned n = 0; n < NumNid2; n++) begin
       logic [LevelW:0] sum;
       logic [LevelW:0] lifted;
-      logic [LevelW:0] raised;
       judged[n] = peak_q[buf_q][n][bin_q];
-      sum = (LevelW + 1)'(judged[n].level) + dominance_level_q;
-      lifted = (LevelW + 1)'(judged[n].level) + (LevelW + 1)'(ShadowMargin);
+      sum = (LevelW + 1)'(judged[n].raised) + dominance_level_q;
+      lifted = (LevelW + 1)'(judged[n].raised) + (LevelW + 1)'(ShadowMargin);
       judged_keep[n] = judged[n].valid && (sum >= (LevelW + 1)'(window_q[bin_q]));
       judged_shadow[n] = lifted >= (LevelW + 1)'(behind_q[bin_q]);
       for (int unsigned j = 0; j < BinsPerBlock - 1; j++) begin
         judged_keep[n]   = judged_keep[n] && (sum >= (LevelW + 1)'(block_survivors_q[j]));
         judged_shadow[n] = judged_shadow[n] && (lifted >= (LevelW + 1)'(block_survivors_q[j]));
       end
-
-      // shadow level, raised for a saturated frame
-      raised = (LevelW + 1)'(judged[n].level) + (LevelW + 1)'(raise_q[buf_q]);
-      judged_raised[n] = raised[LevelW] ? LevelMax : raised[LevelW-1:0];
     end
   end
 
@@ -383,7 +365,7 @@ module ff_cand_mask (
         MaskJudge: begin
           for (int unsigned n = 0; n < NumNid2; n++) begin
             survive_q[slot(Nid2W'(n), bin_q)] <= judged_keep[n];
-            kept_level_q[n] <= (judged_keep[n] && judged_shadow[n]) ? judged_raised[n] : '0;
+            kept_level_q[n] <= (judged_keep[n] && judged_shadow[n]) ? judged[n].raised : '0;
           end
           state_q <= MaskSurvive;
         end
@@ -469,7 +451,7 @@ module ff_cand_mask (
   logic unused;
 
   assign unused = ^{period_i[ff_pkg::SampleIndexW-1:PhaseW], op_count, expanded[ExpandW-1:MetricW+8],
-      expanded[7:0], phase_wrapped[RawPhaseW-1:PhaseW]};
+      expanded[7:0], phase_wrapped[RawPhaseW-1:PhaseW], peak.raised};
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) !event_valid_i || !event_flush_i ||
@@ -518,22 +500,18 @@ module ff_cand_mask (
   assign behind        = level_max(behind_stored, behind_block);
 
   for (genvar n = 0; n < NumNid2; n++) begin : gen_shadow
-    ff_cand_level_t peak_level;
-    ff_cand_level_t shadow_level;
-    int unsigned shadow_sum;
+    ff_cand_level_t raised_level;
     logic shadow_survived;
     logic [LevelW:0] shadow_lifted;
 
-    assign peak_level      = judged[n].level;
-    assign shadow_sum      = int'(peak_level) + int'(raise_q[buf_q]);
-    assign shadow_level    = (shadow_sum > int'(LevelMax)) ? LevelMax : LevelW'(shadow_sum);
+    assign raised_level    = judged[n].raised;
     assign shadow_survived = survive_q[slot(Nid2W'(n), bin_q)];
-    assign shadow_lifted   = (LevelW + 1)'(peak_level) + (LevelW + 1)'(ShadowMargin);
+    assign shadow_lifted   = (LevelW + 1)'(raised_level) + (LevelW + 1)'(ShadowMargin);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(state_q == MaskSurvive && kept_level_q[n] != '0) ||
-        (shadow_survived && kept_level_q[n] == shadow_level))
-    else $error("shadow from a peak that did not survive or not at its shadow level");
+        (shadow_survived && kept_level_q[n] == raised_level))
+    else $error("shadow from a peak that did not survive or not at its raised level");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(state_q == MaskSurvive && kept_level_q[n] != '0) ||
@@ -541,15 +519,21 @@ module ff_cand_mask (
     else $error("shadow from a survivor more than 3 dB under the survivor maxima before it");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(state_q == MaskSurvive && shadow_survived && peak_level >= behind) ||
-        (kept_level_q[n] == shadow_level))
+        !(state_q == MaskSurvive && shadow_survived && raised_level >= behind) ||
+        (kept_level_q[n] == raised_level))
     else $error("survivor above the survivor maxima before it left out of the shadow");
   end
 
-  for (genvar b = 0; b < Buffers; b++) begin : gen_raise
-    assert property (@(posedge clk_i) disable iff (!rst_ni) raise_q[b] <= RaiseW'(RaiseMax))
-    else $error("shadow raise above 6 dB");
-  end
+  // a stored peak lies at most 6 dB under its raised level
+  ff_cand_level_t written_level;
+  ff_cand_level_t written_raised;
+
+  assign written_level  = bin_peak_i.level;
+  assign written_raised = bin_peak_i.raised;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(bin_write_i && bin_peak_i.valid) ||
+      ((written_raised >= written_level) && (written_raised - written_level <= LevelW'(RaiseMax))))
+  else $error("peak written with a raise above 6 dB");
 
   for (genvar n = 0; n < NumNid2; n++) begin : gen_survive_valid
     for (genvar j = 0; j < BinsPerBlock; j++) begin : gen_bin

@@ -15,8 +15,8 @@ package ff_cand_pkg;
   localparam int unsigned BinLagW = 5;
   localparam int unsigned BlockPeaks = NumNid2 * BinsPerBlock;
   localparam int unsigned TotalEntries = NumNid2 * ListLen;
-  localparam int unsigned SaturatedW = 9;
-  localparam int unsigned FrameSamples = 2 * NumLags;
+  localparam int unsigned SaturatedW = 8;
+  localparam int unsigned WindowSamples = NumLags;
 
   // number formats
   localparam int unsigned PowerW = 32;
@@ -88,6 +88,7 @@ package ff_cand_pkg;
     logic [LagW-1:0] lag;
     logic [HypW-1:0] hyp;
     ff_cand_level_t level;
+    ff_cand_level_t raised;
   } ff_cand_peak_t;
 
   // work for the list engine, a surviving peak or the retry scan
@@ -149,6 +150,20 @@ package ff_cand_pkg;
     shifted = {1'b0, value} >> (2 * steps - 1);
     shifted = shifted + 1'b1;
     return ff_cand_power_t'(shifted >> 1);
+  endfunction
+
+  // 4 levels per saturated sample of the window, at most 6 dB
+  function automatic ff_cand_raise_t saturation_raise(ff_cand_saturated_t saturated);
+    logic [SaturatedW+1:0] scaled;
+    scaled = (SaturatedW + 2)'(saturated) * (SaturatedW + 2)'(RaiseStep);
+    return (scaled > (SaturatedW + 2)'(RaiseMax)) ? RaiseW'(RaiseMax) : RaiseW'(scaled);
+  endfunction
+
+  // level plus raise, held at the largest level
+  function automatic ff_cand_level_t raise_level(ff_cand_level_t level, ff_cand_raise_t raise);
+    logic [LevelW:0] sum;
+    sum = (LevelW + 1)'(level) + (LevelW + 1)'(raise);
+    return sum[LevelW] ? '1 : sum[LevelW-1:0];
   endfunction
 
   // leading zeros of a 32-bit word, 32 for zero

@@ -113,7 +113,7 @@ Normal operation
 
 The PSS search sends, for every block, the 16 beats of N_ID2 0, then of N_ID2 1 and 2. The unit takes the whole block if ``run_i`` is high when the first beat of the block (N_ID2 0, group 0) arrives, and otherwise takes the 48 beats and discards them. A block is *contiguous* when its ``index`` is the ``index`` of the previously processed block plus 128 modulo 2^32 and no flush came in between.
 
-For each region (one block and one N_ID2) the unit computes the CFAR and clip thresholds from the floor, passes the 128 lags through the CFAR test and the local-maximum test, keeps the strongest peak of each bin of 32 lags, and updates the floor from the region's clipped mean. The level of the strongest lag of each bin, over all three N_ID2, is kept as the bin maximum.
+For each region (one block and one N_ID2) the unit computes the CFAR and clip thresholds from the floor, passes the 128 lags through the CFAR test and the local-maximum test, keeps the strongest peak of each bin of 32 lags, and updates the floor from the region's clipped mean. The largest raised level of each bin, over all three N_ID2, is kept as the bin maximum.
 
 A block's peaks are judged one block later, when the bins that may contain a stronger lag up to one symbol after them are known. At the end of every processed block the unit takes the peaks of the previous block through the dominance test in bin order, applies the survivors to the lists (N_ID2 0 to 2, bins 0 to 3), and then scans the lists for retries that have become due. The list updates and the scan are applied in this order, and an entry that qualifies queues a request. Requests leave in queue order, one dispatch at a time.
 
@@ -334,7 +334,24 @@ Microarchitecture
 Lag pipeline
 ~~~~~~~~~~~~
 
-``ff_cand_lag`` holds one beat and feeds its 8 lags into a pipeline one per cycle. At the first beat of a region it waits two cycles for ``ff_cand_floor`` to compute T and C (one 32 × 16 multiply, registered, then the shift and clamp). Each lag is compared with T, clipped and added to the region sum, converted to its level for the bin maximum, and compared with its predecessor. The decision for a lag is taken when its successor arrives, so the last lag of a region waits in a per-N_ID2 tail register until the next region of that N_ID2, and the bin it closes (bin 3) is written into the previous block's peak buffer then. The tail comparison is exact: both values are normalized to a leading one with an exponent of 2E plus the bit length, and compared as 40-bit keys.
+``ff_cand_lag`` holds one beat and feeds its 8 lags into a pipeline one per cycle. At the first beat of a region it waits two cycles for ``ff_cand_floor`` to compute T and C (one 32 × 16 multiply, registered, then the shift and clamp). The pipeline has four stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - lane select, CFAR test, clip, and the raise of the lag from its ``saturated`` count
+   * - 2
+     - key (leading-one detect and shift of the power, exponent 2E plus the bit length) and region sum
+   * - 3
+     - raised level λ' from the level read from the key and the raise
+   * - 4
+     - local-maximum test against the predecessor, strongest peak of the bin and bin maximum
+
+The decision for a lag is taken when its successor arrives, so the last lag of a region waits in a per-N_ID2 tail register until the next region of that N_ID2, and the bin it closes (bin 3) is written into the previous block's peak buffer then. The tail comparison is exact, on the 40-bit keys. The tail register and the bin's running peak hold the key and the raised level of their lag, so a peak reaches the mask with its level (read from the key) and its raised level, whichever block its successor belongs to. The bin maxima take the raised level of every lag.
 
 The floor update takes four cycles after a region ends and is finished long before the next region of the same N_ID2 starts 32 beats later.
 
@@ -343,9 +360,9 @@ At the first beat of a block the unit checks contiguity and, if the block is not
 Dominance and peak buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level), the floor level of each region, the block index and phase, the raise of the block's shadow, the bin maxima B of the block under test and the next block (eight bins), and the survivor maxima S of the 17 bins before the block under test. ``ff_cand_lag`` hands on the ``saturated`` count of the block's first beat with the block index, and the mask stores the raise that the count gives (min(4 × ``saturated``, 510), see Dominance) in place of the count. At the end of a block the four new bin maxima are shifted in. The window of each bin of the block under test is formed from B and the stored S in two cycles: the 14 stored S common to the four windows in four groups together with each bin's own edge values, then the largest of the groups and the edge. The same groups and the stored S of the edge give the stored part of S_before(q) in the second cycle. Both still lack S of the block's own earlier bins.
+``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level, raised level), the floor level of each region, the block index and phase, the bin maxima B of the block under test and the next block (eight bins), and the survivor maxima S of the 17 bins before the block under test. At the end of a block the four new bin maxima are shifted in. The window of each bin of the block under test is formed from B and the stored S in two cycles: the 14 stored S common to the four windows in four groups together with each bin's own edge values, then the largest of the groups and the edge. The same groups and the stored S of the edge give the stored part of S_before(q) in the second cycle. Both still lack S of the block's own earlier bins.
 
-The bins are then judged one after another, two cycles each. In the first cycle the three peaks of the bin are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the same cycle each level plus 255 is compared with the stored part of S_before(q) and with the same three registers. A survivor that passes this comparison offers its shadow level, the sum of its level and the block's raise saturated at 65,535, and one that fails offers level 0. The sum is formed beside the comparisons and adds no cycle. In the second cycle the largest offered level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token carrying Q. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
+The bins are then judged one after another, two cycles each. In the first cycle the raised levels of the three peaks of the bin, plus the dominance margin, are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the same cycle each raised level plus 255 is compared with the stored part of S_before(q) and with the same three registers. A survivor that passes this comparison offers its raised level, and one that fails offers level 0. The metric is formed from the level without the raise. In the second cycle the largest offered level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token carrying Q. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
 
 List engine
 ~~~~~~~~~~~
@@ -376,7 +393,7 @@ Budget
    * - retry scan, overlapped with the next block
      - 48
 
-With beats back to back and noise only, a block takes 427 cycles in the unit test (``make test-cand``, case budget), and the worst case with 12 surviving peaks is below 500, against 1,536 cycles per block at 240 kHz.
+With beats back to back and noise only, a block takes 430 cycles in the unit test (``make test-cand``, case budget), and the worst case with 12 surviving peaks is below 500, against 1,536 cycles per block at 240 kHz.
 
 Storage
 ~~~~~~~
@@ -392,7 +409,7 @@ Storage
      - 48 entries of 96 bits
      - flops with parallel compare
    * - block buffers
-     - 2 × 12 × 27 bits
+     - 2 × 12 × 43 bits
      - flops
    * - bin maxima
      - 8 × 16 bits
@@ -413,7 +430,7 @@ Storage
 Assertions
 ----------
 
-The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; that the survivor maximum of a bin is 0 until its peaks are judged; that a bin's survivor maximum takes the shadow level of a surviving peak when the peak is not below S_before(q) and never when the peak lies more than 3 dB under it; that every beat of a block carries the same ``saturated`` count, at most 256, and that the block record takes it while the first beat is held; and that no stored raise exceeds 510.
+The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; that the survivor maximum of a bin is 0 until its peaks are judged; that a bin's survivor maximum takes the raised level of a surviving peak when that level is not below S_before(q) and never when it lies more than 3 dB under it; that no ``saturated`` count of a beat exceeds 128 and no raise 510; and that every raised level, in the lag pipeline and in the peaks written into the block buffers, lies 0 to 510 over its level.
 
 Limitations
 -----------
@@ -430,7 +447,7 @@ Limitations
 Verification
 ------------
 
-``dv/unit/cand`` holds the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the candidate manager of the reference model (``ffmodel.cand``), checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. It also checks that ``idle_o`` is low in the cycle after any cycle with lag, mask or list work or an arriving outcome. Beats are sent back to back or with random gaps. Every beat of a block carries the block's ``saturated`` count, which is 0 outside the clipped cases.
+``dv/unit/cand`` holds the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the candidate manager of the reference model (``ffmodel.cand``), checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. It also checks that ``idle_o`` is low in the cycle after any cycle with lag, mask or list work or an arriving outcome. Beats are sent back to back or with random gaps. Every beat carries the ``saturated`` counts of its 8 lags, the same in all three regions of a block. The script derives them from the saturated samples of each block, the window of a lag reaching 127 samples past it into the next block, and they are 0 outside the clipped cases.
 
 .. list-table::
    :header-rows: 1
@@ -474,14 +491,18 @@ Verification
      - as ssb_span without the sidelobe check, with the own symbols at −7 to −8 dB, so that some of them survive and are dispatched (answered with an identity failure). The cell 30 dB weaker 1,500 SSB-rate samples after the strong PSS is dispatched
    * - second_strong
      - SEARCH_DOMINANCE 8: a cell 45 dB above the floor and a second cell of another N_ID2 2 dB under it 600 SSB-rate samples later, each with its own symbols at −7 to −8 dB, and two cells 30 dB under the first, 960 and 1,500 SSB-rate samples after the second. The cell at 960 samples lies past the first cell's 17 bins and is masked by the second, and the cell at 1,500 samples is dispatched
-   * - clipped_0, clipped_100, clipped_cap
-     - SEARCH_DOMINANCE 8 (10 for clipped_cap): a cell 45 dB above the floor whose block and the next carry 0, 100 or 256 saturated samples, its own symbols 2.5, 4.5 and 6 dB under it one, two and three symbols later, and a cell 30 dB weaker 20 bins after it, past the strong cell's 17 bins and within those of the first own symbol. With 0 the own symbols are dispatched and the first adds to S and masks the weak cell. With 100 only the first own symbol survives, it adds nothing to S, and the weak cell is dispatched. With 256 the raise is held at 510, under which the first own symbol survives and the weak cell is dispatched, while four times the count would mask the own symbol
+   * - clipped_0, clipped_window
+     - SEARCH_DOMINANCE 8: a cell 45 dB above the floor at lag 24 of its block, its own symbols 2.5, 4.5 and 6 dB under it one, two and three symbols later, and a cell 30 dB weaker 20 bins after it, past the strong cell's 17 bins and within those of the first own symbol. In clipped_0 nothing saturates, the own symbols are dispatched and the first adds to S and masks the weak cell. In clipped_window samples 24 to 127 of the block saturate, so the strong peak's window holds 104 (raise 416), the lags after it fewer, and the own symbols in later blocks none. Only the first own symbol survives, it adds nothing to S, and the weak cell is dispatched
+   * - clipped_pair
+     - SEARCH_DOMINANCE 4: the saturation of clipped_window under a cell 45 dB above the floor with sidelobes at −12 dB, a second cell of equal power and another N_ID2 16 lags later whose window holds 88 saturated samples, the strong cell's own symbols 2.5 to 3.5 dB under it, and cells 30 dB weaker 18 and 21 bins after the strong one. The second cell survives and adds to S only through its own raise, so the weak cell at 18 bins, past the strong cell's 17 bins, is masked by the second cell. The two strong cells and the weak cell at 21 bins are dispatched
+   * - clipped_bin
+     - SEARCH_DOMINANCE 8: a cell 45 dB above the floor at lag 32 of its block with samples 32 to 127 saturated, and a weaker cell of another N_ID2 in bin 0 of the block before. The strong peak lies one bin past the weak cell's window, and the lag before it, which rises to the peak and is no peak itself, lies in the window with a count of 96. Its level is set to lie half its raise (192) under the weak cell's dominance margin, so the weak cell is masked by that lag's raised level in B alone
    * - clipped_127, clipped_128
-     - SEARCH_DOMINANCE 10: a cell 45 dB above the floor in a block with 127 or 128 saturated samples, and two peaks of other N_ID2 one and two symbols later whose levels are set exactly 340 and 341 under its level, so that they lie 510 and 509 over its level with the dominance margin. Both are dispatched with a raise of 508, and only the first with 510
+     - SEARCH_DOMINANCE 10: a cell 45 dB above the floor at lag 0 of its block, whose window holds 127 or 128 saturated samples, and two peaks of other N_ID2 one and two symbols later, not raised, whose levels are set exactly 340 and 341 under its level, so that they lie 510 and 509 over its level with the dominance margin. Both are dispatched with a raise of 508, and only the first with the raise of 128 samples held at 510
    * - random_clipped0 to random_clipped2
-     - as random0 to random5, with a saturated count from 0 to 256 in about 30% of the blocks
+     - as random0 to random5, with a run of saturated samples in about 30% of the blocks, from a random first sample or the first to a random last sample or the last
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.6 million cycles, 40 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap and reset in Icarus (about 25 s). Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. With the peak's own level written into S in place of its shadow level, clipped_100, clipped_cap, clipped_128 and random_clipped2 fail, while clipped_0, clipped_127, random_clipped0 and random_clipped1 pass. Four faults of the shadow level were caught as well: the raise without its cap at 510, the raise added in the 3 dB test, the raise added in the dominance test, and the raise of the other block buffer. The saturation of the shadow level at 65,535 is not reached through the beat, because a level with an exponent of at most 63 is at most 40,447, so no case tests it. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.7 million cycles, 41 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset and clipped_pair in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped2 only, because the counts within a beat of the directed cases differ by at most 7). The saturation of the raised level at 65,535 is not reached through the beat, because a level with an exponent of at most 63 is at most 40,447, so no case tests it. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------
@@ -500,7 +521,7 @@ The candidate manager of the reference model (``ffmodel.cand``) offers:
    model.take_one()
    model.outcome(tag, created, code, nid1=0, second_valid=0, second_nid1=0, second_dominant=0)
 
-- ``regions``: three tuples ``(exp, power, hyp)``, one per N_ID2 in order, each with 128 powers and hypotheses. ``saturated`` is the ``saturated`` field of the block's beats.
+- ``regions``: three tuples ``(exp, power, hyp)``, one per N_ID2 in order, each with 128 powers and hypotheses. ``saturated`` holds the ``saturated`` counts of the block's 128 lags, or one count for every lag.
 - ``block`` with ``run`` false discards the block (after a flush if ``run_i`` was still high); ``stop`` is ``run_i`` low between blocks, which flushes.
 - ``take(slots)`` moves requests from the queue to the taken list while fewer than ``slots`` dispatches are outstanding and ``done`` is low, in the way a sequencer with ``slots`` candidate slots would. The vector script calls it after every block and wherever the testbench settles.
 - ``offer()`` returns the dispatch offered now, or None, and ``take_one()`` takes it, so a caller that models the sequencer can take dispatches one at a time.

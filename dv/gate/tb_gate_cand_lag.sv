@@ -30,7 +30,6 @@ module tb_gate_cand_lag;
   logic block_buf;
   ff_sidx_t block_index;
   ff_cand_phase_t block_phase;
-  logic [ff_cand_pkg::SaturatedW-1:0] block_saturated;
   logic event_valid;
   logic event_flush;
   logic event_eval;
@@ -43,40 +42,41 @@ module tb_gate_cand_lag;
   int beats;
   int block_writes;
   int events;
+  logic [LagsPerBeat-1:0][SaturatedW-1:0] counts;
+  int unsigned lag;
 
   ff_cand_lag u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .clear_i          (clear),
-      .run_i            (run),
-      .period_i         (ff_sidx_t'(Period)),
-      .cfar_i           (16'(Cfar)),
-      .pss_valid_i      (pss_valid),
-      .pss_ready_o      (pss_ready),
-      .pss_i            (pss),
-      .bin_write_o      (bin_write),
-      .bin_buf_o        (bin_buf),
-      .bin_nid2_o       (bin_nid2),
-      .bin_index_o      (bin_index),
-      .bin_peak_o       (bin_peak),
-      .region_write_o   (region_write),
-      .region_buf_o     (region_buf),
-      .region_nid2_o    (region_nid2),
-      .region_level_o   (region_level),
-      .block_write_o    (block_write),
-      .block_buf_o      (block_buf),
-      .block_index_o    (block_index),
-      .block_phase_o    (block_phase),
-      .block_saturated_o(block_saturated),
-      .event_valid_o    (event_valid),
-      .event_ready_i    (1'b1),
-      .event_flush_o    (event_flush),
-      .event_eval_o     (event_eval),
-      .event_buf_o      (event_buf),
-      .event_index_o    (event_index),
-      .event_bins_o     (event_bins),
-      .mask_busy_i      (1'b0),
-      .busy_o           (busy)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .clear_i       (clear),
+      .run_i         (run),
+      .period_i      (ff_sidx_t'(Period)),
+      .cfar_i        (16'(Cfar)),
+      .pss_valid_i   (pss_valid),
+      .pss_ready_o   (pss_ready),
+      .pss_i         (pss),
+      .bin_write_o   (bin_write),
+      .bin_buf_o     (bin_buf),
+      .bin_nid2_o    (bin_nid2),
+      .bin_index_o   (bin_index),
+      .bin_peak_o    (bin_peak),
+      .region_write_o(region_write),
+      .region_buf_o  (region_buf),
+      .region_nid2_o (region_nid2),
+      .region_level_o(region_level),
+      .block_write_o (block_write),
+      .block_buf_o   (block_buf),
+      .block_index_o (block_index),
+      .block_phase_o (block_phase),
+      .event_valid_o (event_valid),
+      .event_ready_i (1'b1),
+      .event_flush_o (event_flush),
+      .event_eval_o  (event_eval),
+      .event_buf_o   (event_buf),
+      .event_index_o (event_index),
+      .event_bins_o  (event_bins),
+      .mask_busy_i   (1'b0),
+      .busy_o        (busy)
   );
 
   // Icarus misreads $isunknown of a concatenation, so the outputs are gathered first
@@ -108,7 +108,7 @@ module tb_gate_cand_lag;
     end
   end
 
-  // powers and hypotheses stay unknown, the beat framing is known
+  // powers and hypotheses stay unknown, the beat framing and the saturated counts are known
   initial begin
     rst_n = 1'b0;
     clear = 1'b0;
@@ -133,10 +133,14 @@ module tb_gate_cand_lag;
         @(negedge clk);
         pss_valid = 1'b1;
         pss.index = ff_sidx_t'(NumLags * (block + 1));
-        pss.nid2 = 2'(position / ff_pss_pkg::LagGroups);
+        pss.nid2  = 2'(position / ff_pss_pkg::LagGroups);
         pss.group = GroupW'(position % ff_pss_pkg::LagGroups);
-        pss.last = (position % ff_pss_pkg::LagGroups) == ff_pss_pkg::LagGroups - 1;
-        pss.saturated = ff_pss_pkg::ff_pss_sat_t'(block);
+        pss.last  = (position % ff_pss_pkg::LagGroups) == ff_pss_pkg::LagGroups - 1;
+        for (int unsigned lane = 0; lane < LagsPerBeat; lane++) begin
+          lag = (position % ff_pss_pkg::LagGroups) * LagsPerBeat + lane;
+          counts[lane] = SaturatedW'((block * 37 + lag) % (WindowSamples + 1));
+        end
+        pss.saturated = counts;
         pss.exp = '0;
         pss.power = 'x;
         pss.hyp = 'x;

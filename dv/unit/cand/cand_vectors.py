@@ -50,10 +50,11 @@ class Case:
         self.last_block = 0
         self.blocks_sent = 0
         self.checks = 0
-        # saturated count of the frame of a block, and a last change to its lag powers
-        self.saturation = lambda block: 0
+        # offsets of the saturated search-rate samples of a block, and a last change to its lag powers
+        self.saturation = lambda block: ()
         self.edit = None
         self.sent = {}
+        self.counts = {}
 
     # stimulus
     def block_powers(self, index, cells, exp_floor):
@@ -97,20 +98,31 @@ class Case:
             regions.append((e, [int(x) for x in p], [int(h) for h in hyp[n]]))
         return regions
 
+    def window_counts(self, block):
+        """saturated samples in the window of each lag, which reaches into the next block"""
+        marks = np.zeros(2 * LAGS + 1, dtype=np.int64)
+        for offset, number in ((0, block), (LAGS, block + 1)):
+            for sample in self.saturation(number):
+                marks[offset + int(sample) + 1] += 1
+        total = np.cumsum(marks)
+        return total[LAGS:2 * LAGS] - total[:LAGS]
+
     def send_block(self, block, cells, run=True):
         regions = self.block_powers(block * 128, cells, int(self.rng.integers(0, 3)))
+        counts = self.window_counts(block)
         if self.edit is not None:
-            self.edit(block, regions)
-        saturated = int(self.saturation(block))
+            self.edit(block, regions, counts)
         self.sent[block] = regions
+        self.counts[block] = counts
         index = (block * 128) & MASK32
-        self.lines.append("block %x %d" % (index, saturated))
+        self.lines.append("block %x" % index)
         for n in range(3):
             e, power, hyp = regions[n]
             for g in range(16):
-                self.lines.append("%d %s %s" % (e, " ".join("%x" % x for x in power[8 * g:8 * g + 8]),
-                                                " ".join(str(x) for x in hyp[8 * g:8 * g + 8])))
-        self.model.block(index, regions, run, saturated=saturated)
+                self.lines.append("%d %s %s %s" % (e, " ".join("%x" % x for x in power[8 * g:8 * g + 8]),
+                                                   " ".join(str(x) for x in hyp[8 * g:8 * g + 8]),
+                                                   " ".join(str(x) for x in counts[8 * g:8 * g + 8])))
+        self.model.block(index, regions, run, saturated=counts)
         self.blocks_sent += 1
         self.take(False)
 
@@ -126,6 +138,11 @@ class Case:
         lag = (cell.position + 27) // 2
         exp, power, _ = self.sent[lag // LAGS][cell.nid2]
         return cm.level(power[lag % LAGS], exp)
+
+    def raise_of(self, cell):
+        """raise of the lag at a cell's peak, as sent"""
+        lag = (cell.position + 27) // 2
+        return raise_of(int(self.counts[lag // LAGS][lag % LAGS]))
 
     @property
     def position(self):
@@ -673,26 +690,43 @@ def case_second_strong(rng):
     return case
 
 
+def raise_of(count):
+    return min(cm.SATURATION_STEP * count, cm.SATURATION_MAX)
+
+
+def lag_of(cell):
+    return (cell.position + 27) // 2
+
+
 def bin_of(cell):
-    return ((cell.position + 27) // 2) // 32
+    return lag_of(cell) // 32
 
 
-def saturated_frame(cell, count):
-    """count for the frames that hold the block of a cell's peak, blocks b and b + 1"""
-    block = ((cell.position + 27) // 2) // LAGS
-    return lambda b: count if b in (block, block + 1) else 0
+def at_lag(block, lag):
+    """SSB-rate position of a PSS whose peak lies at a lag of a block"""
+    return 2 * (block * LAGS + lag) - 27
+
+
+def saturated_block(block, first, last=LAGS - 1):
+    """samples first to last of one block saturated, as by a strong PSS arriving after noise"""
+    return lambda number: range(first, last + 1) if number == block else ()
+
+
+STRONG_BLOCK = 12
 
 
 def case_clipped(rng, name, saturated, dominance, dispatches):
-    """a strong PSS in a saturated frame, its own symbols 2.5 to 6 dB under it and a weak
-    cell 20 bins after it, which the first own symbol masks when it adds to the shadow"""
+    """a strong PSS whose window may hold saturated samples, its own symbols 2.5 to 6 dB
+    under it one to three symbols later, and a weak cell 20 bins after it, which the
+    first own symbol masks when it adds to the survivor maxima"""
     case = Case(name, rng, dominance=dominance)
     case.run()
-    strong = Cell(0, 3125, 30000.0)
+    strong = Cell(0, at_lag(STRONG_BLOCK, 24), 30000.0)
     own = [Cell(k % 3, strong.position + k * SYMBOL, strong.power * 10.0 ** (-db / 10))
            for k, db in ((1, 2.5), (2, 4.5), (3, 6.0))]
     weak = Cell(2, strong.position + 1280, 30.0)
-    case.saturation = saturated_frame(strong, saturated)
+    if saturated:
+        case.saturation = saturated_block(STRONG_BLOCK, lag_of(strong) % LAGS)
     case.burst(0, [strong, weak] + own, before=6, length=20)
     case.stop()
     case.answer_all(cells_reported([strong, weak]))
@@ -700,20 +734,109 @@ def case_clipped(rng, name, saturated, dominance, dispatches):
 
     require(bin_of(weak) - bin_of(strong) > cm.WINDOW_BEFORE >= bin_of(weak) - bin_of(own[0]),
             "the weak cell lies past the strong cell's shadow and inside the first own symbol's")
-    raised = min(cm.SATURATION_STEP * saturated, cm.SATURATION_MAX)
-    strong_level = case.level_of(strong)
-    margins = [case.level_of(c) + cm.LEVEL_PER_DB * dominance - strong_level for c in own]
+    require(all(case.raise_of(c) == 0 for c in own),
+            "the own symbols lie outside the saturated block and are not raised")
+    shadow = case.level_of(strong) + case.raise_of(strong)
+    margins = [case.level_of(c) + cm.LEVEL_PER_DB * dominance - shadow for c in own]
     timings = [d["coarse_timing"] for d in case.model.dispatched]
     require(len(timings) == dispatches, "%d dispatches, expected %d" % (len(timings), dispatches))
     require(strong.position in timings, "the strong cell is dispatched")
-    require([c.position in timings for c in own] == [m >= raised for m in margins],
-            "an own symbol survives when it lies within SEARCH_DOMINANCE of the shadow level")
-    shadowed = case.level_of(own[0]) + 3 * cm.LEVEL_PER_DB >= strong_level + raised
+    require([c.position in timings for c in own] == [m >= 0 for m in margins],
+            "an own symbol survives when it lies within SEARCH_DOMINANCE of the raised strong level")
+    shadowed = case.level_of(own[0]) + 3 * cm.LEVEL_PER_DB >= shadow
     require((weak.position in timings) != shadowed,
-            "the weak cell is masked exactly when the first own symbol adds to the shadow")
-    if cm.SATURATION_STEP * saturated > cm.SATURATION_MAX:
-        require(cm.SATURATION_MAX <= margins[0] < cm.SATURATION_STEP * saturated,
-                "the first own symbol survives only under the capped raise")
+            "the weak cell is masked exactly when the first own symbol adds to the survivor maxima")
+    return case
+
+
+def case_clipped_pair(rng):
+    """a second cell of equal power whose PSS saturates in the same block survives and casts
+    its shadow by its own raise, while the strong cell's own symbols are not raised"""
+    dominance = 4
+    case = Case("clipped_pair", rng, dominance=dominance)
+    case.run()
+    # about 22 dB over the floor, so that the metric of the two strong cells is not held at its top
+    strong = Cell(0, at_lag(STRONG_BLOCK, 24), 150.0, sidelobes=1 / 16)
+    second = Cell(1, at_lag(STRONG_BLOCK, 40), 150.0)
+    own = own_symbols(strong, 2.5)
+    shaded = Cell(2, strong.position + 18 * 64, 25.0)
+    weak = Cell(2, strong.position + 21 * 64, 25.0)
+    case.saturation = saturated_block(STRONG_BLOCK, lag_of(strong) % LAGS)
+    case.burst(0, [strong, second, shaded, weak] + own, before=6, length=20)
+    case.stop()
+    case.answer_all(cells_reported([strong, second, weak]))
+    case.check()
+
+    strong_raised = case.level_of(strong) + case.raise_of(strong)
+    second_level = case.level_of(second)
+    second_raised = second_level + case.raise_of(second)
+    require(80 <= case.raise_of(second) // cm.SATURATION_STEP < case.raise_of(strong) //
+            cm.SATURATION_STEP, "the second cell's window holds fewer saturated samples")
+    require(second_level + cm.LEVEL_PER_DB * dominance < strong_raised <=
+            second_raised + cm.LEVEL_PER_DB * cm.SHADOW_DB,
+            "the second cell survives and adds to the survivor maxima only with its own raise")
+    require(bin_of(shaded) - bin_of(strong) > cm.WINDOW_BEFORE >= bin_of(shaded) - bin_of(second),
+            "the shaded cell lies in the second cell's shadow only")
+    require(bin_of(weak) - bin_of(second) > cm.WINDOW_BEFORE, "the weak cell lies past both shadows")
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(all(d["metric"] < 65535 for d in case.model.dispatched), "no metric is held at its top")
+    require(sorted(timings) == sorted([strong.position, second.position, weak.position]),
+            "the two strong cells and the weak cell past their shadows are dispatched (%d)" %
+            len(timings))
+    return case
+
+
+def case_clipped_bin(rng):
+    """a weak cell masked through the bin maximum of a raised lag that is no peak: the
+    rising edge of a strong PSS whose window holds the saturated samples"""
+    dominance = 8
+    case = Case("clipped_bin", rng, dominance=dominance)
+    case.run()
+    strong = Cell(0, at_lag(STRONG_BLOCK, 32), 30000.0)
+    weak = Cell(1, at_lag(STRONG_BLOCK - 1, 16), 2000.0)
+    edge_lag = lag_of(strong) % LAGS - 1
+    placed = {}
+
+    # the edge lag is set to lie half its raise over the weak cell's dominance margin
+    def edit(block, regions, counts):
+        if block == STRONG_BLOCK - 1:
+            exp, power, _ = regions[weak.nid2]
+            placed["weak"] = cm.level(power[lag_of(weak) % LAGS], exp)
+        if block != STRONG_BLOCK:
+            return
+        exp, power, _ = regions[strong.nid2]
+        lifted = raise_of(int(counts[edge_lag]))
+        target = placed["weak"] + cm.LEVEL_PER_DB * dominance - lifted // 2
+        top = target // 256 - 2 * exp
+        require(top >= 8, "the edge level needs 8 fraction bits")
+        power[edge_lag] = (256 + target % 256) << (top - 8)
+        require(cm.level(power[edge_lag], exp) == target, "exact level of the edge lag")
+        require(power[edge_lag] < power[edge_lag + 1], "the edge lag rises to the peak")
+        placed["edge"] = target
+        placed["lifted"] = lifted
+    case.edit = edit
+    case.saturation = saturated_block(STRONG_BLOCK, lag_of(strong) % LAGS)
+    case.burst(0, [strong, weak], before=6, length=16)
+    case.stop()
+    case.answer_all(cells_reported([strong]))
+    case.check()
+
+    # every other lag of the weak cell's window stays under its margin, raised or not
+    margin = placed["weak"] + cm.LEVEL_PER_DB * dominance
+    for lag in range(lag_of(weak) // 32 * 32, (lag_of(weak) // 32 + 5) * 32):
+        block, offset = divmod(lag, LAGS)
+        for n in range(3):
+            exp, power, _ = case.sent[block][n]
+            if (n, lag) in ((strong.nid2, lag_of(strong) - 1), (weak.nid2, lag_of(weak))):
+                continue
+            level = cm.level(power[offset], exp) + raise_of(int(case.counts[block][offset]))
+            require(level < margin, "lag %d of N_ID2 %d stays under the weak cell's margin" % (lag, n))
+    require(bin_of(strong) - bin_of(weak) == cm.WINDOW_AFTER + 1,
+            "the strong peak lies just past the weak cell's window, its rising edge inside it")
+    require(placed["lifted"] > 0 and placed["edge"] < margin <= placed["edge"] + placed["lifted"],
+            "the edge lag masks the weak cell with its raise only")
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(timings == [strong.position], "only the strong cell is dispatched (%d)" % len(timings))
     return case
 
 
@@ -722,40 +845,54 @@ def case_clipped_edge(rng, name, saturated):
     dominance = 10
     case = Case(name, rng, dominance=dominance)
     case.run()
-    strong = Cell(0, 3125, 30000.0)
+    strong = Cell(0, at_lag(STRONG_BLOCK, 0), 30000.0)
     edge = Cell(1, strong.position + SYMBOL, strong.power * 10.0 ** (-4.0 / 10))
     under = Cell(2, strong.position + 2 * SYMBOL, strong.power * 10.0 ** (-4.0 / 10))
     placed = {}
 
     # the two weaker peaks are set to an exact level over that of the strong one
-    def edit(block, regions):
+    def edit(block, regions, counts):
         for cell, margin in ((strong, None), (edge, cm.SATURATION_MAX), (under, cm.SATURATION_MAX - 1)):
-            lag = (cell.position + 27) // 2
+            lag = lag_of(cell)
             if lag // LAGS != block:
                 continue
             exp, power, _ = regions[cell.nid2]
             if margin is None:
                 placed["strong"] = cm.level(power[lag % LAGS], exp)
                 continue
+            require(counts[lag % LAGS] == 0, "a placed peak is not raised")
             target = placed["strong"] + margin - cm.LEVEL_PER_DB * dominance
             top = target // 256 - 2 * exp
             require(top >= 8, "a placed level needs 8 fraction bits")
             power[lag % LAGS] = (256 + target % 256) << (top - 8)
             require(cm.level(power[lag % LAGS], exp) == target, "exact level of a placed peak")
     case.edit = edit
-    case.saturation = saturated_frame(strong, saturated)
+    case.saturation = saturated_block(STRONG_BLOCK, LAGS - saturated)
     case.burst(0, [strong, edge, under], before=6, length=16)
     case.stop()
     case.answer_all(cells_reported([strong]))
     case.check()
 
-    raised = min(cm.SATURATION_STEP * saturated, cm.SATURATION_MAX)
+    require(case.counts[STRONG_BLOCK][0] == saturated, "the strong window holds %d samples" % saturated)
+    raised = case.raise_of(strong)
     timings = [d["coarse_timing"] for d in case.model.dispatched]
     require(strong.position in timings and edge.position in timings,
             "the strong cell and the peak at the edge are dispatched")
     require((under.position in timings) == (raised < cm.SATURATION_MAX),
             "the peak one step under the edge is masked by the full raise only")
     return case
+
+
+def random_saturation(seed):
+    """a run of saturated samples in about 30% of the blocks, from a generator of its own"""
+    def samples(block):
+        draw = np.random.default_rng([seed, block])
+        if draw.random() >= 0.3:
+            return ()
+        first = 0 if draw.random() < 0.3 else int(draw.integers(0, LAGS))
+        last = LAGS - 1 if draw.random() < 0.5 else int(draw.integers(first, LAGS))
+        return range(first, last + 1)
+    return samples
 
 
 def case_random(rng, name, bursts, seed=None):
@@ -767,9 +904,7 @@ def case_random(rng, name, bursts, seed=None):
                 gaps=int(rng.integers(0, 2)))
     case.run()
     if seed is not None:
-        # saturated counts from a generator of their own
-        counts = np.random.default_rng(seed)
-        case.saturation = lambda block: int(counts.integers(0, 257)) if counts.random() < 0.3 else 0
+        case.saturation = random_saturation(seed)
     count = int(rng.integers(3, 9))
     cells = []
     for i in range(count):
@@ -808,7 +943,7 @@ def main():
     rng = np.random.default_rng(20240611)
     if mode == "short":
         cases = [case_two_cells(rng), case_r4(rng), case_retries(rng),
-                 case_wrap(rng, "search_index_wrap", 1 << 33), case_reset(rng)]
+                 case_wrap(rng, "search_index_wrap", 1 << 33), case_reset(rng), case_clipped_pair(rng)]
     else:
         cases = [case_two_cells(rng), case_dominance(rng), case_sidelobes(rng), case_slots(rng),
                  case_r4(rng), case_stale(rng), case_retries(rng),
@@ -820,9 +955,10 @@ def main():
         cases.append(case_ssb_span(rng))
         cases.append(case_own_survivors(rng))
         cases.append(case_second_strong(rng))
-        cases.append(case_clipped(rng, "clipped_0", 0, 8, 4))
-        cases.append(case_clipped(rng, "clipped_100", 100, 8, 3))
-        cases.append(case_clipped(rng, "clipped_cap", 256, 10, 3))
+        cases.append(case_clipped(rng, "clipped_0", False, 8, 4))
+        cases.append(case_clipped(rng, "clipped_window", True, 8, 3))
+        cases.append(case_clipped_pair(rng))
+        cases.append(case_clipped_bin(rng))
         cases.append(case_clipped_edge(rng, "clipped_127", 127))
         cases.append(case_clipped_edge(rng, "clipped_128", 128))
         for seed in range(3):

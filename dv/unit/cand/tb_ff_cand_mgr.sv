@@ -77,7 +77,7 @@ module tb_ff_cand_mgr;
   logic [31:0] drive_index;
   logic [1:0] drive_nid2;
   logic [3:0] drive_group;
-  logic [8:0] drive_saturated;
+  logic [8*8-1:0] drive_saturated;
   logic [5:0] drive_exp;
   logic [8*32-1:0] drive_power;
   logic [8*3-1:0] drive_hyp;
@@ -175,14 +175,15 @@ module tb_ff_cand_mgr;
     $finish;
   endtask
 
-  task automatic send_beat(input logic [31:0] index, input integer saturated,
-                           input integer position, output integer ok);
+  // every beat carries the saturated counts of its 8 lags, the same in all three regions
+  task automatic send_beat(input logic [31:0] index, input integer position, output integer ok);
     integer e;
     logic [31:0] p[8];
     integer h[8];
+    integer c[8];
     scanned = $fscanf(
         file,
-        "%d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d\n",
+        "%d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         e,
         p[0],
         p[1],
@@ -199,23 +200,31 @@ module tb_ff_cand_mgr;
         h[4],
         h[5],
         h[6],
-        h[7]
+        h[7],
+        c[0],
+        c[1],
+        c[2],
+        c[3],
+        c[4],
+        c[5],
+        c[6],
+        c[7]
     );
-    ok = scanned == 17;
+    ok = scanned == 25;
     if (!ok) begin
       return;
     end
     if (gaps != 0) begin
       repeat ($urandom % 3) @(negedge clk);
     end
-    drive_index     = index;
-    drive_nid2      = 2'(position / 16);
-    drive_group     = 4'(position % 16);
-    drive_saturated = 9'(saturated);
-    drive_exp       = 6'(e);
+    drive_index = index;
+    drive_nid2  = 2'(position / 16);
+    drive_group = 4'(position % 16);
+    drive_exp   = 6'(e);
     for (int i = 0; i < 8; i++) begin
-      drive_power[32*i+:32] = p[i];
-      drive_hyp[3*i+:3]     = 3'(h[i]);
+      drive_power[32*i+:32]   = p[i];
+      drive_hyp[3*i+:3]       = 3'(h[i]);
+      drive_saturated[8*i+:8] = 8'(c[i]);
     end
     pss_valid = 1'b1;
     @(posedge clk);
@@ -235,14 +244,12 @@ module tb_ff_cand_mgr;
     pss_valid = 1'b0;
   endtask
 
-  // every beat of a block carries the saturated count of its frame
   task automatic send_block(output integer ok);
     logic [31:0] index;
-    integer saturated;
-    scanned = $fscanf(file, "%h %d\n", index, saturated);
-    ok = scanned == 2;
+    scanned = $fscanf(file, "%h\n", index);
+    ok = scanned == 1;
     for (int position = 0; position < BlockBeats && ok != 0; position++) begin
-      send_beat(index, saturated, position, ok);
+      send_beat(index, position, ok);
     end
   endtask
 
