@@ -15,7 +15,6 @@ package ff_pss_pkg;
   localparam int unsigned SlotCount = 4;
   localparam int unsigned SlotW = 2;
   localparam int unsigned BlockNumW = ff_pkg::SampleIndexW - BlockSampleW;
-  localparam int unsigned SatCountW = 9;
   localparam int unsigned LagSatW = 8;
   localparam int unsigned BlockSatW = 8;
 
@@ -32,7 +31,6 @@ package ff_pss_pkg;
   typedef logic [HypW-1:0] ff_pss_hyp_t;
   typedef logic [Nid2W-1:0] ff_pss_nid2_t;
   typedef logic [BlockNumW-1:0] ff_pss_block_t;
-  typedef logic [SatCountW-1:0] ff_pss_sat_t;
   typedef logic [LagSatW-1:0] ff_pss_lag_sat_t;
   typedef logic [BlockSatW-1:0] ff_pss_block_sat_t;
 
