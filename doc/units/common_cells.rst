@@ -335,7 +335,7 @@ Each cell ends with concurrent assertions. ``ff_fifo``, ``ff_skid`` and ``ff_ram
 Verification
 ------------
 
-The unit tests are in ``dv/unit/common`` and run through ``make test-common`` (Verilator) and ``make test-common-icarus``. Each testbench prints one final ``TEST PASSED`` or ``TEST FAILED`` line and has a cycle watchdog. All four passed in Verilator and in Icarus in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree).
+The unit tests are in ``dv/unit/common`` and run through ``make test-common`` (Verilator) and ``make test-common-icarus``. Each testbench prints one final ``TEST PASSED`` or ``TEST FAILED`` line and has a cycle watchdog. All four pass in Verilator and in Icarus in ``.ci/run`` on the current sources (Verification, Runs on the current sources).
 
 .. list-table::
    :header-rows: 1

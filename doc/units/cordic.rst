@@ -315,4 +315,4 @@ Every stage has one adder per rail and registers its result, so the longest path
 Verification
 ------------
 
-``make test-cordic`` (Verilator) and ``make test-cordic-icarus`` run ``dv/unit/cordic/tb_cordic.sv``. ``dv/unit/cordic/gen_vectors.py`` writes 4,359 vectors for each of two instances, one with the default widths and one with ``InW`` = ``OutW`` = 12 where rotated corners saturate. They contain random full-scale vectors and phases in both modes, vectors with magnitudes spread evenly on a logarithmic scale, rotations of the axes and corners at every octant boundary and one step either side, and vectoring of the axes, diagonals, near-axis points and the zero vector. NumPy computes the floating-point results. The testbench presents the vectors with random gaps, checks each result against the bounds above, checks the order and the latency of 25 cycles through the tag, and applies a reset in mid-stream with inputs held valid during it. Both tests passed in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree). The unit test checks the bounds only. The reference model's CORDIC (``ffmodel.cordic``) reproduces the examples above bit for bit (``make test-model-cordic``), and the unit tests of fine sync and the DMRS detector compare results that pass through their CORDIC instances bit for bit with the reference model.
+``make test-cordic`` (Verilator) and ``make test-cordic-icarus`` run ``dv/unit/cordic/tb_cordic.sv``. ``dv/unit/cordic/gen_vectors.py`` writes 4,359 vectors for each of two instances, one with the default widths and one with ``InW`` = ``OutW`` = 12 where rotated corners saturate. They contain random full-scale vectors and phases in both modes, vectors with magnitudes spread evenly on a logarithmic scale, rotations of the axes and corners at every octant boundary and one step either side, and vectoring of the axes, diagonals, near-axis points and the zero vector. NumPy computes the floating-point results. The testbench presents the vectors with random gaps, checks each result against the bounds above, checks the order and the latency of 25 cycles through the tag, and applies a reset in mid-stream with inputs held valid during it. Both tests pass in ``.ci/run`` on the current sources (Verification, Runs on the current sources). The unit test checks the bounds only. The reference model's CORDIC (``ffmodel.cordic``) reproduces the examples above bit for bit (``make test-model-cordic``), and the unit tests of fine sync and the DMRS detector compare results that pass through their CORDIC instances bit for bit with the reference model.

@@ -361,7 +361,7 @@ The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, w
 
 The noiseless, two-cell, strong and rising-noise cases must contain saturated samples, and the vector script stops when the model gives one of them no block whose ``saturated`` counts are above 0 and differ from lag to lag. The testbench reports, for every case, the beats with a count above 0 and those whose 8 counts are not all equal.
 
-``make test-pss`` runs all cases with RX2 and ``make test-pss-rx1`` without it, both in Verilator with random initial state and assertions on (about 2 s of simulation each). ``make test-pss-icarus`` runs a short budget case, the two-cell case and a short search-index wrap in Icarus. All three passed in the run of ``.ci/run`` on the release tree (Verification, Runs on the release tree). The vector log lists the model's own peak for every case beside the known timing and offset.
+``make test-pss`` runs all cases with RX2 and ``make test-pss-rx1`` without it, both in Verilator with random initial state and assertions on (about 2 s of simulation each). ``make test-pss-icarus`` runs a short budget case, the two-cell case and a short search-index wrap in Icarus. All three pass in ``.ci/run`` on the current sources (Verification, Runs on the current sources). The vector log lists the model's own peak for every case beside the known timing and offset.
 
 Eight one-line faults put into the RTL by hand were each caught: the tie rule of the maximum, the peak measure of the spectrum, the bank address of a shifted read, the product rounding increment, the stall of a region waiting for readout, the read-port priority of the power pipeline, the overflow distance and the history rule of the collector. The read-port priority and the history rule were caught only after the slow-consumer and index-jump cases had been added for them. Three faults in the ``saturated`` counts, each put into a copy of the sources, were caught by ``make test-pss-rx1``: every window taken one sample late, the flags of the two blocks swapped at readout, and the flags of a block stored in reverse order. The swapped flags also stop the simulation on the range assertion of the output counts, and ``make test-pss-icarus``, which runs without assertions, catches them by the comparison alone.
 
