@@ -25,7 +25,7 @@ One Verilator binary is built per build (default and reduced), and the test is s
    * - ``ff_tb_pkg``
      - register map, record fields and failure reporting
 
-The AXI memory checks the manager side of the protocol: INCR bursts of 16-byte beats, aligned addresses, no burst across a 4 KB boundary, the attributes and IDs of the interface specification, WLAST on the last beat only, all strobes set, at most 4 reads and 4 writes outstanding, write data no further ahead of its address than that limit, requests held stable until ready, and no valid in reset or in the two cycles after it.
+The AXI memory checks the manager side of the protocol: INCR bursts of 16-byte beats, aligned addresses, no burst across a 4 KB boundary, the attributes and IDs of the interface specification, WLAST on the last beat only, all strobes set, at most 4 reads and 4 writes outstanding, write data no further ahead of its address than that limit, requests held stable until ready, and no valid in reset or in the two cycles after it. The first clock edge of a simulation is not checked for valids, because from a random initial state the reset synchronizer can read low before any reset edge reaches the flops behind it.
 
 Every test prints exactly one final line, ``TEST PASSED`` or ``TEST FAILED`` with the first error, and ends with ``$finish``. The watchdog fails a test that runs past its cycle limit.
 
@@ -312,7 +312,7 @@ A test that expects records from the model fails when the model has not run or w
 Search tests
 ~~~~~~~~~~~~
 
-The search tests run initial and neighbour jobs with the period of 5 ms, the shortest, and one period of dwell unless stated. An initial job needs its whole period (1.84 million cycles), and a second raster point starts two periods after the first, because a point is set up only after the previous one has drained. The Verilator testbench runs at 40,000 to 70,000 cycles per second, so every search test whose dwell covers whole periods runs in ``make top-long``, and ``make test`` keeps the neighbour, abort, enable and wrap tests, whose streams end shortly after their windows. ``top_gating_240k`` spans one whole period, but at 240 kHz that takes under 30 seconds, so it stays in ``make test``. The cases run at the reset values of the thresholds and the search registers unless a row gives a setting and its reason. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of a clean cell at 20 dB SNR still leave some peaks within 8 dB of its PSS peak, and each of them is dispatched and fails (18 of the 20 candidates of ``top_search_dominance``). Where several strong cells overlap within about one SSB, the model finds the outcome of such a case dependent on cycle timing at 8 dB, so those cases take firmware's setting for overlapping cells, SEARCH_DOMINANCE 5 dB (interface specification, Search settings).
+The search tests run initial and neighbour jobs with the period of 5 ms, the shortest, and one period of dwell unless stated. An initial job needs its whole period (1.84 million cycles), and a second raster point starts two periods after the first, because a point is set up only after the previous one has drained. The Verilator testbench runs at 40,000 to 70,000 cycles per second, so every search test whose dwell covers whole periods runs in ``make top-long``, and ``make test`` keeps the neighbour, abort, enable and wrap tests, whose streams end shortly after their windows. ``top_gating_240k`` spans one whole period, but at 240 kHz that takes under 30 seconds, so it stays in ``make test``. The cases run at the reset values of the thresholds and the search registers unless a row gives a setting and its reason. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of a clean cell at 20 dB SNR still leave some peaks within 8 dB of its PSS peak, and each of them is dispatched and fails. Where several strong cells overlap within about one SSB, the model finds the outcome of such a case dependent on cycle timing at 8 dB, so those cases take firmware's setting for overlapping cells, SEARCH_DOMINANCE 5 dB (interface specification, Search settings).
 
 .. list-table::
    :header-rows: 1
@@ -449,7 +449,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
 
 The job after an abort or after ENABLE is set again has a START far enough ahead that its first period starts there whatever the time of the abort, so the model's records still apply to it.
 
-A cell of ``top_search_hold_restart`` whose period-0 candidate is dropped by the restart is dispatched again from its period-1 peak. In the model, the candidates of N_ID 304 and 305 on their period-1 peaks end as identity failures, although both cells are reported in period 0, and their entries are retired. The make target therefore also builds ``search_hold_restart_late_120k``, the same stream with the job starting at period 1, checks that its beat file equals that of the case, runs the model on it and passes its records to the test with ``+late``. In the first runs of this test, fine sync's check of a held candidate (``a_cand_hold``) fired when the restart killed the candidate that the sequencer was offering to fine sync, which withdrew the offer as the Kill rule allows. The check now exempts a candidate whose slot is killed.
+A cell of ``top_search_hold_restart`` whose period-0 candidate is dropped by the restart is dispatched again from its period-1 peak. In the model, the candidates of N_ID 304 and 305 on their period-1 peaks end as identity failures, although both cells are reported in period 0, and their entries are retired. The make target therefore also builds ``search_hold_restart_late_120k``, the same stream with the job starting at period 1, checks that its beat file equals that of the case, runs the model on it and passes its records to the test with ``+late``. The restart can kill the candidate that the sequencer is offering to fine sync, which withdraws the offer as the Kill rule allows, so fine sync's check of a held candidate (``a_cand_hold``) exempts a candidate whose slot is killed.
 
 Long tests
 ----------
@@ -475,7 +475,7 @@ In ``top_drift_240k`` the SSBs move by −6 input samples per period. In the mod
 Latency
 -------
 
-The latency of a cell record is counted from the cycle in which the stream source delivered the beat holding the candidate's last SSB sample (the last sample of SSB symbol 3 on the direct path, from ``ssbs.txt``) to the end of the APB read that first shows RES_PI past the record. RES_PI is read back to back during the latency tests, so the figure is at most a few cycles above the true one. Each record is matched to its SSB by N_ID and timing. Every ``LATENCY`` line gives the ring index of the SSB's last sample and its position in a block of 256. A latency test fails when its SSBs do not end in each of the first, middle and last quarters of a block (positions 0 to 63, 96 to 159 and 192 to 255). ``make latency`` runs the four latency tests, prints the largest latency of each, and fails when a record takes longer than 20,000 cycles or a test fails. ``make top-long`` prints the largest latency of each of the four initial-search tests and the four queued-search tests, which fail on the same target.
+The latency of a cell record is counted from the cycle in which the stream source delivered the beat holding the candidate's last SSB sample (the last sample of SSB symbol 3 on the direct path, from ``ssbs.txt``) to the end of the APB read that first shows RES_PI past the record. RES_PI is read back to back during the latency tests, so the figure is at most a few cycles above the true one. Each record is matched to its SSB by N_ID and timing. Every ``LATENCY`` line gives the ring index of the SSB's last sample and its position in a block of 256. A latency test fails when its SSBs do not end in each of the first, middle and last quarters of a block (positions 0 to 63, 96 to 159 and 192 to 255). ``make latency`` runs the four latency tests, prints the largest latency of each, and fails when a record takes longer than 20,000 cycles or a test fails. ``make top-long`` prints the largest latency of each of the four initial-search tests and the four queued-search tests, which fail on the same target. Only the queued-search tests give the latency of four queued candidates.
 
 In the search tests RES_PI is polled back to back from 4,000 input samples before the first cell of the period in which it is found. ``top_search_queue_15k`` to ``top_search_queue_240k`` poll RES_PI from the start. Their four cells have their PSS within about 4,500 cycles of each other, so the four windows are complete before the first record. With overlapping SSBs the detectors fail some candidates, and only at 240 kHz are all four cells reported.
 
@@ -516,319 +516,10 @@ Cover points
 Not covered yet
 ---------------
 
-Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, which Icarus at the measured 270 to 800 cycles per second would take one to two hours to run, so Icarus runs a neighbour search only. In ``top_search_hold`` the weakest entry, the last beam, is in flight when the stronger peak arrives. Review case R2 needs a queued dispatch whose window is older than every held window, because each drop of a held window frees a slot for the oldest queued dispatch. ``top_search_stale`` builds one from the order in which the manager queues the requests of one search block. A stale answer is not visible at the ports apart from the candidate that is not created, which a refusal would also leave out. A failed completion write kills every candidate, but at the ports none can be in flight then, because a job writes its completion only after all its candidates have ended and the next job starts only when JOB_CI advances. The ring's rule that a slot skipped by gaps never serves a block 2^24 blocks later needs 2^20 laps of the ring, which only the ring's own testbench reaches (phase gap laps). The duplicate check of a search job that reports more than 32 cells, up to CELLS_WANTED + 7, is not exercised at the top level, where the most cells reported by one job is 22.
+Tracking with one antenna cannot run, because the reduced build also removes TRACK and no shipped build removes RX2 alone. Every burst period lasts at least 1.84 million cycles at the input rate, so tracking over several periods (review cases R5 and R6) and the power target run only in ``make top-long``. An initial search needs 1.84 million cycles, far too many for Icarus, so Icarus runs a neighbour search only. In ``top_search_hold`` the weakest entry, the last beam, is in flight when the stronger peak arrives. Review case R2 needs a queued dispatch whose window is older than every held window, because each drop of a held window frees a slot for the oldest queued dispatch. ``top_search_stale`` builds one from the order in which the manager queues the requests of one search block. A stale answer is not visible at the ports apart from the candidate that is not created, which a refusal would also leave out. A failed completion write kills every candidate, but at the ports none can be in flight then, because a job writes its completion only after all its candidates have ended and the next job starts only when JOB_CI advances. The ring's rule that a slot skipped by gaps never serves a block 2^24 blocks later needs 2^20 laps of the ring, which only the ring's own testbench reaches (phase gap laps). The duplicate check of a search job that reports more than 32 cells, up to CELLS_WANTED + 7, is not exercised at the top level.
 
 Runs
 ----
-
-The runs below were made with ``make top-tests`` and ``make top-long`` with two jobs, on the RTL in which the PSS search and the candidate manager are instantiated in ``ff_cell_search``. Every Verilator test ran with assertions on and from random initial state. The machine was shared with other work, so the wall times are upper bounds. The first clock edge of the simulation is not checked for AXI valids in reset, because from a random initial state the reset synchronizer can read low before any reset edge reaches the flops behind it.
-
-``make top-tests`` took 3.0 minutes of wall time once the three testbenches were built, and 5.2 minutes when the reduced and Icarus testbenches had to be built again first. A Verilator testbench takes 2 to 3 minutes to build. The longest test is ``top_search_iverilog``, at about 260 cycles per second in Icarus. ``make top-long`` took 11.7 minutes with the testbenches built. Both targets were then run again together, after a later change to the sequencer's dispatch, in 13.7 minutes, and gave the same results and figures.
-
-``top_search_hold_restart`` and ``top_search_stale`` were added later and run on their own with their make targets, on the RTL in which fine sync's check of a held candidate exempts a killed slot. Neither ``make top-tests`` nor ``make top-long`` was run again as a whole then.
-
-The wall time of a test includes the waveform generator and the model. For the long tests it is the simulation alone.
-
-The tests of the stopped engine, CELLS_WANTED, the lone resets, the ring stop and the measurement key were added later and run with ``make top-tests`` and two jobs, on the RTL with the changes of the sequencer, register file, DMA, capture ring and measurement engine that they check. Every other test of ``make top-tests`` ran again with them, because every test now reads ID after each reset and every search case sets CELLS_WANTED. All passed except ``top_search_err_completion``, which was then listed with the known issues and passed in the runs on the release tree below, and each new test took under 10 s. On the RTL before those changes the new and changed checks failed as follows: ``top_err_completion`` with IDLE never set, ``top_track_err_completion`` and ``top_search_err_completion`` with STATUS 0x0000_0006, ``top_malformed_cells_wanted`` with the job of CELLS_WANTED 0 run, ``top_regs`` and ``top_reset_alone`` on the old BUILD version, ``top_ring_stop`` with the second window served the samples of N_ID 640 (an identity failure), and ``top_meas_key_age`` with MEAS_COUNT 2 in the second job. Every search test of ``make top-long`` was then run through its own make target with two jobs. All passed except ``top_search_min_30k``, which was then listed with the known issues and passed in the runs on the release tree below. ``top_drift_240k``, ``top_power`` and ``top_power_240k`` were not run again.
-
-.. list-table:: ``make top-tests``
-   :header-rows: 1
-   :widths: 30 12 40 18
-
-   * - Test
-     - Result
-     - Measured
-     - Wall time
-   * - ``top_ffwave_selfcheck``
-     - passed
-     -
-     - 6 s
-   * - ``top_regs``, ``top_regs_min``, ``top_regs_iverilog``
-     - passed
-     -
-     - 3 s at most
-   * - ``top_track_15k``, ``_30k``, ``_120k``, ``_240k``, ``top_track_240k_eight``
-     - passed
-     - every record against the model
-     - 3 to 7 s
-   * - ``top_latency_15k``
-     - passed
-     - worst latency 11,595 cycles over 12 records
-     - 16 s
-   * - ``top_latency_30k``
-     - passed
-     - worst latency 10,141 cycles
-     - 10 s
-   * - ``top_latency_120k``
-     - passed
-     - worst latency 9,045 cycles
-     - 5 s
-   * - ``top_latency_240k``
-     - passed
-     - worst latency 8,905 cycles
-     - 5 s
-   * - the reset, abort, enable, ring, AXI, bus error, beat drop and unsupported tests (13)
-     - passed
-     -
-     - 4 s at most
-   * - ``top_search_neighbour``
-     - passed
-     - one record against the model, the cells in the lead and the tail not reported
-     - 4 s
-   * - ``top_search_dominance``
-     - passed
-     - both cells, no other record
-     - 4 s
-   * - ``top_search_stale``
-     - passed
-     - 16 candidates created for the 17 of the model, the model's 4 records, 12 dropped
-     - 10 s
-   * - ``top_malformed_window``
-     - passed
-     - five malformed completions with no candidate, and the last job's record, against the model
-     - 4 s
-   * - ``top_search_abort``
-     - passed
-     - aborted completion with CREATED and ABORTED of one, and the next job, against the model run with ``--abort at``
-     - 4 s
-   * - ``top_search_enable_clear``
-     - passed
-     - both jobs against the model run with ``--enable-clear at``
-     - 8 s
-   * - ``top_wrap_track``, ``top_wrap_search``
-     - passed
-     - every record against the model with TIMING moved by the offset
-     - 3 s, 15 s
-   * - ``top_gating_240k``
-     - passed
-     - enables active in 0.71% (13,173 of 1,843,207 cycles)
-     - 29 s
-   * - ``top_search_iverilog``
-     - passed
-     - record and completion against the model, job complete after 32,050 cycles
-     - 125 s
-
-.. list-table:: ``make top-long``
-   :header-rows: 1
-   :widths: 30 12 40 18
-
-   * - Test
-     - Result
-     - Measured
-     - Wall time
-   * - ``top_search_15k``
-     - passed
-     - both records and the completion against the model, worst latency 6,832 cycles
-     - 117 s
-   * - ``top_search_30k``
-     - passed
-     - the same, worst latency 5,594 cycles
-     - 112 s
-   * - ``top_search_120k``
-     - passed
-     - the same, worst latency 4,902 cycles
-     - 127 s
-   * - ``top_search_240k``
-     - passed
-     - the same, worst latency 5,124 cycles
-     - 143 s
-   * - ``top_search_min_30k``
-     - passed
-     - 69 candidates, 2 reported and 67 failed, as the model says
-     - 94 s
-   * - ``top_search_two_cells``
-     - passed
-     - 49 candidates, 2 reported and 47 failed, both records against the model
-     - 36 s
-   * - ``top_search_noise``
-     - passed
-     - completion with no candidate
-     - 48 s
-   * - ``top_search_hold``
-     - passed
-     - 16 of 17 cells reported, 12 after period 0, 29 candidates created and 13 dropped
-     - 128 s
-   * - ``top_search_hold_restart``
-     - passed
-     - 22 of 25 cells reported, 18 after period 0, 44 candidates created, 20 dropped and 2 retired, with N_ID 304 and 305 unreported as in the model's run from period 1
-     - 128 s
-   * - ``top_search_queue_15k``
-     - passed
-     - 14 candidates created, 3 of 3 reported candidates in flight together, worst latency 6,248 cycles
-     - 29 s
-   * - ``top_search_queue_30k``
-     - passed
-     - 4 created, 2 of 2 together, worst latency 4,906 cycles
-     - 18 s
-   * - ``top_search_queue_120k``
-     - passed
-     - 34 created, 2 of 2 together, worst latency 5,502 cycles
-     - 3 s
-   * - ``top_search_queue_240k``
-     - passed
-     - 15 created, 4 of 4 together, worst latency 12,192 cycles
-     - 2 s
-   * - ``top_drift_240k``
-     - passed
-     - 8 records against the model
-     - 99 s
-   * - ``top_power``
-     - passed
-     - enables active in 2.21% (327,314 of 14,745,607 cycles) over two 20 ms periods at 15 kHz
-     - 220 s
-   * - ``top_power_240k``
-     - passed
-     - enables active in 0.17% (26,346 of 14,745,607 cycles) over two 20 ms periods at 240 kHz
-     - 224 s
-
-The latencies of ``top_search_15k`` to ``top_search_240k`` are not those of four queued candidates. Those of ``top_search_queue_15k`` to ``top_search_queue_240k`` are (see Latency). In an earlier run of the same tests on a sequencer that was changed since, every search job of the default build that had created a candidate never completed, and the first record of ``top_search_two_cells`` differed from the model by one sample of TIMING. Neither shows on the RTL of the runs above.
-
-Runs at the reset search settings
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The reset values of SEARCH_DOMINANCE, THR_SSS and THR_DMRS changed after the runs above (interface specification, Search settings), and the search cases dropped their own register settings except where the table of search tests gives one. The tests below were then run one at a time with their make targets, on the RTL in which the SSS detector measures the cell timing of the retry with an excluded N_ID1 and the capture ring expires after a long stop, with assertions on and from random initial state. Neither ``make top-tests`` nor ``make top-long`` was run as a whole.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Tests
-     - Result
-     - Measured
-   * - the top-level Verilator tests of ``make test`` in the default build (41 tests then)
-     - passed
-     - ``top_search_dominance`` 20 candidates, 2 reported and 18 failed; ``top_search_err_record`` and ``top_search_err_soft`` CREATED 2, FAILED 1 and ABORTED 1; worst tracking latencies 11,595, 10,147, 9,045 and 8,905 cycles; ``top_gating_240k`` 0.71%
-   * - ``test-csr``, ``test-csr-icarus``, ``test-csr-icarus-min``, ``test-regs-header``, ``test-sss``, and ``test-model-search``, ``-search_control``, ``-block``, ``-detect`` and ``-float``
-     - passed
-     - ``test-sss`` takes the expected cell timing of every measured case from the model's ``sss_timing``
-   * - ``top_search_two_cells``
-     - passed
-     - 49 candidates, 2 reported and 47 failed; both records against the model, each one sample ahead of its own first path
-   * - ``top_search_same_nid2_far``
-     - failed (known issue)
-     - 45 candidates, 1 reported, 42 failed and 2 duplicates, as the model says; N_ID 42 not reported
-   * - ``top_search_same_nid2_near``
-     - failed (known issue)
-     - 3 candidates, 1 reported and 2 failed, as the model says; N_ID 42 not reported
-   * - ``top_regs_min``, ``top_unsupported_min``, ``top_reset_min``, ``top_regs_iverilog`` and ``top_search_iverilog``
-     - passed
-     -
-   * - ``top_search_min_30k``
-     - passed
-     - 102 candidates, 2 reported and 100 failed, as the model says
-   * - ``top_search_queue_15k`` to ``top_search_queue_240k``
-     - passed
-     - 48, 36, 34 and 15 candidates created, 3, 2, 2 and 4 reported together, worst latencies 8,850, 5,242, 5,508 and 12,206 cycles
-   * - ``top_search_noise``
-     - passed
-     - completion with no candidate
-   * - ``top_search_15k`` to ``top_search_240k``
-     - passed
-     - both cells of each, worst latencies 6,832, 5,596, 4,896 and 5,130 cycles
-   * - ``top_drift_240k``, ``top_power``, ``top_power_240k``
-     - passed
-     - 8 records against the model; enables active in 2.21% and 0.17%
-   * - ``top_search_hold``, ``top_search_hold_restart``
-     - passed
-     - as in the runs above: 16 of 17 cells reported, 12 after period 0, 29 candidates and 13 dropped; 22 of 25 cells, 18 after period 0, 44 candidates, 20 dropped and 2 retired
-
-After the changes of the sequencer, register file, DMA, capture ring and measurement engine that ``top_search_min_30k`` meets, a part of these tests was run again on the merged RTL: ``top_regs``, the twelve search tests of ``make test`` but ``top_search_err_completion``, ``top_track_15k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_two_cells``, ``top_search_hold``, ``top_search_queue_15k``, ``test-sss``, ``test-csr`` and ``test-model-search`` passed with the same counts, and with worst latencies of 10,141 cycles in ``top_latency_30k`` and 8,849 in ``top_search_queue_15k``, a few cycles from the runs in the table. ``top_search_same_nid2_near`` failed as before. ``top_search_same_nid2_far`` stopped on ``a_no_open_on_waiting_read``. Its wait flag was a net of a generate block, which Verilator 5.052 samples too late in the antecedent of an implication. With the flags formed at module scope the assertion holds in its full form, and ``top_search_min_30k`` passes with it.
-
-Runs with the SSS cancellation and the own-SSS DMRS test
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The tests below were run one at a time with their make targets on the RTL in which the SSS detector cancels the stronger cell's SSS for the second metric and in the retry with an excluded N_ID1, and the DMRS detector of that retry takes the channel from the cell's own SSS and adds the coherent test, together with the capture ring's reset window bounds. The model followed both rules, so the second metric changes the expected SECOND_METRIC and SECOND_VALID of every search record and the retries that follow from them. The tracking tests and the other tests of ``make test`` and ``make top-long`` were not run on this RTL. ``test-dmrs`` and ``test-dmrs-min`` were run before the last change of the SSS detector and the capture ring, neither of which is in their sources.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Tests
-     - Result
-     - Measured
-   * - ``test-sss``, ``test-sss-min``
-     - passed
-     - every field of the 42 cases, kills in both RE-buffer sweeps among them, against the model, 1,467 cycles to the correlator's end, 80 more for a second metric, 1,145 and 1,134 cycles in the timing stage
-   * - ``test-dmrs``, ``test-dmrs-min``
-     - passed
-     - every field of the 17 cases against the model, four of them measured candidates, 1,454 cycles to the buffer free of a measured candidate
-   * - ``test-model-detect``, ``-dmrs``, ``-float``, ``-search``, ``-search_control``, ``-block``, ``-tracking`` and ``-cand``
-     - passed
-     -
-   * - the search tests of ``make test`` in the default build (14), among them ``top_search_neighbour``, ``top_search_dominance``, ``top_search_stale``, ``top_search_abort``, ``top_search_enable_clear``, ``top_wrap_search``, ``top_gating_240k`` and the five bus-error tests
-     - passed
-     - ``top_search_dominance`` 20 candidates, 2 reported and 18 failed, as before
-   * - ``top_search_iverilog``
-     - passed
-     - record and completion against the model
-   * - ``top_search_same_nid2_weak_first``
-     - failed (known issue)
-     - the model's record, N_ID 42 at 7,053, 15 samples ahead of its first path
-   * - ``top_search_same_nid2_half_range``
-     - failed (known issue)
-     - the model's record, N_ID 231 at 7,053, 5 samples after its first path
-   * - ``top_search_two_cells``
-     - passed
-     - 49 candidates, 2 reported and 47 failed, both records one sample ahead of their first paths
-   * - ``top_search_same_nid2_far``
-     - passed
-     - 45 candidates, 2 reported, 41 failed and 2 duplicates, N_ID 42 reported by the retry in period 1 one sample ahead of its first path
-   * - ``top_search_same_nid2_near``
-     - passed
-     - 4 candidates, 2 reported and 2 failed, both records at their first paths
-   * - ``top_search_15k`` to ``top_search_240k``, ``top_search_noise``, ``top_search_min_30k``
-     - passed
-     - both cells of each, no candidate in ``top_search_noise``, 102 candidates with 2 reported in ``top_search_min_30k``
-   * - ``top_search_queue_15k`` to ``top_search_queue_240k``
-     - passed
-     - 48, 36, 34 and 15 candidates created, 3, 2, 2 and 4 reported together
-   * - ``top_search_hold``, ``top_search_hold_restart``
-     - passed
-     - 16 of 17 cells reported, 29 candidates and 13 dropped; 22 of 25 cells, 46 candidates, 4 failed and 20 dropped (44 candidates and 2 failed before the second metric)
-
-After the SSS and DMRS modules were formatted again and the product shift of the SSS detector moved into ``ff_sss_resid``, ``test-sss``, ``test-sss-min``, ``test-dmrs``, ``test-dmrs-min``, ``top_search_neighbour``, ``top_search_dominance``, ``top_search_stale``, ``top_search_err_record``, ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near`` were run again and passed with the same counts and cycles, and ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` failed with the same records.
-
-Runs with every passing search candidate measured
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The tests below were run one at a time with their make targets on the RTL in which the SSS detector measures every search candidate that passes THR_SSS and starts the timing stage at the decision, with the model on the same rule. The other tests of ``make test`` and ``make top-long`` were not run on this RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Tests
-     - Result
-     - Measured
-   * - ``test-model-search``, ``-search_control``, ``-block``, ``-detect``, ``-float``, ``-tracking`` and ``-dmrs``
-     - passed
-     -
-   * - ``top_search_same_nid2_early_weak``
-     - passed
-     - 42 candidates, 1 reported and 41 failed, N_ID 231 at 7,047, one sample ahead of its first path
-   * - ``top_search_same_nid2_weak_first``, ``top_search_same_nid2_half_range``
-     - passed
-     - N_ID 42 at 7,068 and N_ID 231 at 7,048, both at their first paths
-   * - ``top_search_two_cells``
-     - passed
-     - 49 candidates, 2 reported and 47 failed, at and one sample ahead of their first paths
-   * - ``top_search_same_nid2_far``
-     - passed
-     - 45 candidates, 2 reported, 41 failed and 2 duplicates, both one sample ahead of their first paths
-   * - ``top_search_same_nid2_near``
-     - passed
-     - 4 candidates, 2 reported and 2 failed, both at their first paths
-   * - ``top_search_neighbour``, ``top_search_dominance``
-     - passed
-     - 1 candidate reported, and 20 candidates with 2 reported and 18 failed
-   * - ``top_search_30k``
-     - passed
-     - both cells, worst latency 6,624 cycles
-   * - ``top_search_min_30k``
-     - passed
-     - 102 candidates, 2 reported and 100 failed
-
-On the RTL before the change, which measured only the retry, a candidate with SECOND_VALID set and a fine lag at an end of the half range, ``top_search_same_nid2_early_weak`` failed. Its record of N_ID 231 carried TIMING 7,032 against the model's 7,047, and with the records of the model on that rule the testbench's tolerance check failed it at 7,032, where its first path at 7,048 allows 7,034 to 7,052.
 
 Runs on the current sources
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -870,11 +561,6 @@ After the reset of the grid's term shift, ``test-seq``, ``test-seq-icarus``, ``t
 
 The first run of ``make perf-rtl-exact`` on these sources failed 74 of 100 trials on the testbench side. The chain testbench still expected fine sync's timing in the SSS detector's result, which carries the cell timing of every measured candidate, and the search jobs of the input streams asked for CELLS_WANTED 0, which a search job may no longer give. The chain testbench now checks the cell timing as a field of its own, and the performance trials ask for 32 cells, which leaves the candidate manager's model as it was for trials of one cell. The calibration of the second run gave the same thresholds (1,803, 1,735 and 829) and the same dispatch share (37.93%) as the run of ``make perf-quant`` above, so the ``perf-quant`` and ``perf-detect`` figures were not measured again. ``test-chain`` and ``test-chain-icarus`` passed with the changed testbench.
 
-Failures in the first runs
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-In the first runs above, ``top_search_abort`` and ``top_search_hold`` stopped on two checks of the demodulator. An abort kill withdrew an FFT input beat that the engine had not yet taken, because the PSS search held the engine, and the demodulator's check of a held fine-sync result fired after fine sync had withdrawn the result of a killed slot while the demodulator's clock was stopped. The demodulator now presents a waiting beat from a copy until the engine takes it and pads the rest of the frame, and its fine-sync check covers only a result of the same slot that stays offered. ``top_search_abort``, ``top_search_neighbour``, ``top_search_enable_clear``, ``top_search_iverilog``, ``top_abort_in_flight``, ``top_track_240k``, ``test-demod``, ``test-demod-rx1`` and ``test-demod-icarus`` were run again on that RTL and passed, and ``top_search_hold`` then failed only on its own case, since reworked.
-
 Gated state
 -----------
 
@@ -907,9 +593,9 @@ Each copy is built in a work folder of its own, which holds the copy as ``rtl/``
      - 900
      - wall-clock limit of one test in seconds
 
-In a run of the mutants step of ``.ci/run`` on two cores, 26 rows were killed, m05 and m18 survived as waived, and m22 and m28 survived as equivalent and were proved so by ``make mutant-proofs``. m05 and m18 are the two waivers allowed, both equivalent but not provable with eqy, for the reasons given in their rows. The rows took 9.9 minutes with two jobs and the proofs 4.6 minutes. The run on the release tree gave the same verdicts.
+``make mutants`` fails when a row survives that ``dv/mutants.tsv`` does not mark as waived or equivalent, when a row ends without a verdict (a build error or a time-out, for example), or when more than two rows are marked waived. m05 and m18 are the two waivers, both equivalent but not provable with eqy, for the reasons given in their rows. m22 and m28 are marked equivalent, and ``make mutant-proofs`` proves them so. The verdicts of the run on the current sources are given in Runs on the current sources.
 
-In m15 a distance of exactly zero between the first expectation of a tracked cell and the setup bound (microarchitecture specification, Sequencer, Tracking schedule) goes through the restoring division instead of straight to period 0. ``test-seq`` has two cases at that boundary. The first holds the timebase while the cell is set up, so the distance is exactly zero, and checks that period 0 is chosen. m15 survives it. The second runs the timebase at two input samples per cycle and finds by bisection over HALF_FRAME the smallest value whose first period is period 0, which puts the expectation exactly on the bound, from four points of a ring block. With m15 one of these jobs completed with its only window skipped as late (SKIPPED 1), which a correct schedule never does at that bound, and ``test-seq`` failed on the counts of the completion record.
+In m15 a distance of exactly zero between the first expectation of a tracked cell and the setup bound (microarchitecture specification, Sequencer, Tracking schedule) goes through the restoring division instead of straight to period 0. ``test-seq`` has two cases at that boundary. The first holds the timebase while the cell is set up, so the distance is exactly zero, and checks that period 0 is chosen. m15 survives it. The second runs the timebase at two input samples per cycle and finds by bisection over HALF_FRAME the smallest value whose first period is period 0, which puts the expectation exactly on the bound, from four points of a ring block. With m15 one of these jobs completes with its only window skipped as late (SKIPPED 1), which a correct schedule never does at that bound, and ``test-seq`` fails on the counts of the completion record.
 
 Coverage
 --------
@@ -955,6 +641,8 @@ The cover points are ``cover property`` statements in ``dv/coverage_points.sv``,
    * - each of the ten interrupt causes
      - each cause event taken by IRQ_STATUS
 
+In the ring's own sample count, which includes the ingress delay, the late SSB of ``top_latency_15k`` and ``top_latency_30k`` ends in the first quarter of the next block. Only the 120 and 240 kHz latency tests end an SSB in the last quarter.
+
 ``dv/coverage_exclusions.txt`` holds one exclusion per line, with the file and line range, a kind and the reason. Kind ``unreachable`` marks code the design cannot reach, such as the default arm of a full case. Kind ``elaboration`` marks a function that is called only for a localparam. Kind ``verification`` marks assertion-only or simulation-only code. Code of the first two kinds must show no hit.
 
 .. list-table:: Exclusions
@@ -992,11 +680,11 @@ The last coverage data came from the test step of ``.ci/run`` on the current sou
      - Make target
    * - line coverage
      - 90%
-     - 99.1% (7,748 of 7,822)
+     - 99.0% (7,846 of 7,922)
      - ``make coverage-report``
    * - branch coverage
      - 90%
-     - 97.2% (2,926 of 3,009)
+     - 97.3% (2,957 of 3,040)
      - ``make coverage-report``
    * - cover points
      - every point of the test plan
@@ -1004,83 +692,6 @@ The last coverage data came from the test step of ``.ci/run`` on the current sou
      - ``make coverage-report``
 
 The target passed. ``c_malformed_window_length``, a neighbour job with WINDOW_LENGTH zero, is reached by ``top_malformed_window``.
-
-The lowest files and the gaps below were read from the report of an earlier run of the same step, with 123 tests, which gave 99.0% of the lines (6,983 of 7,057) and 97.0% of the branch arms (2,625 of 2,707). They were not read again from the report of the run on the release tree. Their line numbers are those of the RTL of the earlier run, and in the release sources the lines that the table of gaps gives for ``ff_meas.sv``, ``ff_seq_grid.sv``, ``ff_seq_track.sv`` and ``ff_seq_search.sv`` no longer hold the code it names.
-
-.. list-table:: Lowest files
-   :header-rows: 1
-   :widths: 30 14 14 42
-
-   * - File
-     - Lines
-     - Branches
-     - Missed
-   * - ``ff_fft_twiddle.sv``
-     - 88.9%
-     - 72.7%
-     - the case arms of ``low_index``, which end in a return
-   * - ``ff_demod_metric.sv``
-     - 90.7%
-     - 91.7%
-     - a zero denominator and a saturated metric
-   * - ``ff_meas.sv``
-     - 92.9%
-     - 86.6%
-     - the case arms of ``wrap_residue``, which end in a return, and the saturated SSB count
-   * - ``ff_ingress_scale.sv``
-     - 94.3%
-     - 86.7%
-     - the clamp arms, which end in a return
-   * - ``ff_fine_sync.sv``
-     - 96.1%
-     - 95.1%
-     - CFO saturation, zero energy, a peak at or above the energy and a beat after the last one requested
-   * - ``ff_dmrs_eq.sv``
-     - 95.9%
-     - 86.2%
-     - the saturation arms, which end in a return
-
-Of the 74 missed lines and 82 missed arms, 44 lines and 39 arms belong to arms that end in a return. The gaps below were read from the list of uncovered lines and arms of that run (``build/coverage/report/uncovered.txt``).
-
-.. list-table:: Gaps
-   :header-rows: 1
-   :widths: 26 14 60
-
-   * - File
-     - Lines
-     - What would reach them
-   * - ``ff_fine_sync_freq.sv``
-     - 130 to 133
-     - a candidate whose coarse CFO lies near the 20-bit limit, which only the PSS search or a unit case can issue, because a tracking descriptor holds 16 bits
-   * - ``ff_fine_sync.sv``
-     - 353 to 358
-     - a fine-sync unit case with an all-zero window, and one whose correlation peak reaches the window energy
-   * - ``ff_fine_sync_read.sv``, ``ff_demod_read.sv``
-     - 219, 241
-     - a beat after the last one requested, which the ring never sends, so no test reaches these default arms
-   * - ``ff_demod_metric.sv``
-     - 136 to 141
-     - a demodulator unit case with zero energy in the metric window, and one whose metric exceeds its maximum
-   * - ``ff_ingress_bfp.sv``
-     - 63 to 64
-     - an ingress unit case with a full-scale block and the largest headroom, so that the exponent is clamped
-   * - ``ff_meas.sv``
-     - 347 (one arm)
-     - a measurement unit case that averages more than 255 SSBs of one cell
-   * - ``ff_seq_grid.sv``
-     - 241 (one arm)
-     - a job whose first occurrence lies a whole number of periods after the warm-up bound, so that no pad is added
-   * - ``ff_seq_track.sv``
-     - 409 (one arm)
-     - a tracked occurrence that waits because no slot is free, as in the planned candidate-manager test
-   * - ``ff_seq_track.sv``
-     - 479 to 480
-     - an ABORT while a tracked candidate waits for its slot
-   * - ``ff_seq_search.sv``
-     - 365
-     - the default arm of the point state case, which lists every state
-
-In the ring's own sample count, which includes the ingress delay, the late SSB of ``top_latency_15k`` and ``top_latency_30k`` ends in the first quarter of the next block. Only the 120 and 240 kHz latency tests end an SSB in the last quarter.
 
 Continuous integration
 ----------------------
@@ -1122,54 +733,11 @@ Build flags
 
 Every C++ compile of a Verilator build goes through ccache when it is installed. CI keeps the cache in ``build/ccache``, so a run starts with an empty cache and its times do not depend on an earlier run. Verilator marks the code that runs once at start, such as constructors, random initial values and the coverage tables, as slow, and every build compiles it at -O0. The top-level and formal testbenches compile the rest at -O1, because their tests run longer.
 
-Unit testbenches compile all their C++ at -O0, because at -O1 gcc takes minutes on models that most unit tests run for only seconds. Built by hand with the coverage flags, the testbench of ``make test-seq`` took 303 s to build at -O1 and 76 s at -O0, and ``test-seq`` ran for 11 s and 31 s. A unit testbench is also compiled as one C++ file (``VM_PARALLEL_BUILDS=0``), which parses the Verilator headers once and needs no precompiled header. Without ccache, the DMA testbench took 59 s of CPU time to build in separate files and 40 s as one file. The mutant copies are built with the flags of the test step, so ccache serves the Verilator run-time objects, but each copy compiles its own testbench again.
+Unit testbenches compile all their C++ at -O0, because at -O1 gcc takes minutes on models that most unit tests run for only seconds. A unit testbench is also compiled as one C++ file (``VM_PARALLEL_BUILDS=0``), which parses the Verilator headers once and needs no precompiled header. The mutant copies are built with the flags of the test step, so ccache serves the Verilator run-time objects, but each copy compiles its own testbench again.
 
 ``make test`` starts ``test-seq-power`` and ``top_search_iverilog`` first, and ``make mutants`` starts the rows of ``test-seq`` and ``test-cand`` first, because they take longest and would otherwise be left to end the run alone.
 
 Run times
 ~~~~~~~~~
 
-The times below were measured with ``taskset -c 6,7`` and ``CI_JOBS=2`` on a clean clone with an empty HOME, on a machine shared with a synthesis run and other work, with a load of 8 to 13 on its eight cores, so the wall times are upper bounds. The CPU time is the user and system time of a step's processes. The steps overlap, so their wall times add up to more than the total. All six steps passed, with 113 tests, the coverage targets met, 16 formal checks and the mutant verdicts of the table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 16 16 52
-
-   * - Step
-     - Wall time
-     - CPU time
-     - Notes
-   * - lint
-     - 0.4 min
-     - 0.3 min
-     -
-   * - elab
-     - 5.5 min
-     - 5.7 min
-     -
-   * - test
-     - 30.4 min
-     - 39.4 min
-     - beside formal, elab and lint for its first 18 minutes. The unit testbenches took 6.4 min of CPU time to build and the two top-level testbenches 8.5 min.
-   * - coverage
-     - 0.1 min
-     - 0.1 min
-     - merge and report only
-   * - formal
-     - 12.2 min
-     - 10.8 min
-     - the ring, slot-count and result proofs take 2 to 4 minutes each
-   * - mutants
-     - 14.9 min
-     - 27.9 min
-     - 9.4 min of CPU time to build the 30 copies and 12.4 min for the two eqy proofs, which run two processes each
-   * - total
-     - 45.3 min
-     - 84.2 min
-     - against the half hour aimed at
-
-A later run of ``.ci/run`` on a clean clone, with four jobs on the same shared machine and 123 tests, passed all six steps in 22.4 minutes (lint 0.6, elab 5.4, test 17.0, coverage 0.1, formal 8.2 and mutants 5.4 minutes, overlapping). The run on the current sources, with 141 tests and six jobs, took 7.5 minutes (see Runs on the current sources).
-
-The half hour is not reached on two cores. With both cores busy for 93% of the run, the run cannot end before half its CPU time, about 42 minutes. Most of that time goes to test runs, proofs and elaboration.
-
-When the steps ran one after the other, ``.ci/run`` took about 57 minutes on two cores of a shared machine, with the test step at 26.7 minutes. In a run of that flow in the same conditions as the table, lint took 0.5 minutes and elab 5.3 minutes, and the coverage builds of the test step took 23.5 minutes of CPU time, against 16.4 minutes now. That run was stopped during the test step.
+CI is aimed at half an hour of wall time. The steps overlap, so their wall times add up to more than the total. The times of the run on the current sources are given in Runs on the current sources.
