@@ -26,7 +26,7 @@ Missing checks
 - ``make mutants``: m05 and m18 are waived as equivalent but not provable with eqy, which uses the two waivers allowed, and m22 and m28 are proved equivalent (``make mutant-proofs``). Every other row is killed.
 - The initial-search tests at every numerology, review cases 3 (apart from its two one-period cases), 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - The timing run of ``make synth`` gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout. The layouts time the buffered reset, recovery and removal included.
-- ``make pnr`` has not been run as one target. Each of its ten entries ran with ``make pnr-ENTRY`` and passed its sign-off and its gate-level test, two or three at a time. The capture ring's second run used four router threads, after its first ran out of memory beside two other layouts.
+- ``make pnr`` has not been run as one target. Each of its ten entries ran with ``make pnr-ENTRY`` and passed its sign-off and its gate-level test, ``cand_lag`` on the current sources and the other nine on the release sources, whose logic is unchanged in them. The capture ring needs four router threads to fit in memory beside other layouts.
 - Six large units have no layout, because the part that holds the unit's worst path is past 40,000 cells with the smallest parameters it takes (``make synth-pnr-ENTRY``): the FFT engine's twiddle multipliers of the third stage (``ff_fft_twiddle``, 43,813 cells), the PSS search's lag power stage (``ff_pss_lag``, 45,346 cells with one antenna), fine sync's correlator (``ff_fine_sync_corr``, 57,566 cells with one antenna), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 61,149 of its 62,460 cells. Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
 - The sequencer, the ingress, the candidate manager and the SSS detector are laid out only by the submodule that holds their worst path (``seq_track``, ``ingress_nco``, ``cand_lag``, ``sss_prod``). Their other submodules and their own top levels have no layout.
 - Verilator 5.052 samples a net declared inside a generate loop too late when it forms the antecedent of ``|=>``, so the held-input checks of the FFT input buffer fired on correct handshakes while such a net carried their stall condition. A small testbench showed the same with two clients, and the same net declared at module scope was sampled correctly. The input buffer therefore forms its stall flags at module scope, and so does the check of ``ff_cell_search`` that no window opens on the slot of a waiting ring read, which fired on correct traffic in ``top_search_min_30k`` while its wait flag was a generate-block net. A search of every RTL file for properties inside a generate block whose antecedent names a net declared in that block, run with a short script outside the make targets, found no other case. Antecedents that index module-scope nets by a genvar were not shown to be safe in general.
@@ -50,6 +50,8 @@ Weaknesses of figure
 - In one of those model runs (seed 7 of ``dv/py/tests/sweep_same_nid2.py`` with ``--power-db 4 --delay 12``) a candidate of N_ID2 2, 150 samples after the SSB of the pair, passed with an SSS metric of 2,139 and a DMRS metric of 1,856 and was reported as N_ID 959, a cell that the stream does not hold. That is the same with both rules of the cell timing. The case was not run on the RTL, where the testbench's check of every record against an SSB of the stream would fail it.
 - CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores, by default as many jobs as the machine has cores. On a clean clone with an empty HOME, ``.ci/run`` took 7.5 minutes with ``CI_JOBS=6`` on an eight-core machine that ran other jobs beside it. It has not been timed on two cores with the current tests. The last run there took 45.3 minutes, with fewer tests, against the half hour aimed at.
 - ``make test`` took 11.5 minutes with two jobs on two cores of an eight-core machine (pinned with ``taskset``, with an empty compiler cache), whose other cores ran a gate-level build and ``make power``, with 141 tests passed and one known failure. That is above the ten minutes aimed at.
+- The raise of 4 levels (about 0.047 dB) per saturated search-rate sample in a lag's window, up to 6 dB, was set from model runs of one cell 30 dB above the noise at 240 kHz, where a PSS peak fell by 0.2 dB with 11 saturated samples and by 4.6 dB with 104. A PSS clipped harder or more softly than there is raised by the same rule, so its own SSS and PBCH peaks can still pass the mask now and then, or a neighbour inside its SSB span can be masked a little more than its true level would give.
+- The PSS search carries the 256 ``sat`` flags of a frame with the block through its queue, issuer, info queue and region registers, about 2,900 flops, where a store of four blocks in the collector and two copies on the result side would do.
 - The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 - The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
