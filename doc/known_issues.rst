@@ -27,7 +27,7 @@ Missing checks
 - The initial-search tests at every numerology, review cases 3 (apart from its two one-period cases), 5 and R4 at the top level, the queued-search latency tests, the drift test and the power tests need whole burst periods and run in ``make top-long``, not in ``make test``. ``make test`` runs neighbour, dominance, stale-window (review case R2), malformed-window, abort, enable-clear, index-wrap and gating tests of search jobs, one of them in Icarus.
 - The timing run of ``make synth`` gives the driver of the units' reset pins no delay and a 50 ps transition, because the reset has no buffer tree before layout. The layouts time the buffered reset, recovery and removal included.
 - ``make pnr`` has not been run as one target. Each of its ten entries ran with ``make pnr-ENTRY`` and passed its sign-off and its gate-level test, ``cand_lag`` on the current sources and the other nine on the release sources, whose logic is unchanged in them. The capture ring needs four router threads to fit in memory beside other layouts.
-- Six large units have no layout, because the part that holds the unit's worst path is past 40,000 cells with the smallest parameters it takes (``make synth-pnr-ENTRY``): the FFT engine's twiddle multipliers of the third stage (``ff_fft_twiddle``, 43,813 cells), the PSS search's lag power stage (``ff_pss_lag``, 45,346 cells with one antenna), fine sync's correlator (``ff_fine_sync_corr``, 57,566 cells with one antenna), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 61,149 of its 62,460 cells. Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
+- Six large units have no layout, because the part that holds the unit's worst path is past 40,000 cells with the smallest parameters it takes (``make synth-pnr-ENTRY``): the FFT engine's twiddle multipliers of the third stage (``ff_fft_twiddle``, 43,813 cells), the PSS search's lag power stage (``ff_pss_lag``, 45,346 cells with one antenna), fine sync's correlator (``ff_fine_sync_corr``, 57,566 cells with one antenna), the demodulator's RE extraction (``ff_demod_extract``, 90,716 cells), the DMRS detector's channel estimate (``ff_dmrs_chan``, 62,234 cells) and the measurement unit, whose top level holds 73,303 of its 74,614 cells. Laying them out would need a larger limit or parameters for their lanes or lags, which only the architecture owner can decide.
 - The sequencer, the ingress, the candidate manager and the SSS detector are laid out only by the submodule that holds their worst path (``seq_track``, ``ingress_nco``, ``cand_lag``, ``sss_prod``). Their other submodules and their own top levels have no layout.
 - Verilator 5.052 samples a net declared inside a generate loop too late when it forms the antecedent of ``|=>``, so the held-input checks of the FFT input buffer fired on correct handshakes while such a net carried their stall condition. A small testbench showed the same with two clients, and the same net declared at module scope was sampled correctly. The input buffer therefore forms its stall flags at module scope, and so does the check of ``ff_cell_search`` that no window opens on the slot of a waiting ring read, which fired on correct traffic in ``top_search_min_30k`` while its wait flag was a generate-block net. A search of every RTL file for properties inside a generate block whose antecedent names a net declared in that block, run with a short script outside the make targets, found no other case. Antecedents that index module-scope nets by a genvar were not shown to be safe in general.
 - ``make power`` takes its activity from RTL simulation, carried over to the netlist by register name, and OpenSTA propagates it through the combinational cells as if their inputs were independent, without glitches. The netlist is that of synthesis, with no wires and no clock tree, so switching power counts pin capacitance only and there is no clock tree power. The mapping takes a register cell to hold the inverse of its register only when the reset of a register reset to one reaches the ``RESETN`` pin of the cell, or that of a register reset to zero reaches ``SETN``, as read from the pin names. The high time of any other cell that holds the inverse would be taken the wrong way round, which moves the propagated activity and the state-dependent leakage but not the toggle count of the register.

@@ -168,9 +168,9 @@ The whole block was built from the runs that ``make synth`` makes, one ``make sy
    * - Figure
      - Value
    * - cells
-     - 2,036,703 (90 of them in the top level)
+     - 2,052,685 (90 of them in the top level)
    * - area
-     - 286,864.3 µm², of which 23,417.4 µm² in macros
+     - 289,272.2 µm², of which 23,417.4 µm² in macros
    * - worst setup slack
      - 340.8 ps, in fine sync's correlator (``u_fine_sync/half_q[1]`` to ``u_fine_sync/u_corr/part1_im_q[3][31]``)
    * - worst hold slack
@@ -184,7 +184,7 @@ The whole block was built from the runs that ``make synth`` makes, one ``make sy
    * - RAM macros
      - 16 ``fakeregfile_64x64`` in the FFT engine, 18 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46`` in the PSS search, 20 ``fakeram7_256x32`` in the capture ring, 3 ``fakeram7_256x256`` in the RE buffer
 
-The timing run takes about 3 to 8 minutes in 6.1 GB, ``make synth-seq`` about 2 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 13,389 s with up to four runs sharing an eight-core machine, the longest being fine sync (2,923 s), the DMRS detector (2,792 s) and the demodulator (1,718 s).
+The timing run takes about 3 to 8 minutes in 6.1 GB, ``make synth-seq`` about 2 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 13,355 s with up to four runs sharing an eight-core machine, the longest being fine sync (2,923 s), the DMRS detector (2,792 s) and the demodulator (1,718 s).
 
 Units
 ~~~~~
@@ -238,16 +238,16 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,036.1
      - 35.5
    * - ``ff_pss_search``
-     - 115,747
-     - 19,565.8
+     - 128,807
+     - 21,525.1
      - 4,617.7
-     - 819.0
+     - 709.7
      - 16.2
    * - ``ff_cand_mgr``
-     - 121,235
-     - 14,984.5
+     - 124,157
+     - 15,433.1
      - 0
-     - 826.9
+     - 880.2
      - 34.5
    * - ``ff_fine_sync``
      - 351,347
@@ -333,14 +333,14 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``g_stage[2].u_stage.g_twiddle.u_twiddle.g_lane[6].g_mult.rr_q[29]$_DFF_P_/D``
    * - ``ff_pss_search``
      - ``u_result``
-     - 819.0
-     - ``fft_out_beat_i[112]``
-     - ``u_result/u_lag.square_im_q[127]$_DFFE_PP_/D``
+     - 709.7
+     - ``fft_out_beat_i[17]``
+     - ``u_result/u_lag.square_im_q[30]$_DFFE_PP_/D``
    * - ``ff_cand_mgr``
      - ``u_lag``
-     - 826.9
-     - ``ctrl_i[42]``
-     - ``u_lag/u_floor.product_q[46]$_DFFE_PN0P_/D``
+     - 880.2
+     - ``ctrl_i[37]``
+     - ``u_lag/u_floor.product_q[38]$_DFFE_PN0P_/D``
    * - ``ff_fine_sync``
      - ``u_corr``
      - 340.8
@@ -549,12 +549,12 @@ No large unit comes below 40,000 cells through its own parameters. Four were syn
      - Cells at full size
    * - ``ff_seq``
      - 5 (RX2 and TRACK)
-     - 61,056
-     - 62,259
+     - 65,938
+     - 65,133
    * - ``ff_meas``
      - 3 (FR2 and TRACK)
-     - 62,460
-     - 61,710
+     - 74,614
+     - 73,410
    * - ``ff_sss``
      - 3
      - 98,922
@@ -592,7 +592,7 @@ Six large units cannot be laid out under these rules, because the part that hold
      - 62,234
    * - measurement unit
      - the top level of ``ff_meas``, whose only submodule ``ff_meas_log`` has 1,311 cells
-     - 62,460 with ``Cfg`` 3
+     - 74,614 with ``Cfg`` 3
 
 Port timing in layout
 ~~~~~~~~~~~~~~~~~~~~~

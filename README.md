@@ -88,7 +88,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
 | setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit +211.6 ps or more (capture ring +211.6 ps from its timebase input to its bad-window flags, fine sync +340.8 ps) | `make synth-UNIT` |
 | setup slack of the whole block, linked netlists, slow corner | 0 ps | +340.8 ps, in fine sync; +503.2 ps on the worst path between units; hold +33.3 ps | `make synth` |
-| cells and area of the whole block | — | 2,036,703 cells, 286,864 µm² (23,417 µm² of macros) | `make synth` |
+| cells and area of the whole block | — | 2,052,685 cells, 289,272 µm² (23,417 µm² of macros) | `make synth` |
 | power of the whole block, typical corner, initial search at 30 kHz reporting two cells (6.29 ms window) | no budget | 26.60 mW: 14.81 internal, 3.36 switching, 8.43 leakage | `make power` |
 | the same, tracking at 15 kHz with one SSB, average over one 20 ms period | no budget | 15.30 mW: 6.38 internal, 0.44 switching, 8.47 leakage | `make power` |
 | the same, while the tracking datapath runs (0.44 ms of the period) | no budget | 21.90 mW: 11.14 internal, 2.30 switching, 8.46 leakage | `make power` |
@@ -116,7 +116,7 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | RE buffer | `ff_rebuf`, whole, with its macros | 7,683 | 9,437.7 | +1,482.8 / +77.1 | +1,779.1 / +50.6 | `make pnr-rebuf` |
 | SSS detector | product stage `ff_sss_prod`, `TagW` 1, which holds the worst path | 37,178 | 4,990.0 | +495.8 / +79.0 | +1,644.3 / +9.9 | `make pnr-sss_prod` |
 | DMRS detector | none: the channel estimate that holds the worst path has 62,234 cells | — | — | — | — | `make synth-pnr-dmrs_chan` |
-| measurement unit | none: its top level holds 61,149 of its 62,460 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
+| measurement unit | none: its top level holds 73,303 of its 74,614 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
 | result DMA | `ff_dma`, whole | 21,384 | 2,760.2 | +1,029.7 / +70.7 | +1,357.3 / +11.5 | `make pnr-dma` |
 
 Every figure of the table was measured by the make target in its row. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, each on the current sources of its part, timed together by `make sta`. `make pnr-cand_lag` ran on the current sources. The other nine layouts ran on the release sources, and their logic has not changed since (physical design document, Layout results). `make perf-earliest`, `make perf-quant` and `make perf-detect` ran on the current model and gave the figures of the release run unchanged. `make latency`, `make top-long`, `make perf-rtl-exact`, `make power`, `make gate-top` and `make top_track_240k_gate` ran on the release sources and have not yet been run on the current ones. `.ci/run` passed on a clean clone of the current sources with an empty HOME: 6 steps and 144 tests passed, 99.0% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 15.1 minutes with six jobs.
