@@ -528,7 +528,7 @@ A submodule laid out alone keeps the parameters its unit passes it, which are it
      - candidate manager
      - ``ff_cand_lag`` (``u_lag``)
      - ``ctrl_i`` (SEARCH_CFAR) to the CFAR product of ``ff_cand_floor``
-     - 15,621
+     - 16,504
    * - ``sss_prod``
      - SSS detector
      - ``ff_sss_prod`` (``u_prod``), ``TagW`` 1
@@ -627,7 +627,7 @@ The file also widens the legalization range of detailed placement to 2,000 µm a
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock. The ``cand_lag`` entry ran on the current sources. The other nine ran on the release sources, and their logic is the same in the current sources: ``make synth-pnr-ENTRY`` gives the same netlist on both trees for each of them, apart from the source attributes. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. Each entry took between 16 and 130 minutes, the ``cand_lag`` entry 45 minutes.
+Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock. The ``cand_lag`` entry ran on the current sources. The other nine ran on the release sources, and their logic is the same in the current sources: ``make synth-pnr-ENTRY`` gives the same netlist on both trees for each of them, apart from the source attributes. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. Each entry took between 16 and 130 minutes, the ``cand_lag`` entry 47 minutes.
 
 .. list-table:: Layout results (``make pnr-ENTRY``)
    :header-rows: 1
@@ -697,13 +697,13 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 18.8
      - pass, ``gate-ingress_nco`` pass
    * - ``cand_lag``
-     - 17,910
-     - 2,155.1
-     - 74.6
-     - 409.4
-     - 70.1
-     - 1,376.7
-     - 15.0
+     - 19,168
+     - 2,338.5
+     - 77.3
+     - 395.8
+     - 76.2
+     - 1,393.6
+     - 12.4
      - pass, ``gate-cand_lag`` pass
    * - ``dma``
      - 21,384
