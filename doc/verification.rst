@@ -524,7 +524,7 @@ Runs
 Runs on the current sources
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were made on clean clones of the current sources, or for ``make latency``, ``make top-long`` and ``make perf`` of sources that differ from them only in tests and documents, on an eight-core machine that ran synthesis and gate-level builds beside them. ``.ci/run`` ran with an empty HOME and ``CI_JOBS=6``.
+The runs below were made on clones of the current sources, on an eight-core machine that ran synthesis, layout and gate-level builds beside them. ``.ci/run`` ran on a clean clone with an empty HOME and ``CI_JOBS=6``.
 
 .. list-table::
    :header-rows: 1
@@ -535,13 +535,13 @@ The runs below were made on clean clones of the current sources, or for ``make l
      - Measured
    * - ``.ci/run``
      - passed
-     - 6 steps passed and 0 failed, 141 tests passed, 0 failed and 1 known failure, 7.5 minutes (lint 0.2, elab 1.0, formal 1.8, test 5.8, coverage 0.1 and mutants 1.7, the steps overlapping). Line coverage 99.0% (7,846 of 7,922), branch coverage 97.3% (2,957 of 3,040), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
+     - 6 steps passed and 0 failed, 144 tests passed and 0 failed, 22.8 minutes (lint 0.5, elab 3.0, formal 5.6, test 18.1, coverage 0.1 and mutants 4.7, the steps overlapping). Line coverage 99.0% (7,890 of 7,968), branch coverage 97.2% (2,967 of 3,051), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
    * - ``make latency``
      - passed
-     - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz, 11.5 minutes
+     - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz
    * - ``make top-long``
      - passed
-     - all 18 tests. Initial search, two cells, 7,862, 6,624, 5,926 and 6,160 cycles at 15, 30, 120 and 240 kHz. Four queued candidates 10,481 (3 records), 6,403 (2), 6,548 (2) and 14,874 cycles (4). Tracking enables 2.21% (327,344 of 14,745,607 cycles) at 15 kHz and 0.17% (26,376 of 14,745,607) at 240 kHz. ``top_search_min_30k`` 102 candidates with 2 reported, 38.0 minutes
+     - all 19 tests, 12.7 minutes with three jobs. Initial search, two cells, 7,862, 6,624, 5,926 and 6,160 cycles at 15, 30, 120 and 240 kHz. Four queued candidates 10,481 (3 records, 48 candidates), 6,403 (2, 36), 7,944 (2, 20) and 13,224 cycles (4, 12). Tracking enables 2.21% (327,344 of 14,745,607 cycles) at 15 kHz and 0.17% (26,376 of 14,745,607) at 240 kHz. ``top_search_min_30k`` 102 candidates with 2 reported
    * - ``make perf-earliest``
      - passed
      - no late FFT window in 1,000 streams at 0 dB with two antennas or with one. 4 and 22 windows more than 6 samples ahead of the first path, 35 and 41 of 200 noiseless streams one sample ahead in the bit-accurate mode
@@ -555,11 +555,7 @@ The runs below were made on clean clones of the current sources, or for ``make l
      - passed
      - the chain testbench matched 88,652 fields of 74 candidates with no mismatch, and the top-level runs of 100 input streams matched 174 records and 63,936 soft bits with no mismatch
 
-The search latencies are about 1,000 to 2,700 cycles above those of the runs before every passing search candidate was measured, because each record now waits for the timing stage of the SSS detector.
-
-After the reset of the grid's term shift, ``test-seq``, ``test-seq-icarus``, ``test-seq-formal``, the tracking tests of ``make test`` at every numerology (``top_track_15k`` to ``top_track_240k_eight``, ``top_wrap_track``, ``top_track_abort_window``, ``top_track_abort_decision``), ``top_latency_30k``, ``top_search_neighbour``, ``top_wrap_search``, ``top_search_same_nid2_early_weak``, ``top_search_iverilog`` and ``top_regs_iverilog`` were run again and passed. After the change of the STATUS reset value and its check, ``test-regs-header``, ``test-csr``, the register, reset and bus-error tests of the top level in both builds and the changed ``top_malformed_cells_wanted`` and ``top_unsupported_min`` passed. After the change of fine sync's CP store, ``test-fine-sync``, ``test-fine-sync-rx1``, ``test-fine-sync-icarus``, ``test-chain``, ``top_track_15k``, ``top_track_30k``, ``top_track_240k``, ``top_latency_30k``, ``top_search_neighbour``, ``top_wrap_search``, ``top_search_same_nid2_early_weak`` and ``top_search_iverilog`` passed, and then ``.ci/run`` above. ``make latency``, ``make top-long`` and ``make perf`` were not run again on the final sources.
-
-The first run of ``make perf-rtl-exact`` on these sources failed 74 of 100 trials on the testbench side. The chain testbench still expected fine sync's timing in the SSS detector's result, which carries the cell timing of every measured candidate, and the search jobs of the input streams asked for CELLS_WANTED 0, which a search job may no longer give. The chain testbench now checks the cell timing as a field of its own, and the performance trials ask for 32 cells, which leaves the candidate manager's model as it was for trials of one cell. The calibration of the second run gave the same thresholds (1,803, 1,735 and 829) and the same dispatch share (37.93%) as the run of ``make perf-quant`` above, so the ``perf-quant`` and ``perf-detect`` figures were not measured again. ``test-chain`` and ``test-chain-icarus`` passed with the changed testbench.
+``make perf-rtl-exact`` took its thresholds from the calibration of the ``make perf-quant`` run above, copied into its build folder, since the model and the calibration streams are the same.
 
 Gated state
 -----------
@@ -661,14 +657,14 @@ In the ring's own sample count, which includes the ingress delay, the late SSB o
    * - ``ff_demod_read.sv`` 177
      - unreachable
      - a request fires only in the three request states that the case lists
-   * - ``ff_meas.sv`` 479, ``ff_seq_track.sv`` 271, ``ff_seq_grid.sv`` 185
+   * - ``ff_meas.sv`` 486, ``ff_seq_track.sv`` 271, ``ff_seq_grid.sv`` 185
      - unreachable
      - default arm of a case that lists every state of its enum
 
 Results
 ~~~~~~~
 
-The last coverage data came from the test step of ``.ci/run`` on the current sources (see Runs on the current sources), which ran ``make test-coverage`` and then ``make coverage-report`` with six jobs. 141 tests of ``make test`` passed, and the one known failure gives no coverage data.
+The last coverage data came from the test step of ``.ci/run`` on the current sources (see Runs on the current sources), which ran ``make test-coverage`` and then ``make coverage-report`` with six jobs. 144 tests of ``make test`` passed.
 
 .. list-table::
    :header-rows: 1
@@ -680,11 +676,11 @@ The last coverage data came from the test step of ``.ci/run`` on the current sou
      - Make target
    * - line coverage
      - 90%
-     - 99.0% (7,846 of 7,922)
+     - 99.0% (7,890 of 7,968)
      - ``make coverage-report``
    * - branch coverage
      - 90%
-     - 97.3% (2,957 of 3,040)
+     - 97.2% (2,967 of 3,051)
      - ``make coverage-report``
    * - cover points
      - every point of the test plan
