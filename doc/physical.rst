@@ -561,8 +561,8 @@ No large unit comes below 40,000 cells through its own parameters. Four were syn
      - 99,172
    * - ``ff_pss_search``
      - 3
-     - 107,258
-     - 115,146
+     - 121,892
+     - 128,807
 
 The ingress, fine sync, the demodulator and the DMRS detector were not synthesized whole with one antenna, since each is more than twice the limit at full size and one antenna at most halves a datapath. The FFT engine's ``NumClients`` sets only its input and output multiplexers, and the candidate manager has no value parameter. The sequencer's tracking engine sits in a generate block of its top level, so it is laid out as the module it instantiates.
 
@@ -580,7 +580,7 @@ Six large units cannot be laid out under these rules, because the part that hold
      - 43,813, and 55,077 for its stage (``ff_fft_stage``)
    * - PSS search
      - ``ff_pss_lag`` (``u_result.u_lag``)
-     - 51,729 with ``Cfg`` 7, 45,346 with ``Cfg`` 3, and 56,292 for the result stage with ``Cfg`` 3
+     - 51,729 with ``Cfg`` 7, 45,346 with ``Cfg`` 3, and 63,855 for the result stage with ``Cfg`` 3
    * - fine sync
      - ``ff_fine_sync_corr`` (``u_corr``)
      - 108,412 with ``NumAnt`` 2, 57,566 with ``NumAnt`` 1

@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 15.1 minutes with six jobs on an eight-core machine that ran synthesis and layout beside it. `make test` took 11.5 minutes with two jobs on two cores of the same machine, with two tests fewer than now (see Known issues).
+`.ci/run` took 22.8 minutes with six jobs on an eight-core machine that ran synthesis, layout and gate-level builds beside it. `make test` took 11.5 minutes with two jobs on two cores of the same machine, with two tests fewer than now (see Known issues).
 
 ## Measured results
 
