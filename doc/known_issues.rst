@@ -44,7 +44,7 @@ Weaknesses of figure
 
 - After an input FIFO overflow the ingress drops every beat until the FIFO has drained (interface specification, Sample stream), so up to 8, 10 and 14 beats after a burst are dropped at D of 0, 1 and 2 to 6. This keeps the whole FIFO depth for later bursts, where stopping the drops earlier would leave beats standing in the FIFO for the rest of the run at the job's rate.
 - The search settings are not calibrated for cells that send data next to their SSBs (interface specification, Search settings). In probes run outside the make targets, a cell at 20 dB with QPSK on all 240 subcarriers at the SSB's power in the four symbols before and two after its SSB gave about 40 candidates per period from the data symbols in a neighbour job of one period, the cell was missed in 2 of 8 jobs in the default build, and the reduced build reported a cell that the stream does not hold.
-- In ``make power`` the units that are never gated dominate tracking: over the 20 ms period the sequencer (4.15 mW), the result DMA (1.30 mW) and the register file (0.47 mW) take 5.9 of the 6.4 mW of internal power, because their flops are clocked in every cycle. The macros' leakage (8.1 mW) comes from the Liberty files of the platform's stand-in RAMs, which are not those of a real memory compiler. Only 9.2% of the nets carry simulated activity, and OpenSTA propagates the rest.
+- In ``make power`` the units that are never gated dominate tracking: over the 20 ms period the sequencer (4.15 mW), the result DMA (1.30 mW) and the register file (0.47 mW) take 5.9 of the 6.4 mW of internal power, because their flops are clocked in every cycle. The macros' leakage (8.1 mW) comes from the Liberty files of the platform's stand-in RAMs, which are not those of a real memory compiler. Only 9.3% of the nets carry simulated activity, and OpenSTA propagates the rest.
 - Every search candidate that passes THR_SSS takes the cell timing of the SSS detector (microarchitecture specification, SSS detector, Cell timing), and no rule holds that timing to the timing tolerance of the reported cell. Only model runs do. In 200 model runs of the geometry of ``top_search_same_nid2_far`` over one period, each with its own draw of the channel and the noise, none of the 203 records lay outside the tolerance of its own first path. The runs are seeds 1 to 200 of ``dv/py/tests/sweep_same_nid2.py``, run outside the make targets. Under the earlier rule, which measured only the retry, a candidate with SECOND_VALID set and a fine lag at an end of the half range, the same script found 2 records outside in 404 runs with N_ID 42 4 to 8 dB below N_ID 231. The runs were seeds 1 to 40 with its first path 15 samples ahead at 4, 5, 6, 7 and 8 dB and 16 samples ahead at 4 and 6 dB, where the model refused one run as dependent on cycle timing, and seeds 1 to 25 at 4 dB with the path 18, 22, 26 and 30 samples ahead and 12 samples behind. The two records lay 15 samples ahead of their first path (5 dB and 15 samples, seed 29) and 16 samples ahead (4 dB and 16 samples, seed 15). ``top_search_same_nid2_early_weak`` is the second draw. With every passing candidate measured, seeds 1 to 40 of those two geometries left none of their 77 records outside.
 - In draw 1711 of the geometry of ``top_search_duplicate`` (eight clean cells at 20 dB, run outside the make targets) a record of N_ID 677 was written, a cell that the stream does not hold, and the model predicts the same record.
 - In one of those model runs (seed 7 of ``dv/py/tests/sweep_same_nid2.py`` with ``--power-db 4 --delay 12``) a candidate of N_ID2 2, 150 samples after the SSB of the pair, passed with an SSS metric of 2,139 and a DMRS metric of 1,856 and was reported as N_ID 959, a cell that the stream does not hold. That is the same with both rules of the cell timing. The case was not run on the RTL, where the testbench's check of every record against an SSB of the stream would fail it.

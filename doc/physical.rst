@@ -895,7 +895,7 @@ The report is written to ``build/power/report.txt``. Per scenario it gives the w
 Power results
 ~~~~~~~~~~~~~
 
-``make power`` ran on the netlists of the current sources (Whole block), and its simulations ran on the same sources. The simulations match 182,504 of the 182,535 register bits of the netlist by name, and the carried-over activity covers 186,720 of 2,040,557 nets (9.2%). OpenSTA propagates the rest. The run took about 30 minutes with two jobs.
+``make power`` ran on the netlists of the current sources (Whole block), and its simulations ran on the same sources. The simulations match 186,343 of the 186,374 register bits of the netlist by name, and the carried-over activity covers 190,559 of 2,056,814 nets (9.3%). OpenSTA propagates the rest.
 
 .. list-table:: Power of the whole block at the typical corner (``make power``)
    :header-rows: 1
@@ -907,20 +907,20 @@ Power results
      - Leakage (mW)
      - Total (mW)
    * - initial search at 30 kHz, two cells, 2,317,799 cycles (6.29 ms), datapath enables in 19.03% of them
-     - 14.81
-     - 3.36
+     - 12.04
+     - 2.24
      - 8.43
-     - 26.60
+     - 22.70
    * - tracking at 15 kHz with one SSB, one 20 ms period, datapath enables in 2.22% of it
      - 6.38
-     - 0.44
-     - 8.47
-     - 15.30
+     - 0.45
+     - 8.48
+     - 15.31
    * - the same period from its first to its last datapath enable, 163,672 cycles (0.44 ms)
      - 11.14
      - 2.30
-     - 8.46
-     - 21.90
+     - 8.47
+     - 21.91
 
 .. list-table:: Power per unit in mW, total of internal, switching and leakage (``make power``)
    :header-rows: 1
@@ -940,42 +940,42 @@ Power results
      - 0.50
    * - ``u_seq``
      - 4.17
-     - 4.18
+     - 4.19
      - 4.19
    * - ``u_ingress``
      - 0.84
      - 0.30
      - 1.60
    * - ``u_ring``
-     - 3.23
+     - 3.02
      - 2.62
      - 3.45
    * - ``u_fft``
-     - 5.19
+     - 4.64
      - 2.18
      - 2.61
    * - ``u_pss_search``
-     - 5.76
-     - 3.20
+     - 5.58
+     - 3.21
      - 3.58
    * - ``u_cand_mgr``
-     - 0.25
-     - 0.13
-     - 0.13
+     - 0.16
+     - 0.14
+     - 0.14
    * - ``u_fine_sync``
-     - 2.51
+     - 0.75
      - 0.09
      - 1.05
    * - ``u_demod``
-     - 1.06
+     - 0.43
      - 0.07
      - 0.62
    * - ``u_rebuf``
-     - 0.49
+     - 0.43
      - 0.39
      - 0.47
    * - ``u_sss``
-     - 0.74
+     - 0.37
      - 0.06
      - 0.42
    * - ``u_dmrs``
@@ -991,7 +991,7 @@ Power results
      - 1.31
      - 1.31
    * - top level
-     - 0.21
+     - 0.13
      - 0.05
      - 0.12
 
