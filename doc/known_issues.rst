@@ -31,7 +31,7 @@ Missing checks
 - The sequencer, the ingress, the candidate manager and the SSS detector are laid out only by the submodule that holds their worst path (``seq_track``, ``ingress_nco``, ``cand_lag``, ``sss_prod``). Their other submodules and their own top levels have no layout.
 - Verilator 5.052 samples a net declared inside a generate loop too late when it forms the antecedent of ``|=>``, so the held-input checks of the FFT input buffer fired on correct handshakes while such a net carried their stall condition. A small testbench showed the same with two clients, and the same net declared at module scope was sampled correctly. The input buffer therefore forms its stall flags at module scope, and so does the check of ``ff_cell_search`` that no window opens on the slot of a waiting ring read, which fired on correct traffic in ``top_search_min_30k`` while its wait flag was a generate-block net. A search of every RTL file for properties inside a generate block whose antecedent names a net declared in that block, run with a short script outside the make targets, found no other case. Antecedents that index module-scope nets by a genvar were not shown to be safe in general.
 - ``make power`` takes its activity from RTL simulation, carried over to the netlist by register name, and OpenSTA propagates it through the combinational cells as if their inputs were independent, without glitches. The netlist is that of synthesis, with no wires and no clock tree, so switching power counts pin capacitance only and there is no clock tree power. The mapping takes a register cell to hold the inverse of its register only when the reset of a register reset to one reaches the ``RESETN`` pin of the cell, or that of a register reset to zero reaches ``SETN``, as read from the pin names. The high time of any other cell that holds the inverse would be taken the wrong way round, which moves the propagated activity and the state-dependent leakage but not the toggle count of the register.
-- ``make gate-top`` and ``make top_track_240k_gate`` do not simulate the platform cell models as module instances, because neither simulator has the memory for 1.8 million of them. ``make gate-top`` inlines the function part of each platform model and leaves out its timing checks, and ``make top_track_240k_gate`` runs two-state models written from the Liberty functions.
+- ``make gate-top`` and ``make top_track_240k_gate`` do not simulate the platform cell models as module instances, because neither simulator has the memory for 2.0 million of them. ``make gate-top`` inlines the function part of each platform model and leaves out its timing checks, and ``make top_track_240k_gate`` runs two-state models written from the Liberty functions.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
 - The AXI4 manager needs the memory system to be reset with the block, or the block to be reset only while STATUS.IDLE reads 1 (interface specification, Abort, enable and reset). The block does not check that rule. A hard reset of the block alone while responses are in flight leaves stray responses, which only the manager's assertions flag, in simulation.
 - The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
