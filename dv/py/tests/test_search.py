@@ -321,6 +321,27 @@ class MeasuredTest(unittest.TestCase):
             self.assertTrue(within_tolerance(out["sync"]["fine_timing"], 1044), out["sync"]["fine_timing"])
 
 
+def duplicate_simulation():
+    """A search simulation of one job on its own, for the duplicate rule."""
+    job = types.SimpleNamespace(retry=1, cells_wanted=32, job_id=1)
+    owner = types.SimpleNamespace(job=job, cfar=0x0C00, dispatch=0x1000, dominance=10, merge=15,
+                                  period_ssb=19200, delay=0, stages=0, ratio=0, samples=lambda count: count)
+    simulation = search.Simulation(owner, search.FAST, 0, 0)
+    simulation.grid_origin = 0
+    simulation.manager = types.SimpleNamespace(outcome=lambda *args, **fields: None)
+    return simulation
+
+
+def duplicate_candidate(timing, tag, nid):
+    """A reported candidate of N_ID nid at a fine timing, in slot tag mod 8 of point 0."""
+    out = {"end": chain.END_REPORTED, "sync": {"fine_timing": timing, "cfo": 0},
+           "sss": {"nid": nid, "sss_metric": 4096, "second_metric": 0, "second_valid": 0, "second_nid1": 0},
+           "dmrs": {"issb": 0, "residual_cfo": 0}}
+    return chain.Candidate(coarse_timing=timing, nid2=nid % 3,
+                           extra={"out": out, "coarse": timing, "slot": tag % 8, "tag": tag,
+                                  "point": types.SimpleNamespace(number=0)})
+
+
 class PieceTest(unittest.TestCase):
     def test_cell_timing_of_own_sss(self):
         # the reported cell 3 dB below a stronger cell of the same N_ID2, its path delay d later
@@ -348,20 +369,10 @@ class PieceTest(unittest.TestCase):
 
     def test_duplicate_table_holds_every_report(self):
         # CELLS_WANTED 32 and seven more in flight at the early end: the first of 39 cells still counts
-        job = types.SimpleNamespace(retry=1, cells_wanted=32)
-        owner = types.SimpleNamespace(job=job, cfar=0x0C00, dispatch=0x1000, dominance=10, merge=15,
-                                      period_ssb=19200, delay=0, stages=0, ratio=0, samples=lambda count: count)
-        simulation = search.Simulation(owner, search.FAST, 0, 0)
-        simulation.grid_origin = 0
-        simulation.manager = types.SimpleNamespace(outcome=lambda *args, **fields: None)
-        point = types.SimpleNamespace(number=0)
+        simulation = duplicate_simulation()
 
         def candidate(nid, timing, tag):
-            out = {"end": chain.END_REPORTED, "sync": {"fine_timing": timing, "cfo": 0},
-                   "sss": {"nid": nid, "sss_metric": 4096, "second_metric": 0, "second_valid": 0, "second_nid1": 0},
-                   "dmrs": {"issb": 0, "residual_cfo": 0}}
-            return chain.Candidate(coarse_timing=timing, nid2=nid % 3,
-                                   extra={"out": out, "coarse": timing, "slot": tag % 8, "tag": tag, "point": point})
+            return duplicate_candidate(timing, tag, nid)
 
         for number in range(39):
             reported = candidate(3 * number, 1000 + 400 * number, number)
@@ -378,20 +389,10 @@ class PieceTest(unittest.TestCase):
             simulation.end(0, extra, cand.END_REPORTED)
 
     def test_duplicate_waits_for_earlier_end(self):
-        job = types.SimpleNamespace(retry=1, cells_wanted=32, job_id=1)
-        owner = types.SimpleNamespace(job=job, cfar=0x0C00, dispatch=0x1000, dominance=10, merge=15,
-                                      period_ssb=19200, delay=0, stages=0, ratio=0, samples=lambda count: count)
-        simulation = search.Simulation(owner, search.FAST, 0, 0)
-        simulation.grid_origin = 0
-        simulation.manager = types.SimpleNamespace(outcome=lambda *args, **fields: None)
-        point = types.SimpleNamespace(number=0)
+        simulation = duplicate_simulation()
 
         def candidate(timing, tag):
-            out = {"end": chain.END_REPORTED, "sync": {"fine_timing": timing, "cfo": 0},
-                   "sss": {"nid": 603, "sss_metric": 4096, "second_metric": 0, "second_valid": 0, "second_nid1": 0},
-                   "dmrs": {"issb": 0, "residual_cfo": 0}}
-            return chain.Candidate(coarse_timing=timing, nid2=0,
-                                   extra={"out": out, "coarse": timing, "slot": tag % 8, "tag": tag, "point": point})
+            return duplicate_candidate(timing, tag, 603)
 
         def duplicates():
             found = [event[3][0] for event in simulation.events
@@ -438,20 +439,10 @@ class PieceTest(unittest.TestCase):
         self.assertEqual(duplicates(), [again])
 
     def test_deferred_duplicate_is_not_measured(self):
-        job = types.SimpleNamespace(retry=1, cells_wanted=32, job_id=1)
-        owner = types.SimpleNamespace(job=job, cfar=0x0C00, dispatch=0x1000, dominance=10, merge=15,
-                                      period_ssb=19200, delay=0, stages=0, ratio=0, samples=lambda count: count)
-        simulation = search.Simulation(owner, search.FAST, 0, 0)
-        simulation.grid_origin = 0
-        simulation.manager = types.SimpleNamespace(outcome=lambda *args, **fields: None)
-        point = types.SimpleNamespace(number=0)
+        simulation = duplicate_simulation()
 
         def candidate(timing, tag):
-            out = {"end": chain.END_REPORTED, "sync": {"fine_timing": timing, "cfo": 0},
-                   "sss": {"nid": 417, "sss_metric": 4096, "second_metric": 0, "second_valid": 0, "second_nid1": 0},
-                   "dmrs": {"issb": 0, "residual_cfo": 0}}
-            return chain.Candidate(coarse_timing=timing, nid2=0,
-                                   extra={"out": out, "coarse": timing, "slot": tag % 8, "tag": tag, "point": point})
+            return duplicate_candidate(timing, tag, 417)
 
         def measured():
             return [(event["cand"].extra["tag"], event["state"]) for event in simulation.result.measured]
