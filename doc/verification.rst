@@ -524,7 +524,7 @@ Runs
 Runs on the current sources
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were made on clones of the current sources, on an eight-core machine that ran synthesis, layout and gate-level builds beside them. ``.ci/run`` ran on a clean clone with an empty HOME and ``CI_JOBS=6``.
+The runs below were made on clones of the current sources, on an eight-core machine that ran synthesis, layout and gate-level builds beside all of them but ``.ci/run``. ``.ci/run`` ran on a clean clone with an empty HOME and ``CI_JOBS=6``.
 
 .. list-table::
    :header-rows: 1
@@ -535,7 +535,7 @@ The runs below were made on clones of the current sources, on an eight-core mach
      - Measured
    * - ``.ci/run``
      - passed
-     - 6 steps passed and 0 failed, 144 tests passed and 0 failed, 22.8 minutes (lint 0.5, elab 3.0, formal 5.6, test 18.1, coverage 0.1 and mutants 4.7, the steps overlapping). Line coverage 99.0% (7,890 of 7,968), branch coverage 97.2% (2,967 of 3,051), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
+     - 6 steps passed and 0 failed, 144 tests passed and 0 failed, 13.2 minutes on an otherwise idle machine (lint 0.2, elab 1.4, formal 2.5, test 10.0, coverage 0.1 and mutants 3.3, the steps overlapping). Line coverage 99.0% (7,890 of 7,968), branch coverage 97.2% (2,967 of 3,051), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
    * - ``make latency``
      - passed
      - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz
