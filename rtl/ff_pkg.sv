@@ -332,11 +332,15 @@ package ff_pkg;
     ff_iq10_t [MaxAnt-1:0] sample;
   } ff_ssb_sample_t;
 
+  // clip depth of a search-rate sample, 0 when no component was clamped
+  localparam int unsigned ClipW = 3;
+  typedef logic [ClipW-1:0] ff_clip_t;
+
   // ingress to PSS search
   typedef struct packed {
     ff_sidx_t index;
     ff_bexp_t exp;
-    logic sat;
+    ff_clip_t clip;
     ff_iq10_t [MaxAnt-1:0] sample;
   } ff_search_sample_t;
 

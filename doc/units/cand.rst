@@ -150,7 +150,7 @@ At the end of the region, S = Σ min(P_l, C) over its 128 lags and M = S >> 7. W
 
   F' = A(F, X − E_F), M' = A(M, X − E), N = F' − (F' >> 4) + (M' >> 4)
 
-where A is the rounded alignment of the PSS search section (A(v, 0) = v, A(v, d) = ((v >> (2d − 1)) + 1) >> 1). If N = 0 the floor becomes invalid. A new or updated floor is normalized: with z the number of leading zeros of the 32-bit value and j = min(X, z >> 1) (X = E for a new floor), F ← value × 4^j and E_F ← X − j.
+where A is the rounded alignment of the PSS search section (A(v, 0) = v, A(v, d) = ((v >> (2d − 1)) + 1) >> 1). If F' = 0 the floor lies under the resolution of the region's exponent, as in the regions of a cell more than about 50 dB above the noise, and it is kept unchanged; N is then never 0. A new or updated floor is normalized: with z the number of leading zeros of the 32-bit value and j = min(X, z >> 1) (X = E for a new floor), F ← value × 4^j and E_F ← X − j.
 
 The clip at twice the floor keeps a strong cell from lifting the floor by more than 1/16 of the floor per block. For exponentially distributed lag powers the floor settles near 0.80 of the mean. On the PSS search output for noise alone it settles near 0.95 of the mean with one antenna and 0.99 with two, as computed with the reference model, and the CFAR threshold applies to that value.
 
@@ -164,11 +164,11 @@ Bin j of a region holds lags 32j to 32j + 31. Of the peaks in a bin only the str
 Dominance
 ~~~~~~~~~
 
-The mask works on raised levels. Lag l of a block with lag power P, exponent E and the count c_l of saturated search-rate samples in its window (``saturated`` of the PSS search's output beat) has the raised level
+The mask works on raised levels. Lag l of a block with lag power P, exponent E and the clip loss D_l of its window (``clip_loss`` of the PSS search's output beat) has the raised level
 
-  λ'(l) = min(λ(P, E) + min(4 × c_l, 510), 65,535)
+  λ'(l) = min(λ(P, E) + R(D_l), 65,535), R(D) = 2 × (3,584 − λ(16,384 − D, 0))
 
-85 in Q8 is one decibel in base-2 logarithm (0.332), so 255 is 3 dB and 510 is 6 dB. Both figures are fixed. The bin maximum B of a block's bin j is the largest λ' over the 32 lags of the bin in all three regions of the block, whether they pass the CFAR test or not.
+16,384 − D is the amplitude that the ingress clamp kept of the window, in units of 1/128 sample: a sample of clip depth c adds 128 >> c, so an unclipped window keeps 16,384, whose level is 3,584, and has R = 0. R is twice the level of the amplitude lost, so it is a power ratio, and it runs from 0 to 3,584 (42 dB) for a window whose every sample has depth 7. 85 in Q8 is one decibel in base-2 logarithm (0.332), so 255 is 3 dB. The bin maximum B of a block's bin j is the largest λ' over the 32 lags of the bin in all three regions of the block, whether they pass the CFAR test or not.
 
 The bins of the processed blocks are numbered in order, four per block, and each bin has a survivor maximum S. For a kept peak in bin q, S_before(q) is the largest S of bins q − 17 to q − 1, and W is the largest of S_before(q) and the bin maxima B of bins q to q + 4. Bins before the first block after start, clear or a flush, and bins after a flushed block, count as 0 in both. With DOM the value of SEARCH_DOMINANCE, the peak with raised level λ' survives when
 
@@ -182,7 +182,7 @@ S of a bin is the largest raised level of these peaks over the three N_ID2, and 
 
 Every lag masks its own bin and the 4 bins before it through B, and a peak that adds to S also masks the 17 bins after it. That is 137 lags (one symbol) before to 548 lags (four symbols, the SSB) after it, rounded out to whole bins. A strong cell's own SSS and PBCH symbols correlate 7 to 10 dB under its PSS peak. Where they lie within SEARCH_DOMINANCE of it they survive and are listed and dispatched, but they lie more than 3 dB under the PSS in S_before(q), so they add nothing to S and the shadow of the cell ends with its SSB. A second cell within 3 dB of an earlier survivor adds to S and masks the 17 bins after itself.
 
-The ingress scales a block with the exponent of the block before it, so a strong PSS that starts early in a block after noise saturates. Its peak falls by up to about 5 dB, while the cell's later symbols, scaled with the exponent that the PSS set, keep their level and would come within 3 dB of it. The raise restores the level of each lag by the saturation in its own window, so the PSS is judged and casts its shadow near its unsaturated level, a second cell whose PSS saturates in the same block is raised alike, and a later symbol outside the saturated block is not raised. In model runs of a cell 30 dB above the noise at 240 kHz, run outside the make targets, the peak fell by about 0.045 dB per saturated sample, from 0.2 dB at 11 samples to 4.6 dB at 104. The peak metric below uses the level without the raise.
+The ingress scales a block with the exponent of the block before it, so a strong PSS that starts early in a block after noise saturates, the more deeply the higher the cell lies above the noise. Its peak falls, while the cell's later symbols, scaled with the exponent that the PSS set, keep their level and would come within 3 dB of it or above it. Where one cell dominates a window, every sample adds to its correlation peak in proportion to the amplitude that the clamp kept of it, so the peak falls as the kept amplitude 16,384 − D against 16,384, in power by R(D). The clip depth gives the kept share of each sample within a factor of two, and the raise restores the level of each lag by its own window, so the PSS is judged and casts its shadow near its unclipped level at every level of the cell above the noise, a second cell whose PSS saturates in the same block is raised alike, and a later symbol outside the saturated block is not raised. The peak metric below uses the level without the raise.
 
 Metric, timing and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -343,7 +343,7 @@ Lag pipeline
    * - Stage
      - Work
    * - 1
-     - lane select, CFAR test, clip, and the raise of the lag from its ``saturated`` count
+     - lane select, CFAR test, clip, and the raise of the lag from its ``clip_loss``
    * - 2
      - key (leading-one detect and shift of the power, exponent 2E plus the bit length) and region sum
    * - 3
@@ -514,14 +514,14 @@ The candidate manager of the reference model (``ffmodel.cand``) offers:
    model = CandModel(cfar, dispatch, dominance, merge, period, budget, cells_wanted)
    model.start()
    model.clear()
-   model.block(index, regions, run=True, saturated=0)
+   model.block(index, regions, run=True, clip_loss=0)
    model.stop()
    model.take(slots)
    model.offer()
    model.take_one()
    model.outcome(tag, created, code, nid1=0, second_valid=0, second_nid1=0, second_dominant=0)
 
-- ``regions``: three tuples ``(exp, power, hyp)``, one per N_ID2 in order, each with 128 powers and hypotheses. ``saturated`` holds the ``saturated`` counts of the block's 128 lags, or one count for every lag.
+- ``regions``: three tuples ``(exp, power, hyp)``, one per N_ID2 in order, each with 128 powers and hypotheses. ``clip_loss`` holds the ``clip_loss`` sums of the block's 128 lags, or one sum for every lag.
 - ``block`` with ``run`` false discards the block (after a flush if ``run_i`` was still high); ``stop`` is ``run_i`` low between blocks, which flushes.
 - ``take(slots)`` moves requests from the queue to the taken list while fewer than ``slots`` dispatches are outstanding and ``done`` is low, in the way a sequencer with ``slots`` candidate slots would. The vector script calls it after every block and wherever the testbench settles.
 - ``offer()`` returns the dispatch offered now, or None, and ``take_one()`` takes it, so a caller that models the sequencer can take dispatches one at a time.

@@ -63,7 +63,7 @@ Ports
    * - ``search_o``
      - out
      - ``ff_search_sample_t``
-     - search-rate index, block exponent, saturation flag and one sample per antenna
+     - search-rate index, block exponent, clip depth and one sample per antenna
    * - ``drop_o``
      - out
      - pulse
@@ -229,7 +229,13 @@ A presented value v with exponent e becomes the mantissa
 
   t = (2 × v) >> e, M = clamp((t + 1) >> 1, −512, 511)
 
-which is v / 2^e rounded half up. A sample of one antenna is saturated when the clamp changes its I or its Q. The ``sat`` flag of a search-rate sample is set when the sample of either antenna is saturated. ``saturation_count_o`` counts the saturated samples of the SSB-rate and the search-rate outputs presented in the same cycle, over both antennas, and ranges from 0 to 4.
+which is v / 2^e rounded half up. A sample of one antenna is saturated when the clamp changes its I or its Q.
+
+The clip depth of a component with the rounded value m = (t + 1) >> 1 is
+
+  c = min(7, L(u >> 9)), with u = m for m ≥ 0 and u = −m − 1 for m < 0,
+
+and L the bit length above. It is 0 exactly when the clamp leaves the component unchanged. A component of depth c from 1 to 6 had a magnitude of 2^(8+c) to 2^(9+c) units of the exponent, so the clamp kept 2^−c to 2^(1−c) of it. The ``clip`` field of a search-rate sample (3 bits) is the largest depth over its antennas and components, so it is not 0 exactly when the sample of one antenna is saturated. ``saturation_count_o`` counts the saturated samples of the SSB-rate and the search-rate outputs presented in the same cycle, over both antennas, and ranges from 0 to 4.
 
 The index in ``sample_o`` is n modulo 2^32 and the index in ``search_o`` is k modulo 2^32.
 
@@ -342,4 +348,4 @@ The bit-accurate model should offer:
 - ``received``: bool array of B, beat j written into the FIFO (default: every beat).
 - ``start``: bool array of B, beat j is a start (default: only the first received beat).
 
-It returns a dict with ``ssb``, a list of ``(n, exp, bad, mantissa)`` for every presented SSB-rate sample in order, ``search``, a list of ``(k, exp, mantissa, sat)``, and ``saturated``, the total count. ``mantissa`` is an int array ``[num_ant, 2]`` of I and Q. The model also provides ``group_delay(dec_stages)`` and ``warmup_samples(dec_stages)``.
+It returns a dict with ``ssb``, a list of ``(n, exp, bad, mantissa)`` for every presented SSB-rate sample in order, ``search``, a list of ``(k, exp, mantissa, clip)``, and ``saturated``, the total count. ``mantissa`` is an int array ``[num_ant, 2]`` of I and Q. The model also provides ``group_delay(dec_stages)`` and ``warmup_samples(dec_stages)``.

@@ -41,7 +41,7 @@ Ports
    * - ``sample_i``
      - in
      - ``ff_search_sample_t``
-     - search-rate index, block exponent, saturation flag and one sample per antenna
+     - search-rate index, block exponent, clip depth and one sample per antenna
    * - ``fft_in_valid_o``
      - out
      - level
@@ -113,9 +113,9 @@ Output beat
    * - ``last``
      - 1
      - set on group 15
-   * - ``saturated[i]``
-     - 8 × 8
-     - number of search-rate samples in the window of lag 8 × ``group`` + i (``index`` + l to ``index`` + l + 127) whose ``sat`` flag is set, 0 to 128
+   * - ``clip_loss[i]``
+     - 8 × 14
+     - clip loss D of the window of lag l = 8 × ``group`` + i (search-rate samples ``index`` + l to ``index`` + l + 127): the sum of 128 − (128 >> c) over the samples of the window, c their ``clip`` field, 0 to 16,256
    * - ``exp``
      - 6
      - exponent E shared by all 128 lags of the block and N_ID2
@@ -218,7 +218,7 @@ The unit has four parts: the collector, which accepts samples, writes the sample
 Collector
 ~~~~~~~~~
 
-The collector registers every accepted sample and gathers 8 samples into one word of the sample ring. It keeps the exponent of the block being collected, its ``sat`` flags in a 128-bit register and a count of the flags that are set (8 bits, at most 128). The flags enter the register from the top, so sample n of a complete block sits in bit n, and the first sample of a block clears the rest of the register. When the block is complete the collector keeps the exponent, the flags and the count for the next block as its history. A processed block enters the block queue with its number, the two exponents, the flags of both blocks of its frame and the count of the history block. The issuer hands the index of lag 0, the flags and the count to the result side when it starts the block.
+The collector registers every accepted sample and gathers 8 samples into one word of the sample ring. It keeps the exponent of the block being collected, the ``clip`` fields of its samples in a register of 128 fields of 3 bits and their clip loss, the sum of 128 − (128 >> c) (14 bits, at most 16,256). The fields enter the register from the top, so sample n of a complete block sits in field n, and the first sample of a block clears the rest of the register. When the block is complete the collector keeps the exponent, the fields and the loss for the next block as its history. A processed block enters the block queue with its number, the two exponents, the clip fields of both blocks of its frame and the loss of the history block. The issuer hands the index of lag 0, the fields and the loss to the result side when it starts the block.
 
 Issuer
 ~~~~~~
@@ -237,7 +237,7 @@ Result beats are accepted at one per cycle and, once accepted, pass through a pi
 
 When the last pass of a region has been written, the region is read out in free read cycles of the best buffer into a 4-entry output FIFO. A region that has not been read out blocks the next block's first write to it by holding ``fft_out_ready_o`` low, which stalls the engine. Nothing is dropped on the result side.
 
-A finished region keeps the index, the flags and the history count of its block, because the three regions of one block can wait beside regions of the next. The ``saturated`` counts are formed during readout. The window of lag l holds samples l to 127 of the first block of the frame and samples 0 to l − 1 of the second, so c(8g + i) = c(8g) − F(8g, i) + S(8g, i) for i = 0 to 8, where F and S count the flags set among bits 8g to 8g + i − 1 of the first and the second block and c(0) is the history count. A read of group g registers the 8 flags of each block at bits 8g to 8g + 7. In the next cycle the 8 lane counts and c(8g + 8) are formed from c(8g) in parallel, with 8-bit arithmetic that wraps, and c(8g + 8) is kept for the next group. Every region starts again from the history count.
+A finished region keeps the index, the clip fields and the history loss of its block, because the three regions of one block can wait beside regions of the next. The ``clip_loss`` sums are formed during readout. The window of lag l holds samples l to 127 of the first block of the frame and samples 0 to l − 1 of the second, so D(8g + i) = D(8g) − F(8g, i) + S(8g, i) for i = 0 to 8, where F and S sum the loss 128 − (128 >> c) of fields 8g to 8g + i − 1 of the first and the second block and D(0) is the history loss. A read of group g registers the 8 fields of each block at 8g to 8g + 7. In the next cycle the 8 lane sums and D(8g + 8) are formed from D(8g), with 14-bit arithmetic that wraps, and D(8g + 8) is kept for the next group. Every region starts again from the history loss.
 
 Budget
 ------
@@ -293,8 +293,8 @@ The unit uses 48 multipliers (32 of 16 × 12 bits in the issuer and 16 of 16 × 
    * - PSS spectra
      - 3 × 256 × 24 bits
      - constant function in ``ff_pss_spectra_pkg``
-   * - ``sat`` flags and history count
-     - 264 bits in each of 10 entries (3 block queue, 1 queue input, 1 issuer, 2 block information queue, 3 regions), and 256 bits in the collector
+   * - clip fields and history loss
+     - 782 bits in each of 10 entries (3 block queue, 1 queue input, 1 issuer, 2 block information queue, 3 regions), and 768 bits in the collector
      - flops
 
 Idle and clock gating
@@ -305,7 +305,7 @@ Idle and clock gating
 Assertions
 ----------
 
-The RTL asserts that the engine results arrive in the order in which frames were sent, with the expected tag and direction; that ``fft_in_valid_o`` and ``out_valid_o`` hold their data until accepted; that no inverse frame exponent sent to the engine exceeds 54; that the sample block exponent is constant within a block; that the count of set ``sat`` flags of the block being collected and of a queued history block equals the number of set bits of its flags and never exceeds 128; that every ``saturated`` count of an output beat is at most 128, and that the count past the last lag of a region equals the number of flags set in the second block; that the spectrum buffer is not read before the antenna's spectrum is complete; that no region is written while it waits to be read out; and that the output FIFO and the block queue never overflow.
+The RTL asserts that the engine results arrive in the order in which frames were sent, with the expected tag and direction; that ``fft_in_valid_o`` and ``out_valid_o`` hold their data until accepted; that no inverse frame exponent sent to the engine exceeds 54; that the sample block exponent is constant within a block; that the clip loss of the block being collected and of a queued history block equals the loss summed over its clip fields and never exceeds 16,256; that every ``clip_loss`` of an output beat is at most 16,256, and that the sum past the last lag of a region equals the loss of the second block; that the spectrum buffer is not read before the antenna's spectrum is complete; that no region is written while it waits to be read out; and that the output FIFO and the block queue never overflow.
 
 Model interface
 ---------------
@@ -316,15 +316,15 @@ The bit-accurate model should offer:
 
    pss_search(runs, num_ant, dropped=())
 
-- ``runs``: a list of runs, each a list of ``(k, exp, mantissa, sat)`` in acceptance order for one stretch of ``run_i`` high, with ``mantissa`` an int array ``[num_ant, 2]`` of I and Q (the ``search`` list of the ingress model). ``sat`` may be left out and is then taken as clear.
+- ``runs``: a list of runs, each a list of ``(k, exp, mantissa, clip)`` in acceptance order for one stretch of ``run_i`` high, with ``mantissa`` an int array ``[num_ant, 2]`` of I and Q (the ``search`` list of the ingress model). ``clip`` may be left out and is then taken as 0.
 - ``dropped``: block numbers lost to an overflow, which are then neither collected nor processed.
 
-It returns the list of output beats in order, each a dict with ``index``, ``nid2``, ``group``, ``last``, ``saturated`` (8 ints), ``exp``, ``power`` (8 ints) and ``hyp`` (8 ints). The model also provides ``pss_spectra()``, the table T as an int array ``[3, 256, 2]``, and ``lag_to_ssb(index, lag)`` = (2 × (index + lag) − 27) mod 2^32. The forward and inverse transforms are those of the FFT engine model.
+It returns the list of output beats in order, each a dict with ``index``, ``nid2``, ``group``, ``last``, ``clip_loss`` (8 ints), ``exp``, ``power`` (8 ints) and ``hyp`` (8 ints). The model also provides ``pss_spectra()``, the table T as an int array ``[3, 256, 2]``, and ``lag_to_ssb(index, lag)`` = (2 × (index + lag) − 27) mod 2^32. The forward and inverse transforms are those of the FFT engine model.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, whose second client port either stays idle or offers dummy frames back to back. ``pss_vectors.py`` builds SSBs with py3gpp through ``ffwave`` at the SSB rate, passes them through the ingress model without a decimation stage to obtain search-rate samples with block exponents and ``sat`` flags, and writes the expected output beats from the PSS search of the reference model (``ffmodel.pss``). The testbench presents one sample every 12 cycles (240 kHz) or every 96 cycles (30 kHz), compares every output beat bit for bit, the 8 ``saturated`` counts included, and checks from the RTL output that the strongest lag of the cell's N_ID2 lies within one lag of the known PSS start (by the relation of lag and SSB-rate index above), is a local maximum over four lags either side, and carries a hypothesis within a quarter subcarrier of the applied offset.
+The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, whose second client port either stays idle or offers dummy frames back to back. ``pss_vectors.py`` builds SSBs with py3gpp through ``ffwave`` at the SSB rate, passes them through the ingress model without a decimation stage to obtain search-rate samples with block exponents and ``clip`` fields, and writes the expected output beats from the PSS search of the reference model (``ffmodel.pss``). The testbench presents one sample every 12 cycles (240 kHz) or every 96 cycles (30 kHz), compares every output beat bit for bit, the 8 ``clip_loss`` sums included, and checks from the RTL output that the strongest lag of the cell's N_ID2 lies within one lag of the known PSS start (by the relation of lag and SSB-rate index above), is a local maximum over four lags either side, and carries a hypothesis within a quarter subcarrier of the applied offset.
 
 .. list-table::
    :header-rows: 1

@@ -189,8 +189,8 @@ def dispatches(blocks, search=RESET_SEARCH):
     """
     manager = candidate_manager(search)
     taken = []
-    for index, regions, saturated in blocks:
-        manager.block(index, regions, saturated=saturated)
+    for index, regions, loss in blocks:
+        manager.block(index, regions, clip_loss=loss)
         manager.take(SLOTS)
         for request in manager.dispatched[len(taken):]:
             taken.append(request)
@@ -215,7 +215,7 @@ def presented(trial):
 
 def search_blocks(out, antennas):
     """Bit-accurate PSS search over the search-rate output of the ingress."""
-    run = [(int(k), int(e), out["search_mantissa"][:, :, i], bool(out["search_saturated"][:, i].any()))
+    run = [(int(k), int(e), out["search_mantissa"][:, :, i], int(out["search_clip"][i]))
            for i, (k, e) in enumerate(zip(out["search_index"], out["search_exp"])) if k < SEARCH_END]
     return pss.block_regions([run], antennas)
 

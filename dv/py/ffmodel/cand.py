@@ -23,9 +23,9 @@ LEVEL_MAX = 65535
 WINDOW_BEFORE = 17
 WINDOW_AFTER = 4
 SHADOW_DB = 3
-# mask levels added per saturated search-rate sample of a lag's window, and at most
-SATURATION_STEP = 4
-SATURATION_MAX = 510
+# kept amplitude of an unclipped window in 1/128 sample, and its level
+CLIP_FULL = 128 * 128
+CLIP_FULL_LEVEL = 256 * 14
 RETRY_LEAD = 512
 SEARCH_DELAY = 27
 CFO_STEP = 2048
@@ -53,6 +53,13 @@ def level(power, exp):
     top = power.bit_length() - 1
     fraction = ((power << (31 - top)) >> 23) % 256
     return 256 * (2 * int(exp) + top) + fraction
+
+
+def clip_raise(loss):
+    """R(D): the fall of a correlation peak whose window kept 16,384 - D of 16,384, in levels."""
+    if not 0 <= loss < CLIP_FULL:
+        raise ValueError(f"clip loss {loss} out of range")
+    return 2 * (CLIP_FULL_LEVEL - level(CLIP_FULL - loss, 0))
 
 
 def metric_of(peak_level, floor_level):
@@ -123,12 +130,11 @@ class Floor:
             return
         top = max(self.exp, exp)
         old = int(align(self.value, top - self.exp))
-        new = int(align(mean, top - exp))
-        value = old - (old >> 4) + (new >> 4)
-        if value == 0:
-            self.valid = False
+        if old == 0:
+            # the floor lies under the resolution of the region, which leaves it as it is
             return
-        self._set(value, top)
+        new = int(align(mean, top - exp))
+        self._set(old - (old >> 4) + (new >> 4), top)
 
     def _set(self, value, top):
         zeros = 32 - value.bit_length()
@@ -216,11 +222,10 @@ class CandModel:
         """run_i low between blocks."""
         self.flush()
 
-    def block(self, index, regions, run=True, saturated=0):
+    def block(self, index, regions, run=True, clip_loss=0):
         """One block of three regions (exp, power[128], hyp[128]) in N_ID2 order.
 
-        saturated holds, per lag or for every lag at once, the count of saturated search-rate
-        samples in the lag's window.
+        clip_loss holds, per lag or for every lag at once, the clip loss of the lag's window.
         """
         index = int(index) & MASK32
         if not run:
@@ -236,8 +241,8 @@ class CandModel:
             self.phase = (self.phase + 2 * ((index - self.last_index) & MASK32)) % self.period
         self.last_index = index
 
-        counts = np.zeros(LAGS, dtype=np.int64) + np.asarray(saturated, dtype=np.int64)
-        raised = np.minimum(SATURATION_STEP * counts, SATURATION_MAX)
+        loss = np.zeros(LAGS, dtype=np.int64) + np.asarray(clip_loss, dtype=np.int64)
+        raised = np.array([clip_raise(int(value)) for value in loss], dtype=np.int64)
         current = {"index": index, "phase": self.phase, "position": len(self.history),
                    "raise": raised,
                    "bins": [[None] * BINS for _ in range(NUM_NID2)]}

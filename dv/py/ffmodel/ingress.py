@@ -97,6 +97,21 @@ def block_exponent(peak, headroom, floor):
     return max(floor, min(15, max(0, int(peak).bit_length() + headroom - 9)))
 
 
+# clip depths saturate here, the clamp kept at most 2^(1 - CLIP_MAX) of a component
+CLIP_MAX = 7
+
+
+def clip_depth(values, exps):
+    """Clip depth of every component: min(7, bit length of u >> 9), u the rounded value in one's complement magnitude."""
+    t = (2 * values) >> exps
+    m = (t + 1) >> 1
+    u = np.where(m < 0, -m - 1, m) >> 9
+    depth = np.zeros(u.shape, dtype=np.int64)
+    for bit in range(1, CLIP_MAX + 1):
+        depth[u >= (1 << (bit - 1))] = bit
+    return depth
+
+
 def mantissa(values, exps):
     t = (2 * values) >> exps
     m = (t + 1) >> 1
@@ -227,6 +242,7 @@ def run(samples, first_index, dec_stages, nco_step, exp_floor, headroom, num_ant
 
     Returns a dict of arrays: ssb_index, ssb_exp, ssb_bad, ssb_mantissa [ant, 2, n],
     ssb_saturated [ant, n], search_index, search_exp, search_mantissa, search_saturated,
+    search_clip [n],
     the raw 18-bit chain outputs and the per-sample flags.
     """
     samples = as_int(samples)[:num_ant]
@@ -262,6 +278,8 @@ def run(samples, first_index, dec_stages, nco_step, exp_floor, headroom, num_ant
     search_exps = exps[chosen]
     search_mant, search_clipped = mantissa(search_values, search_exps[None, None, :])
     search_sat = search_clipped.any(axis=1)
+    # clip field: the largest depth over the antennas and components of a sample
+    search_clip = clip_depth(search_values, search_exps[None, None, :]).max(axis=(0, 1))
 
     saturated = int(ssb_sat[:, presented].sum() + search_sat[:, search_presented].sum())
     return {
@@ -274,6 +292,7 @@ def run(samples, first_index, dec_stages, nco_step, exp_floor, headroom, num_ant
         "search_exp": search_exps[search_presented],
         "search_mantissa": search_mant[:, :, search_presented],
         "search_saturated": search_sat[:, search_presented],
+        "search_clip": search_clip[search_presented],
         "saturated": saturated,
         "produced_index": ssb_index,
         "produced_values": values,
@@ -299,7 +318,7 @@ def ingress(samples, first_index, dec_stages, nco_step, exp_floor, headroom, num
         search.append((int(out["search_index"][position]) & 0xFFFF_FFFF,
                        int(out["search_exp"][position]),
                        out["search_mantissa"][:, :, position].copy(),
-                       bool(out["search_saturated"][:, position].any())))
+                       int(out["search_clip"][position])))
     return {"ssb": ssb, "search": search, "saturated": out["saturated"]}
 
 

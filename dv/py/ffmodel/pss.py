@@ -24,6 +24,9 @@ BLOCK_MASK = INDEX_MASK >> 7
 POWER_MAX = (1 << 32) - 1
 TABLE_LIMIT = 1 << 11
 HALF_INTEGER_GUARD = 1e-6
+# clip loss of a sample in 1/128 of its amplitude, and the largest clip depth
+CLIP_UNIT = 128
+CLIP_MAX = 7
 
 
 def lag_to_ssb(index, lag):
@@ -82,10 +85,10 @@ def align(values, steps):
 
 
 def _collect(runs, dropped):
-    """Processed blocks in order as (b, exp_prev, mant_prev, exp_cur, mant_cur, saturated).
+    """Processed blocks in order as (b, exp_prev, mant_prev, exp_cur, mant_cur, clip_loss).
 
-    A run holds (k, exp, mantissa) or (k, exp, mantissa, sat). saturated is an array of
-    128 counts, for each lag l the samples l to l + 127 of the frame whose sat flag is set.
+    A run holds (k, exp, mantissa) or (k, exp, mantissa, clip). clip_loss is an array of
+    128 sums, for each lag l the clip loss of the samples l to l + 127 of the frame.
     """
     dropped = {int(b) & BLOCK_MASK for b in dropped}
     processed = []
@@ -95,7 +98,9 @@ def _collect(runs, dropped):
         history = None
         for sample in run:
             k, exp, mantissa = sample[:3]
-            sat = bool(sample[3]) if len(sample) > 3 else False
+            clip = int(sample[3]) if len(sample) > 3 else 0
+            if not 0 <= clip <= CLIP_MAX:
+                raise ValueError(f"search sample {int(k)} has clip depth {clip}")
             k = int(k) & INDEX_MASK
             if previous is not None and k != (previous + 1) & INDEX_MASK:
                 current = None
@@ -107,20 +112,20 @@ def _collect(runs, dropped):
                     current = None
                     history = None
                     continue
-                current = {"number": number, "exp": int(exp), "samples": [], "sat": []}
+                current = {"number": number, "exp": int(exp), "samples": [], "clip": []}
             if current is None:
                 continue
             if int(exp) != current["exp"]:
                 raise ValueError(f"search sample {k} changes the block exponent within its block")
             current["samples"].append(as_int(mantissa))
-            current["sat"].append(sat)
+            current["clip"].append(clip)
             if len(current["samples"]) < BLOCK:
                 continue
             block = {"number": current["number"], "exp": current["exp"],
-                     "mantissa": np.stack(current["samples"], axis=-1), "sat": current["sat"]}
+                     "mantissa": np.stack(current["samples"], axis=-1), "clip": current["clip"]}
             if history is not None and (history["number"] + 1) & BLOCK_MASK == block["number"]:
                 processed.append((block["number"], history["exp"], history["mantissa"],
-                                  block["exp"], block["mantissa"], lag_saturation(history["sat"] + block["sat"])))
+                                  block["exp"], block["mantissa"], lag_clip_loss(history["clip"] + block["clip"])))
             history = block
             current = None
     return processed
@@ -232,43 +237,49 @@ def process_block(exp_prev, mant_prev, exp_cur, mant_cur):
 
 
 def block_regions(runs, num_ant, dropped=()):
-    """Processed blocks as (index, regions, saturated) with regions as in process_block."""
+    """Processed blocks as (index, regions, clip_loss) with regions as in process_block."""
     out = []
-    for number, exp_prev, mant_prev, exp_cur, mant_cur, saturated in _collect(runs, dropped):
+    for number, exp_prev, mant_prev, exp_cur, mant_cur, loss in _collect(runs, dropped):
         regions = process_block(exp_prev, mant_prev[:num_ant], exp_cur, mant_cur[:num_ant])
-        out.append(((BLOCK * (number - 1)) & INDEX_MASK, regions, saturated))
+        out.append(((BLOCK * (number - 1)) & INDEX_MASK, regions, loss))
     return out
 
 
-def lag_saturation(flags):
-    """Per-lag counts of set flags over the 128-sample windows of a 256-sample frame."""
-    prefix = np.concatenate(([0], np.cumsum(np.asarray(flags, dtype=np.int64))))
+def clip_loss(clips):
+    """Loss 128 - (128 >> c) of every sample of clip depth c: the clamp kept about 2^-c of it."""
+    clips = np.asarray(clips, dtype=np.int64)
+    return CLIP_UNIT - (CLIP_UNIT >> clips)
+
+
+def lag_clip_loss(clips):
+    """Per-lag sums of the clip loss over the 128-sample windows of a 256-sample frame."""
+    prefix = np.concatenate(([0], np.cumsum(clip_loss(clips))))
     return prefix[BLOCK:2 * BLOCK] - prefix[:BLOCK]
 
 
-def beats_of(index, regions, saturated=0):
+def beats_of(index, regions, loss=0):
     """The 48 output beats of one block."""
     beats = []
-    counts = np.zeros(LAGS, dtype=np.int64) + np.asarray(saturated, dtype=np.int64)
+    counts = np.zeros(LAGS, dtype=np.int64) + np.asarray(loss, dtype=np.int64)
     for nid2, (exp, power, hyp) in enumerate(regions):
         for group in range(GROUPS):
             lanes = slice(LANES * group, LANES * group + LANES)
             beats.append({"index": index, "nid2": nid2, "group": group, "last": int(group == GROUPS - 1),
-                          "saturated": [int(v) for v in counts[lanes]], "exp": exp, "power": [int(v) for v in power[lanes]],
+                          "clip_loss": [int(v) for v in counts[lanes]], "exp": exp, "power": [int(v) for v in power[lanes]],
                           "hyp": [int(v) for v in hyp[lanes]]})
     return beats
 
 
 def pss_search(runs, num_ant, dropped=()):
-    """Bit-accurate output beats of the PSS search for runs of (k, exp, mantissa [ant, 2][, sat])."""
+    """Bit-accurate output beats of the PSS search for runs of (k, exp, mantissa [ant, 2][, clip])."""
     beats = []
-    for index, regions, saturated in block_regions(runs, num_ant, dropped):
-        beats.extend(beats_of(index, regions, saturated))
+    for index, regions, loss in block_regions(runs, num_ant, dropped):
+        beats.extend(beats_of(index, regions, loss))
     return beats
 
 
 def regions_of(beats):
-    """Group output beats back into (index, regions, saturated) per block."""
+    """Group output beats back into (index, regions, clip_loss) per block."""
     blocks = []
     for start in range(0, len(beats), NUM_NID2 * GROUPS):
         chunk = beats[start:start + NUM_NID2 * GROUPS]
@@ -279,8 +290,8 @@ def regions_of(beats):
             hyp = np.array([v for beat in part for v in beat["hyp"]], dtype=np.int64)
             regions.append((part[0]["exp"], power, hyp))
         part = chunk[:GROUPS]
-        saturated = np.array([v for beat in part for v in beat.get("saturated", [0] * LANES)], dtype=np.int64)
-        blocks.append((chunk[0]["index"], regions, saturated))
+        loss = np.array([v for beat in part for v in beat.get("clip_loss", [0] * LANES)], dtype=np.int64)
+        blocks.append((chunk[0]["index"], regions, loss))
     return blocks
 
 

@@ -112,7 +112,7 @@ class SearchJob:
         self.tail = 768 * self.scale + self.delay
         self.cycles_per_sample = CYCLES_PER_SAMPLE[job.scs]
         self.regions = {}
-        self.saturation = {}
+        self.clip_loss = {}
         regs = block_model.registers
         self.cfar = regs.get("SEARCH_CFAR") & 0xFFFF
         self.dispatch = regs.get("SEARCH_DISPATCH") & 0xFFFF
@@ -179,13 +179,13 @@ class SearchJob:
             self._compute(point, block, origin)
         return self.regions[key]
 
-    def block_saturation(self, point, block, run_start=None):
-        """Per-lag counts of saturated search-rate samples of a block that block_regions gave."""
+    def block_clip_loss(self, point, block, run_start=None):
+        """Per-lag clip loss of the windows of a block that block_regions gave."""
         begin = self._batch_begin(block)
         origin = None
         if run_start is not None and self.model.stream.drops_between(min(begin, run_start), self._batch_end(block)):
             origin = run_start
-        return self.saturation[(point.number, origin, block)]
+        return self.clip_loss[(point.number, origin, block)]
 
     def _batch_begin(self, block):
         begin = (block - 1) * BLOCK * self.scale - self.warmup - 2 * BLOCK * self.scale
@@ -235,7 +235,7 @@ class SearchJob:
             return
         exps = out["search_exp"]
         mant = out["search_mantissa"]
-        saturated = out["search_saturated"].any(axis=0)
+        clips = out["search_clip"]
         prev_exp, prev_mant, cur_exp, cur_mant = [], [], [], []
         for low in positions:
             prev_exp.append(int(exps[low]))
@@ -248,7 +248,7 @@ class SearchJob:
             self.regions[(point.number, origin, number)] = [(int(exp[row, n]), power[row, n], hyp[row, n])
                                                              for n in range(pss.NUM_NID2)]
             low = positions[row]
-            self.saturation[(point.number, origin, number)] = pss.lag_saturation(saturated[low:low + 2 * SEARCH_BLOCK])
+            self.clip_loss[(point.number, origin, number)] = pss.lag_clip_loss(clips[low:low + 2 * SEARCH_BLOCK])
 
     def run(self, start_low, start_high, abort=None, error=None):
         """Records, soft bits and counts, checked for agreement over the timing bounds.
@@ -525,8 +525,8 @@ class Simulation:
         if regions is None:
             self.result.notes.append(f"block {block} not processed after a dropped beat")
             return
-        saturated = self.search.block_saturation(self.point, block, run_start)
-        self.manager.block((SEARCH_BLOCK * (block - 1)) & INDEX_MASK, regions, saturated=saturated)
+        loss = self.search.block_clip_loss(self.point, block, run_start)
+        self.manager.block((SEARCH_BLOCK * (block - 1)) & INDEX_MASK, regions, clip_loss=loss)
 
     # abort and bus error
     def abort(self, now, reason="abort"):

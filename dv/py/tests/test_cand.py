@@ -23,14 +23,14 @@ def regions(rng, index, cells=(), exp=2):
     return out
 
 
-def run(model, rng, blocks, cells, float_model=False, slots=8, saturated=None):
-    """saturated maps a block number to the saturated samples of its frame."""
+def run(model, rng, blocks, cells, float_model=False, slots=8, loss=None):
+    """loss maps a block number to the clip loss of the windows of its lags."""
     for block in blocks:
         index = 128 * block
         data = regions(rng, index, cells)
         if float_model:
             data = [(0, power.astype(float) * 4.0 ** exp, hyp) for exp, power, hyp in data]
-        model.block(index, data, saturated=(saturated or {}).get(block, 0))
+        model.block(index, data, clip_loss=(loss or {}).get(block, 0))
         model.take(slots)
     model.stop()
     model.take(slots)
@@ -210,10 +210,10 @@ class ClippedFrameTest(unittest.TestCase):
     # the block whose lags hold the strong PSS
     BLOCK = (STRONG + 27) // 256
 
-    def dispatched(self, kind, float_model, saturated):
+    def dispatched(self, kind, float_model, loss):
         model = kind(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0)
         run(model, np.random.default_rng(9), range(4, 26), self.CELLS, float_model=float_model,
-            saturated={self.BLOCK: saturated})
+            loss={self.BLOCK: loss})
         return sorted((d["nid2"], d["coarse_timing"]) for d in model.dispatched)
 
     def test_shadow_of_a_clipped_frame(self):
@@ -223,23 +223,28 @@ class ClippedFrameTest(unittest.TestCase):
                 plain = self.dispatched(kind, float_model, 0)
                 self.assertNotIn((1, STRONG + 1500), plain)
                 self.assertGreater(len(plain), 2)
-                # raised by 6 dB, the own symbols are masked and the shadow ends with the SSB
-                self.assertEqual(self.dispatched(kind, float_model, 128), [(0, STRONG), (1, STRONG + 1500)])
+                # a window that kept half its amplitude is raised by 6 dB, the own symbols are masked
+                # and the shadow ends with the SSB
+                self.assertEqual(self.dispatched(kind, float_model, 8192), [(0, STRONG), (1, STRONG + 1500)])
 
-    def test_raise_is_capped(self):
-        def shadow(saturated):
+    def test_raise_values(self):
+        self.assertEqual([cand.clip_raise(d) for d in (0, 64, 8192, 12288, 16256)], [0, 4, 512, 1024, 3584])
+        with self.assertRaises(ValueError):
+            cand.clip_raise(16384)
+
+        def shadow(loss):
             model = cand.CandModel(0x0C00, 0x1000, 8, 15, PERIOD, 1, 0)
             rng = np.random.default_rng(9)
             highest = 0
             for block in range(4, 16):
                 model.block(128 * block, regions(rng, 128 * block, self.CELLS[:1]),
-                            saturated=saturated if block == self.BLOCK else 0)
+                            clip_loss=loss if block == self.BLOCK else 0)
                 highest = max(highest, max(model.survivors))
             return highest
 
         plain = shadow(0)
-        self.assertEqual([shadow(count) - plain for count in (1, 50, 127, 128, 256)], [4, 200, 508, 510, 510])
-        self.assertEqual(cand.CandModel.raised_level(65100, 510), 65535)
+        self.assertEqual([shadow(loss) - plain for loss in (64, 8192, 16256)], [4, 512, 3584])
+        self.assertEqual(cand.CandModel.raised_level(65100, 3584), 65535)
         self.assertEqual(cand.CandFloat.raised_level(1000.0, 255), 1000.0 + 3 * cand.CandFloat.level_per_db)
 
 

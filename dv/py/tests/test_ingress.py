@@ -87,6 +87,14 @@ class IngressTest(unittest.TestCase):
             self.assertEqual(e, ingress.block_exponent(peaks[b - 1], 1, 0), b)
         self.assertGreater(out["saturated"], 0)
 
+    def test_clip_depth(self):
+        # rounded values 511, 512, -512, -513, 1023, 1024, -1025 and 2^17 at exponent 0, and -2^17 at 1
+        values = np.array([511, 512, -512, -513, 1023, 1024, -1025, 1 << 17, -(1 << 17)], dtype=np.int64)
+        exps = np.array([0, 0, 0, 0, 0, 0, 0, 0, 1], dtype=np.int64)
+        self.assertEqual(ingress.clip_depth(values, exps).tolist(), [0, 1, 0, 1, 1, 2, 2, 7, 7])
+        _, clipped = ingress.mantissa(values, exps)
+        self.assertEqual((ingress.clip_depth(values, exps) > 0).tolist(), clipped.tolist())
+
     def test_floor_and_headroom(self):
         self.assertEqual(ingress.block_exponent(0, 1, 0), 0)
         self.assertEqual(ingress.block_exponent(255, 1, 0), 0)
