@@ -50,8 +50,7 @@ Weaknesses of figure
 - In one of those model runs (seed 7 of ``dv/py/tests/sweep_same_nid2.py`` with ``--power-db 4 --delay 12``) a candidate of N_ID2 2, 150 samples after the SSB of the pair, passed with an SSS metric of 2,139 and a DMRS metric of 1,856 and was reported as N_ID 959, a cell that the stream does not hold. That is the same with both rules of the cell timing. The case was not run on the RTL, where the testbench's check of every record against an SSB of the stream would fail it.
 - CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores, by default as many jobs as the machine has cores. On a clean clone with an empty HOME, ``.ci/run`` took 13.2 minutes with ``CI_JOBS=6`` on an otherwise idle eight-core machine. It has not been timed on two cores with the current tests, against the half hour aimed at.
 - ``make test`` took 16.4 minutes with two jobs on two cores of an otherwise idle eight-core machine (pinned with ``taskset``, with an empty compiler cache), with 144 tests passed. That is above the ten minutes aimed at.
-- The raise of 4 levels (about 0.047 dB) per saturated search-rate sample in a lag's window, up to 6 dB, was set from model runs of one cell 30 dB above the noise at 240 kHz, where a PSS peak fell by 0.2 dB with 11 saturated samples and by 4.6 dB with 104. A PSS clipped harder or more softly than there is raised by the same rule, so its own SSS and PBCH peaks can still pass the mask now and then, or a neighbour inside its SSB span can be masked a little more than its true level would give.
-- The PSS search carries the 256 ``sat`` flags of a frame with the block through its queue, issuer, info queue and region registers, about 2,900 flops, where a store of four blocks in the collector and two copies on the result side would do.
+- The PSS search carries the 256 3-bit ``clip`` fields of a frame with the block through its queue, issuer, info queue and region registers, about 7,800 flops, where a store of four blocks in the collector and two copies on the result side would do.
 - The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 - The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
