@@ -339,6 +339,10 @@ module ff_ingress #(
   logic ssb_valid;
   ff_pkg::ff_iq10_t [NumAnt-1:0] ssb_mantissa;
   logic [1:0] ssb_saturated;
+  // verilator lint_off UNUSEDSIGNAL
+  // SSB-rate samples carry no clip depth
+  ff_pkg::ff_clip_t ssb_clip;
+  // verilator lint_on UNUSEDSIGNAL
   logic ssb_busy;
 
   always_comb begin
@@ -361,6 +365,7 @@ module ff_ingress #(
       .mantissa_o (ssb_mantissa),
       .meta_o     (ssb_meta),
       .saturated_o(ssb_saturated),
+      .clip_o     (ssb_clip),
       .busy_o     (ssb_busy)
   );
 
@@ -379,6 +384,7 @@ module ff_ingress #(
   logic search_valid;
   ff_pkg::ff_iq10_t [NumAnt-1:0] search_mantissa;
   logic [1:0] search_saturated;
+  ff_pkg::ff_clip_t search_clip;
   logic search_busy;
 
   always_comb begin
@@ -427,6 +433,7 @@ module ff_ingress #(
       .mantissa_o (search_mantissa),
       .meta_o     (search_meta),
       .saturated_o(search_saturated),
+      .clip_o     (search_clip),
       .busy_o     (search_busy)
   );
 
@@ -451,7 +458,7 @@ module ff_ingress #(
     sample_o.sample = ssb_lanes;
     search_o.index  = search_meta.index;
     search_o.exp    = search_meta.exp;
-    search_o.sat    = search_saturated != '0;
+    search_o.clip   = search_clip;
     search_o.sample = search_lanes;
   end
 
@@ -537,9 +544,9 @@ module ff_ingress #(
       idle_o |-> !sample_valid_o && !search_valid_o)
   else $error("output while idle");
 
-  a_search_sat_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) search_o.sat |-> search_valid_o)
-  else $error("search saturation flag without a sample");
+  a_search_clip_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) search_o.clip != '0 |-> search_valid_o)
+  else $error("search clip depth without a sample");
 `endif
 
 endmodule

@@ -15,6 +15,7 @@ module ff_ingress_scale #(
     output ff_pkg::ff_iq10_t         [NumAnt-1:0] mantissa_o,
     output meta_t                                 meta_o,
     output logic                     [       1:0] saturated_o,
+    output ff_pkg::ff_clip_t                      clip_o,
     output logic                                  busy_o
 );
 
@@ -24,8 +25,11 @@ module ff_ingress_scale #(
   localparam int unsigned MantissaW = ff_pkg::RingSampleW;
   localparam logic signed [ShiftW-1:0] MantissaMax = ShiftW'((1 << (MantissaW - 1)) - 1);
   localparam logic signed [ShiftW-1:0] MantissaMin = -ShiftW'(1 << (MantissaW - 1));
+  localparam int unsigned ExcessW = ShiftW - (MantissaW - 1);
+  localparam ff_pkg::ff_clip_t ClipMax = '1;
 
   typedef logic signed [ShiftW-1:0] shift_t;
+  typedef logic [ExcessW-1:0] excess_t;
 
   typedef struct packed {
     shift_t im;
@@ -71,6 +75,28 @@ module ff_ingress_scale #(
     return out_of_range(value.re) || out_of_range(value.im);
   endfunction
 
+  // Magnitude bits above the mantissa. A negative value is inverted rather than negated, which
+  // gives -m - 1 and needs no adder.
+  function automatic excess_t excess(shift_t value);
+    return value[ShiftW-1:MantissaW-1] ^ {ExcessW{value[ShiftW-1]}};
+  endfunction
+
+  function automatic excess_t excess_iq(shift_iq_t value);
+    return excess(value.re) | excess(value.im);
+  endfunction
+
+  // bit length, saturating at the widest depth
+  function automatic ff_pkg::ff_clip_t depth(excess_t value);
+    ff_pkg::ff_clip_t result;
+    result = '0;
+    for (int unsigned b = 0; b < ExcessW; b++) begin
+      if (value[b]) begin
+        result = (b + 1 < ClipMax) ? ff_pkg::ff_clip_t'(b + 1) : ClipMax;
+      end
+    end
+    return result;
+  endfunction
+
   // per-antenna registers are unpacked, Icarus mishandles a packed dimension of one
   logic shift_valid_q;
   logic out_valid_q;
@@ -79,8 +105,11 @@ module ff_ingress_scale #(
   meta_t out_meta_q;
   ff_pkg::ff_iq10_t out_q[NumAnt];
   logic [1:0] saturated_q;
+  ff_pkg::ff_clip_t clip_q;
   logic [NumAnt-1:0] clamp_flag;
   logic [1:0] clamp_count;
+  excess_t ant_excess[NumAnt];
+  excess_t all_excess;
 
   always_comb begin
     clamp_count = '0;
@@ -89,18 +118,29 @@ module ff_ingress_scale #(
     end
   end
 
+  // the bit length of the OR is the largest bit length of the components
+  always_comb begin
+    all_excess = '0;
+    for (int a = 0; a < NumAnt; a++) begin
+      all_excess = all_excess | ant_excess[a];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_valid_q <= 1'b0;
       out_valid_q   <= 1'b0;
       saturated_q   <= '0;
+      clip_q        <= '0;
     end else begin
       shift_valid_q <= valid_i;
       out_valid_q   <= shift_valid_q;
       if (shift_valid_q) begin
         saturated_q <= clamp_count;
+        clip_q      <= depth(all_excess);
       end else begin
         saturated_q <= '0;
+        clip_q      <= '0;
       end
     end
   end
@@ -125,6 +165,7 @@ module ff_ingress_scale #(
 
     assign rounded       = round_half(shift_q[a]);
     assign clamp_flag[a] = clamped(rounded);
+    assign ant_excess[a] = excess_iq(rounded);
 
     always_ff @(posedge clk_i) begin
       if (shift_valid_q) begin
@@ -138,12 +179,17 @@ module ff_ingress_scale #(
   assign valid_o     = out_valid_q;
   assign meta_o      = out_meta_q;
   assign saturated_o = saturated_q;
+  assign clip_o      = clip_q;
   assign busy_o      = shift_valid_q || out_valid_q;
 
   // assertions
   a_saturated_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) saturated_o <= 2'(NumAnt))
   else $error("more saturated samples than antennas");
+
+  a_clip_saturated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (clip_o != '0) == (saturated_o != '0))
+  else $error("clip depth and saturation disagree");
 
   // Icarus 13 cannot parse an implication and checks no concurrent assertion
 `ifndef __ICARUS__

@@ -349,3 +349,37 @@ The bit-accurate model should offer:
 - ``start``: bool array of B, beat j is a start (default: only the first received beat).
 
 It returns a dict with ``ssb``, a list of ``(n, exp, bad, mantissa)`` for every presented SSB-rate sample in order, ``search``, a list of ``(k, exp, mantissa, clip)``, and ``saturated``, the total count. ``mantissa`` is an int array ``[num_ant, 2]`` of I and Q. The model also provides ``group_delay(dec_stages)`` and ``warmup_samples(dec_stages)``.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/ingress``) drives the ingress and the stream interface from the beat schedule of ``ingress_test.py`` and logs every beat that was written or dropped and every output. The script then runs ``ffmodel.ingress`` on the beats that were written and compares every presented SSB-rate and search-rate sample bit for bit, the ``clip`` field included, as well as the total of ``saturation_count_o`` and the package delays. The input is a tone with noise per antenna, with a level per block. The Verilator tests (``test-ingress``, ``test-ingress-min``) run every case. The Icarus tests (``test-ingress-icarus``, ``test-ingress-icarus-min``) run the scale vectors and the cases d2_240k, drop_d2, overload_d2, saturation and clip_depths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Content and extra checks
+   * - d6_15k to d0_30k
+     - every D at the highest beat rate and slower, NCO shifts of both signs, an exponent floor of 3 and a headroom of 2. The exponent must change in every case of two blocks or more
+   * - start_early, start_late
+     - the same signal with ``run_i`` raised 700 beats apart, and the samples presented by both must be equal
+   * - burst_of_8
+     - bursts of 8 back-to-back beats, with no drop
+   * - drop_d2, drop_d0
+     - a burst that fills the FIFO, then a slower stream, and samples with ``bad`` set must follow
+   * - overload_d1, overload_d2, overload_d4
+     - a burst of 40 beats and a later burst of 8 in a stream at the job's rate. The drops must form one run that starts inside the first burst and ends less than 7 × R(D) + 23 cycles after it, and a whole clean block must follow
+   * - stop_restart
+     - ``run_i`` low for 300 beats
+   * - saturation
+     - headroom 0 and a block 90 times as loud as the one before, with saturated samples
+   * - clip_depths
+     - headroom 0 and pairs of quiet blocks, each pair followed by a block 5, 25 or 250 times as loud, which must give search-rate samples of clip depths 1, 3, 6 and 7
+   * - scale vectors
+     - a second ``ff_ingress_scale`` driven with chain values on every clamp, depth and rounding boundary at every exponent, and full-scale values at exponent 0, whose bit length of 8 gives depth 7. The depth, the count of saturated antennas and the mantissas are compared with ``mantissa`` and ``clip_depth`` of the model, and every depth from 0 to 7 must occur
+   * - reset
+     - reset in mid-traffic, no output and ``idle_o`` high during it, and a beat in the first cycle after it
+
+The script prints the number of search-rate samples of each clip depth for every case and in total. It fails when a case lacks a required depth, or when no search-rate sample of non-zero depth was compared.

@@ -2,7 +2,9 @@
 
 gen writes the beat schedule that tb_ff_ingress replays. check reads the testbench log
 and compares every presented sample with the ingress function of ffmodel, using the beats
-that the testbench saw written into the FIFO.
+that the testbench saw written into the FIFO. The scale vectors drive a separate instance of
+the scaling stage with chosen chain values, and are checked against the mantissa and clip
+depth rules of ffmodel.
 """
 
 import argparse
@@ -20,6 +22,10 @@ from ffmodel import ingress as model  # noqa: E402
 BLOCK = 256
 FIRST_BLOCK = 0x1234_56
 MAX_LEAD = 2 * 700
+CLIP_DEPTHS = 8
+CHAIN_MIN = -(1 << 17)
+CHAIN_MAX = (1 << 17) - 1
+MAX_EXP = 15
 
 # highest beat rate per D in cycles per beat, and the time after the last beat of a burst
 # within which every beat dropped after it arrives (interface specification, Sample stream)
@@ -50,6 +56,8 @@ class Scenario:
         self.burst_pattern = options.get("burst_pattern", False)
         self.expect_drop = options.get("expect_drop", False)
         self.expect_saturation = options.get("expect_saturation", False)
+        # clip depths that the compared search-rate samples must include
+        self.expect_depths = options.get("expect_depths", ())
         self.expect_exp_change = options.get("expect_exp_change", blocks >= 2)
 
 
@@ -78,6 +86,11 @@ SCENARIOS = [
              expect_drop=True),
     Scenario("saturation", 2, 3, 3.2, 14, headroom=0, levels=(0.01, 0.9, 0.9, 0.05),
              expect_saturation=True),
+    # pairs of quiet blocks, each pair followed by a block scaled for them and 5, 25 or 250
+    # times as loud
+    Scenario("clip_depths", 2, 3, 9.2, 19, headroom=0,
+             levels=(0.004, 0.004, 0.02, 0.004, 0.004, 0.1, 0.004, 0.004, 1.0),
+             expect_saturation=True, expect_depths=(1, 3, 6, 7)),
 ]
 
 
@@ -146,7 +159,7 @@ def pack(values, num_ant, beat):
     return word
 
 
-QUICK = ("d2_240k", "drop_d2", "overload_d2", "saturation")
+QUICK = ("d2_240k", "drop_d2", "overload_d2", "saturation", "clip_depths")
 
 
 def plain(sample):
@@ -174,6 +187,32 @@ def selected(quick):
     return [(n, s) for n, s in enumerate(SCENARIOS) if not quick or s.name in QUICK]
 
 
+def scale_vectors(num_ant):
+    """Chain values [ant, 2, n] and exponents [n]. One component of each vector lies on a
+    boundary of the clamp, of a clip depth or of the rounding, the others are random."""
+    rng = np.random.default_rng(20)
+    edges = []
+    for exp in range(MAX_EXP + 1):
+        for width in range(9, 18):
+            for rounded in ((1 << width) - 1, 1 << width, -(1 << width), -(1 << width) - 1):
+                # the value itself and the two values either side of its rounding step
+                for value in (rounded << exp, (rounded << exp) - (1 << exp >> 1),
+                              (rounded << exp) - (1 << exp >> 1) - 1):
+                    if CHAIN_MIN <= value <= CHAIN_MAX:
+                        edges.append((value, exp))
+        edges.extend(((CHAIN_MIN, exp), (CHAIN_MAX, exp), (0, exp), (-1, exp)))
+    count = len(edges) + 200
+    values = rng.integers(CHAIN_MIN, CHAIN_MAX + 1, size=(num_ant, 2, count))
+    # most random components small, so that the boundary component decides the depth
+    values[:, :, :len(edges)] >>= rng.integers(0, 18, size=(num_ant, 2, len(edges)))
+    exps = rng.integers(0, MAX_EXP + 1, size=count)
+    for number, (value, exp) in enumerate(edges):
+        lane = number % (2 * num_ant)
+        values[lane // 2, lane % 2, number] = value
+        exps[number] = exp
+    return values, exps
+
+
 def generate(folder, num_ant, quick):
     stimuli = []
     for number, scenario in selected(quick):
@@ -182,7 +221,12 @@ def generate(folder, num_ant, quick):
         plan = schedule(scenario, beats)
         stimuli.append((number, scenario, values, plan))
     os.makedirs(folder, exist_ok=True)
+    chain, exps = scale_vectors(num_ant)
+    np.savez(os.path.join(folder, "scale.npz"), values=chain, exps=exps)
     with open(os.path.join(folder, "stimulus.txt"), "w", encoding="ascii") as handle:
+        for number in range(exps.size):
+            parts = " ".join(f"{chain[ant, part, number]}" for ant in range(num_ant) for part in range(2))
+            handle.write(f"K {number} {exps[number]} {parts}\n")
         for number, scenario, values, plan in stimuli:
             np.save(os.path.join(folder, f"{scenario.name}.npy"), values)
             handle.write(f"S {number} {scenario.dec} {scenario.nco_step & 0xFFFFFFFF:08x} "
@@ -198,13 +242,16 @@ def generate(folder, num_ant, quick):
 
 
 def parse_log(path, num_ant):
-    runs = {"delays": {}}
+    runs = {"delays": {}, "unparsed": [], "scale": []}
     current = None
-    for line in open(path, encoding="ascii"):
+    for number, line in enumerate(open(path, encoding="ascii"), start=1):
         fields = line.split()
         if not fields:
             continue
         tag = fields[0]
+        if tag in ("O", "Q", "K") and len(fields) != 4 + 2 * num_ant:
+            runs["unparsed"].append(f"log line {number}: {line.strip()}")
+            continue
         if tag == "G":
             runs["delays"][int(fields[1])] = (int(fields[2]), int(fields[3]))
         elif tag == "S":
@@ -220,7 +267,11 @@ def parse_log(path, num_ant):
             values = [int(v) for v in fields[4:4 + 2 * num_ant]]
             mantissa = [tuple(values[2 * a:2 * a + 2]) for a in range(num_ant)]
             current["search"].append((int(fields[1], 16), int(fields[2]), mantissa,
-                                      bool(int(fields[3]))))
+                                      int(fields[3])))
+        elif tag == "K":
+            values = [int(v) for v in fields[4:4 + 2 * num_ant]]
+            mantissa = [tuple(values[2 * a:2 * a + 2]) for a in range(num_ant)]
+            runs["scale"].append((int(fields[1]), int(fields[2]), int(fields[3]), mantissa))
         elif tag == "C":
             current["saturated"] += int(fields[1])
         elif tag == "D":
@@ -271,10 +322,39 @@ def compare(name, kind, got, want):
     return None
 
 
+def depth_counts(search):
+    counts = [0] * CLIP_DEPTHS
+    for sample in search:
+        counts[sample[3]] += 1
+    return counts
+
+
+def scale_problems(folder, got):
+    """Vector number, clip depth, saturated antennas and mantissas of every scale vector."""
+    vectors = np.load(os.path.join(folder, "scale.npz"))
+    values, exps = vectors["values"], vectors["exps"]
+    mant, clamped = model.mantissa(values, exps[None, None, :])
+    depth = model.clip_depth(values, exps[None, None, :]).max(axis=(0, 1))
+    saturated = clamped.any(axis=1).sum(axis=0)
+    want = [plain((number, depth[number], saturated[number], mant[:, :, number]))
+            for number in range(exps.size)]
+    problem = compare("scale", "vector", got, want)
+    counts = [0] * CLIP_DEPTHS
+    for sample in want:
+        counts[sample[1]] += 1
+    print(f"scale: {len(want)} vectors per clip depth 0 to 7: {' '.join(str(c) for c in counts)}")
+    problems = [problem] if problem else []
+    if 0 in counts:
+        problems.append("scale: a clip depth without a vector")
+    return problems
+
+
 def check(folder, log, num_ant, quick):
     runs = parse_log(log, num_ant)
-    failures = []
+    failures = [f"unparsed {line}" for line in runs["unparsed"]]
     presented = {}
+    compared_depths = [0] * CLIP_DEPTHS
+    failures.extend(scale_problems(folder, runs["scale"]))
     for dec in range(7):
         want = (model.group_delay(dec), model.warmup_samples(dec))
         if runs["delays"].get(dec) != want:
@@ -302,6 +382,18 @@ def check(folder, log, num_ant, quick):
             problem = compare(scenario.name, kind, run[kind], want[kind])
             if problem:
                 failures.append(problem)
+        if any(not 0 <= s[3] < CLIP_DEPTHS for s in run["search"]):
+            failures.append(f"{scenario.name}: clip depth out of range")
+            counts = [0] * CLIP_DEPTHS
+        else:
+            counts = depth_counts(run["search"])
+        compared_depths = [a + b for a, b in zip(compared_depths, counts)]
+        print(f"{scenario.name}: search-rate samples per clip depth 0 to 7: "
+              f"{' '.join(str(c) for c in counts)}")
+        missing = [d for d in scenario.expect_depths if counts[d] == 0]
+        if missing:
+            failures.append(f"{scenario.name}: no search-rate sample of clip depth "
+                            f"{', '.join(str(d) for d in missing)}")
         if run["saturated"] != want["saturated"]:
             failures.append(f"{scenario.name}: {run['saturated']} saturations, expected {want['saturated']}")
         if len(want["ssb"]) < BLOCK:
@@ -317,12 +409,8 @@ def check(folder, log, num_ant, quick):
             failures.extend(overload_problems(scenario, run, base))
         if scenario.expect_saturation and run["saturated"] == 0:
             failures.append(f"{scenario.name}: no saturation")
-        # the search samples must carry their own saturation flag, set on some of them
-        flagged = sum(s[3] for s in want["search"])
-        if scenario.expect_saturation and flagged == 0:
-            failures.append(f"{scenario.name}: no saturated search-rate sample")
-        if flagged:
-            print(f"{scenario.name}: {flagged} of {len(want['search'])} search-rate samples saturated")
+        if scenario.expect_saturation and sum(counts[1:]) == 0:
+            failures.append(f"{scenario.name}: no clipped search-rate sample")
         exps = {s[1] for s in run["ssb"]}
         if len(exps) < 2 and scenario.expect_exp_change:
             failures.append(f"{scenario.name}: the exponent never changed")
@@ -341,13 +429,21 @@ def check(folder, log, num_ant, quick):
                 failures.append(f"start time: sample {n:x} differs between the two starts")
                 break
 
+    # the clip field must have been seen non-zero, or its comparison proves nothing
+    if sum(compared_depths[1:]) == 0:
+        failures.append("no search-rate sample with a non-zero clip depth was compared")
+
     for line in failures:
         print(line)
     if failures:
         print(f"TEST FAILED {len(failures)} mismatches, first: {failures[0]}")
         return 1
     total = sum(len(runs[n]["ssb"]) for n, _ in selected(quick))
-    print(f"checked {len(selected(quick))} scenarios, {total} SSB-rate samples")
+    search_total = sum(compared_depths)
+    print(f"checked {len(selected(quick))} scenarios, {total} SSB-rate samples, "
+          f"{search_total} search-rate samples")
+    print("search-rate samples per clip depth: "
+          + ", ".join(f"{depth}: {count}" for depth, count in enumerate(compared_depths)))
     print("TEST PASSED")
     return 0
 

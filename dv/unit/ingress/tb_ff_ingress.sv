@@ -74,6 +74,57 @@ module tb_ff_ingress;
       .timebase_o  (timebase)
   );
 
+  // scaling stage on its own, driven with chosen chain values
+  localparam int unsigned VectorW = 16;
+  typedef logic [VectorW-1:0] vector_t;
+
+  logic scale_valid;
+  ff_ingress_pkg::ff_iq18_t [NumAnt-1:0] scale_data;
+  ff_pkg::ff_bexp_t scale_exp;
+  vector_t scale_number;
+  logic scale_out_valid;
+  ff_pkg::ff_iq10_t [NumAnt-1:0] scale_mantissa;
+  vector_t scale_out_number;
+  logic [1:0] scale_saturated;
+  ff_pkg::ff_clip_t scale_clip;
+  logic scale_busy;
+  int scale_re[NumAnt];
+  int scale_im[NumAnt];
+  logic [ff_pkg::RingSampleW-1:0] scale_out_re[NumAnt];
+  logic [ff_pkg::RingSampleW-1:0] scale_out_im[NumAnt];
+
+  // Lanes pass through unpacked arrays and whole elements. Icarus takes no variable index into
+  // a packed array and mishandles member selects on a packed dimension of one.
+  for (genvar a = 0; a < NumAnt; a++) begin : g_scale_lanes
+    ff_ingress_pkg::ff_iq18_t lane_in;
+    ff_pkg::ff_iq10_t lane_out;
+
+    assign lane_in.re      = ff_ingress_pkg::ChainW'(scale_re[a]);
+    assign lane_in.im      = ff_ingress_pkg::ChainW'(scale_im[a]);
+    assign scale_data[a]   = lane_in;
+    assign lane_out        = scale_mantissa[a];
+    assign scale_out_re[a] = lane_out.re;
+    assign scale_out_im[a] = lane_out.im;
+  end
+
+  ff_ingress_scale #(
+      .NumAnt(NumAnt),
+      .meta_t(vector_t)
+  ) u_scale (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .valid_i    (scale_valid),
+      .data_i     (scale_data),
+      .exp_i      (scale_exp),
+      .meta_i     (scale_number),
+      .valid_o    (scale_out_valid),
+      .mantissa_o (scale_mantissa),
+      .meta_o     (scale_out_number),
+      .saturated_o(scale_saturated),
+      .clip_o     (scale_clip),
+      .busy_o     (scale_busy)
+  );
+
   int log_fd;
   int errors = 0;
   longint unsigned cycle = 0;
@@ -112,6 +163,7 @@ module tb_ff_ingress;
   end
 
   always @(negedge clk) begin
+    string line;
     if (accepted_q) begin
       $fdisplay(log_fd, "R %012x %0d %0d", accepted_index_q, !drop, accepted_low_q);
       if (drop) begin
@@ -133,16 +185,23 @@ module tb_ff_ingress;
     end
     if (search_valid) begin
       if (NumAnt == 2) begin
-        $fdisplay(log_fd, "Q %08x %0d %0d %0d %0d %0d %0d", search.index, search.exp, search.sat,
+        $fdisplay(log_fd, "Q %08x %0d %0d %0d %0d %0d %0d", search.index, search.exp, search.clip,
                   value(search.sample[0].re), value(search.sample[0].im), value(search.sample[1].re
                   ), value(search.sample[1].im));
       end else begin
-        $fdisplay(log_fd, "Q %08x %0d %0d %0d %0d", search.index, search.exp, search.sat, value(
+        $fdisplay(log_fd, "Q %08x %0d %0d %0d %0d", search.index, search.exp, search.clip, value(
                   search.sample[0].re), value(search.sample[0].im));
       end
     end
     if (saturation_count != 0) begin
       $fdisplay(log_fd, "C %0d", saturation_count);
+    end
+    if (scale_out_valid) begin
+      line = $sformatf("K %0d %0d %0d", scale_out_number, scale_clip, scale_saturated);
+      for (int a = 0; a < NumAnt; a++) begin
+        line = {line, $sformatf(" %0d %0d", value(scale_out_re[a]), value(scale_out_im[a]))};
+      end
+      $fdisplay(log_fd, "%s", line);
     end
     if (rst_n && (sample_valid || search_valid) && NumAnt == 1 &&
         (sample.sample[1] != '0 || search.sample[1] != '0)) begin
@@ -214,6 +273,7 @@ module tb_ff_ingress;
     int room;
     int idle_cycles;
     int run_level;
+    int shift;
     logic [47:0] index;
     logic [127:0] data;
 
@@ -234,6 +294,13 @@ module tb_ff_ingress;
 
     job = '0;
     headroom = 3'd1;
+    scale_valid = 1'b0;
+    for (int a = 0; a < NumAnt; a++) begin
+      scale_re[a] = 0;
+      scale_im[a] = 0;
+    end
+    scale_exp = '0;
+    scale_number = '0;
     run = 1'b0;
     beat_valid = 1'b0;
     beat_data = '0;
@@ -262,6 +329,17 @@ module tb_ff_ingress;
         beat_valid = 1'b1;
         beat_index = ff_pkg::ff_time_t'(index);
         beat_data  = data[TdataW-1:0];
+      end else if (tag == "K") begin
+        void'($fscanf(fd, "%d %d", number, shift));
+        @(negedge clk);
+        for (int a = 0; a < NumAnt; a++) begin
+          void'($fscanf(fd, "%d %d", scale_re[a], scale_im[a]));
+        end
+        scale_valid  = 1'b1;
+        scale_exp    = ff_pkg::ff_bexp_t'(shift);
+        scale_number = vector_t'(number);
+        @(negedge clk);
+        scale_valid = 1'b0;
       end else if (tag == "E") begin
         drain();
       end else if (tag == "X") begin
