@@ -121,6 +121,7 @@ module ff_cand_floor (
   ff_cand_power_t upd_floor_q;
   ff_cand_power_t upd_sum_q;
   logic upd_new_q;
+  logic upd_keep_q;
   logic [5:0] upd_zeros_q;
   ff_cand_exp_t upd_steps;
   ff_cand_power_t upd_normal;
@@ -141,6 +142,7 @@ module ff_cand_floor (
       upd_floor_q <= '0;
       upd_sum_q   <= '0;
       upd_new_q   <= 1'b0;
+      upd_keep_q  <= 1'b0;
       upd_zeros_q <= '0;
     end else if (clear_i) begin
       upd_stage_q <= '0;
@@ -171,9 +173,11 @@ module ff_cand_floor (
       // weighted sum, a new floor takes the mean as it is
       if (upd_stage_q[1]) begin
         if (upd_new_q) begin
-          upd_sum_q <= upd_mean_q;
+          upd_sum_q  <= upd_mean_q;
+          upd_keep_q <= upd_mean_q == '0;
         end else begin
-          upd_sum_q <= upd_floor_q - (upd_floor_q >> FloorShift) + (upd_mean_q >> FloorShift);
+          upd_sum_q  <= upd_floor_q - (upd_floor_q >> FloorShift) + (upd_mean_q >> FloorShift);
+          upd_keep_q <= upd_floor_q == '0;
         end
       end
 
@@ -184,6 +188,8 @@ module ff_cand_floor (
   end
 
   // floor registers, written in the last update stage
+  // A floor that aligns to 0 lies under the resolution of the region and is kept as it is, so a
+  // valid floor never becomes invalid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       floor_valid_q <= '0;
@@ -193,8 +199,8 @@ module ff_cand_floor (
       end
     end else if (clear_i) begin
       floor_valid_q <= '0;
-    end else if (upd_write) begin
-      floor_valid_q[upd_nid2_q] <= upd_sum_q != '0;
+    end else if (upd_write && !upd_keep_q) begin
+      floor_valid_q[upd_nid2_q] <= 1'b1;
       floor_q[upd_nid2_q]       <= upd_normal;
       floor_exp_q[upd_nid2_q]   <= upd_max_q - upd_steps;
     end

@@ -91,7 +91,6 @@ module ff_cand_lag #(
     logic [HypW-1:0] hyp;
     logic buffer;
     ff_cand_exp_t exponent;
-    ff_cand_raise_t raise;
   } lag_info_t;
 
   state_e state_q;
@@ -128,10 +127,12 @@ module ff_cand_lag #(
   ff_cand_power_t s1_power_q;
   ff_cand_power_t s1_clipped_q;
   logic s1_pass_q;
+  ff_cand_kept_t s1_kept_q;
   logic s2_valid_q;
   lag_info_t s2_info_q;
   ff_cand_key_t s2_key_q;
   logic s2_pass_q;
+  ff_cand_raise_t s2_raise_q;
   logic [SumW-1:0] sum_q;
   logic s3_valid_q;
   lag_info_t s3_info_q;
@@ -367,21 +368,21 @@ module ff_cand_lag #(
   assign event_index_o = block_index_q;
   assign event_bins_o  = (state_q == StFlushEvent) ? '0 : bins_q;
 
-  // stage 1: lane select, CFAR test, clip and raise
+  // stage 1: lane select, CFAR test, clip and kept amplitude
   ff_cand_power_t lane_power;
   logic [HypW-1:0] lane_hyp;
-  ff_cand_saturated_t lane_saturated;
+  ff_cand_clip_loss_t lane_clip_loss;
   ff_cand_power_t [LagsPerBeat-1:0] beat_power;
   logic [LagsPerBeat-1:0][HypW-1:0] beat_hyp;
-  ff_cand_saturated_t [LagsPerBeat-1:0] beat_saturated;
+  ff_cand_clip_loss_t [LagsPerBeat-1:0] beat_clip_loss;
   lag_info_t lane_info;
 
   assign beat_power     = beat_q.power;
   assign beat_hyp       = beat_q.hyp;
-  assign beat_saturated = beat_q.saturated;
+  assign beat_clip_loss = beat_q.clip_loss;
   assign lane_power     = beat_power[lane_q];
   assign lane_hyp       = beat_hyp[lane_q];
-  assign lane_saturated = beat_saturated[lane_q];
+  assign lane_clip_loss = beat_clip_loss[lane_q];
 
   always_comb begin
     lane_info.first    = (beat_q.group == '0) && (lane_q == '0);
@@ -391,7 +392,6 @@ module ff_cand_lag #(
     lane_info.hyp      = lane_hyp;
     lane_info.buffer   = buffer_q;
     lane_info.exponent = beat_q.exp;
-    lane_info.raise    = saturation_raise(lane_saturated);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,10 +401,12 @@ module ff_cand_lag #(
       s1_power_q   <= '0;
       s1_clipped_q <= '0;
       s1_pass_q    <= 1'b0;
+      s1_kept_q    <= '0;
       s2_valid_q   <= 1'b0;
       s2_info_q    <= '0;
       s2_key_q     <= '0;
       s2_pass_q    <= 1'b0;
+      s2_raise_q   <= '0;
       sum_q        <= '0;
       s3_valid_q   <= 1'b0;
       s3_info_q    <= '0;
@@ -422,15 +424,17 @@ module ff_cand_lag #(
         s1_power_q   <= lane_power;
         s1_clipped_q <= (lane_power < clip_q) ? lane_power : clip_q;
         s1_pass_q    <= pass_enable_q && (lane_power > cfar_q);
+        s1_kept_q    <= KeptW'(ClipFull) - KeptW'(lane_clip_loss);
       end
 
-      // stage 2: key and region sum
+      // stage 2: key, region sum and raise
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
-        s2_info_q <= s1_info_q;
-        s2_key_q  <= power_key(s1_power_q, s1_info_q.exponent);
-        s2_pass_q <= s1_pass_q;
-        sum_q     <= (s1_info_q.first ? '0 : sum_q) + SumW'(s1_clipped_q);
+        s2_info_q  <= s1_info_q;
+        s2_key_q   <= power_key(s1_power_q, s1_info_q.exponent);
+        s2_pass_q  <= s1_pass_q;
+        s2_raise_q <= clip_raise(s1_kept_q);
+        sum_q      <= (s1_info_q.first ? '0 : sum_q) + SumW'(s1_clipped_q);
       end
 
       // stage 3: raised level
@@ -439,7 +443,7 @@ module ff_cand_lag #(
         s3_info_q   <= s2_info_q;
         s3_key_q    <= s2_key_q;
         s3_pass_q   <= s2_pass_q;
-        s3_raised_q <= raise_level(key_level(s2_key_q), s2_info_q.raise);
+        s3_raised_q <= raise_level(key_level(s2_key_q), s2_raise_q);
       end
     end
   end
@@ -459,13 +463,13 @@ module ff_cand_lag #(
   logic [LagW-1:0] current_lag;
   logic [BinW-1:0] current_bin;
   ff_pkg::ff_sidx_t take_index;
-  ff_cand_saturated_t [LagsPerBeat-1:0] take_saturated;
+  ff_cand_clip_loss_t [LagsPerBeat-1:0] take_clip_loss;
 
   assign tail_lag       = tail_sel.lag;
   assign current_lag    = s3_info_q.lag;
   assign current_bin    = current_lag[LagW-1-:BinW];
   assign take_index     = pss_i.index;
-  assign take_saturated = pss_i.saturated;
+  assign take_clip_loss = pss_i.clip_loss;
   assign flush_step     = state_q == StFlushTail;
   assign tail_nid2      = flush_step ? flush_nid2_q : s3_info_q.nid2;
   assign tail_sel       = tail_q[tail_nid2];
@@ -561,7 +565,7 @@ module ff_cand_lag #(
   logic unused;
 
   assign unused = ^{beat_q.last, s2_info_q.first, s3_info_q.first, s3_info_q.last,
-      s3_info_q.exponent, s3_info_q.raise, phase_next[PhaseW],
+      s3_info_q.exponent, phase_next[PhaseW],
       take_index[ff_pkg::SampleIndexW-1:LagW]};
 
   // assertions
@@ -581,19 +585,19 @@ module ff_cand_lag #(
       !(beat_take && !block_start) || (pss_i.index == beat_q.index))
   else $error("index changed inside a block");
 
-  for (genvar i = 0; i < LagsPerBeat; i++) begin : gen_saturated
+  for (genvar i = 0; i < LagsPerBeat; i++) begin : gen_clip_loss
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !beat_take || (take_saturated[i] <= SaturatedW'(WindowSamples)))
-    else $error("saturated count above the samples of a lag window");
+        !beat_take || (take_clip_loss[i] <= ClipLossW'(ClipLossMax)))
+    else $error("clip loss above 127 per sample of a lag window");
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !s1_valid_q || (s1_info_q.raise <= RaiseW'(RaiseMax)))
-  else $error("lag raise above 6 dB");
+      !s2_valid_q || (s2_raise_q <= RaiseW'(RaiseMax)))
+  else $error("lag raise above 42 dB");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !s3_valid_q || ((s3_raised_q >= s3_level) && (s3_raised_q - s3_level <= LevelW'(RaiseMax))))
-  else $error("raised level not within 6 dB over the level");
+  else $error("raised level not within 42 dB over the level");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !flush_step || !tail_sel.valid || (tail_sel.lag == LastLag))

@@ -524,7 +524,7 @@ module ff_cand_mask (
     else $error("survivor above the survivor maxima before it left out of the shadow");
   end
 
-  // a stored peak lies at most 6 dB under its raised level
+  // a stored peak lies at most 42 dB under its raised level
   ff_cand_level_t written_level;
   ff_cand_level_t written_raised;
 
@@ -533,7 +533,7 @@ module ff_cand_mask (
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(bin_write_i && bin_peak_i.valid) ||
       ((written_raised >= written_level) && (written_raised - written_level <= LevelW'(RaiseMax))))
-  else $error("peak written with a raise above 6 dB");
+  else $error("peak written with a raise above 42 dB");
 
   for (genvar n = 0; n < NumNid2; n++) begin : gen_survive_valid
     for (genvar j = 0; j < BinsPerBlock; j++) begin : gen_bin

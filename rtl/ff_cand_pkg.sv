@@ -15,8 +15,8 @@ package ff_cand_pkg;
   localparam int unsigned BinLagW = 5;
   localparam int unsigned BlockPeaks = NumNid2 * BinsPerBlock;
   localparam int unsigned TotalEntries = NumNid2 * ListLen;
-  localparam int unsigned SaturatedW = 8;
-  localparam int unsigned WindowSamples = NumLags;
+  localparam int unsigned ClipLossW = 14;
+  localparam int unsigned KeptW = 15;
 
   // number formats
   localparam int unsigned PowerW = 32;
@@ -32,13 +32,16 @@ package ff_cand_pkg;
   localparam int unsigned CellsW = 8;
   localparam int unsigned CountW = 16;
   localparam int unsigned PendingW = 6;
-  localparam int unsigned RaiseW = 9;
+  localparam int unsigned RaiseW = 12;
 
   // fixed rules
   localparam int unsigned MetricOffset = 2048;
   localparam int unsigned DbToLevel = 85;
-  localparam int unsigned RaiseStep = 4;
-  localparam int unsigned RaiseMax = 6 * DbToLevel;
+  localparam int unsigned ClipUnit = 128;
+  localparam int unsigned ClipFull = ClipUnit * NumLags;
+  localparam int unsigned ClipLossMax = (ClipUnit - 1) * NumLags;
+  localparam int unsigned ClipFullLevel = 256 * $clog2(ClipFull);
+  localparam int unsigned RaiseMax = 2 * (ClipFullLevel - 256 * $clog2(NumLags));
   localparam int unsigned WindowBefore = 17;
   localparam int unsigned WindowAfter = 4;
   localparam int unsigned RetryLead = 512;
@@ -58,7 +61,8 @@ package ff_cand_pkg;
   typedef logic [MetricW-1:0] ff_cand_metric_t;
   typedef logic [PhaseW-1:0] ff_cand_phase_t;
   typedef logic [KeyW-1:0] ff_cand_key_t;
-  typedef logic [SaturatedW-1:0] ff_cand_saturated_t;
+  typedef logic [ClipLossW-1:0] ff_cand_clip_loss_t;
+  typedef logic [KeptW-1:0] ff_cand_kept_t;
   typedef logic [RaiseW-1:0] ff_cand_raise_t;
 
   typedef enum logic [2:0] {
@@ -152,12 +156,25 @@ package ff_cand_pkg;
     return ff_cand_power_t'(shifted >> 1);
   endfunction
 
-  // 4 levels per saturated sample of the window, at most 6 dB
-  function automatic ff_cand_raise_t saturation_raise(ff_cand_saturated_t saturated);
-    logic [SaturatedW+1:0] scaled;
-    scaled = (SaturatedW + 2)'(saturated) * (SaturatedW + 2)'(RaiseStep);
-    return (scaled > (SaturatedW + 2)'(RaiseMax)) ? RaiseW'(RaiseMax) : RaiseW'(scaled);
+  // raise of a lag from the kept amplitude of its window
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ff_cand_raise_t clip_raise(ff_cand_kept_t kept);
+    logic [3:0] top;
+    ff_cand_kept_t shifted;
+    ff_cand_raise_t kept_level;
+    ff_cand_raise_t lost;
+    top = '0;
+    for (int unsigned b = 0; b < KeptW; b++) begin
+      if (kept[b]) begin
+        top = 4'(b);
+      end
+    end
+    shifted = kept << (4'(KeptW - 1) - top);
+    kept_level = {top, shifted[KeptW-2-:8]};
+    lost = RaiseW'(ClipFullLevel) - kept_level;
+    return {lost[RaiseW-2:0], 1'b0};
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // level plus raise, held at the largest level
   function automatic ff_cand_level_t raise_level(ff_cand_level_t level, ff_cand_raise_t raise);

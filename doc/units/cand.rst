@@ -343,9 +343,9 @@ Lag pipeline
    * - Stage
      - Work
    * - 1
-     - lane select, CFAR test, clip, and the raise of the lag from its ``clip_loss``
+     - lane select, CFAR test, clip, and the kept amplitude 16,384 − D of the lag's window
    * - 2
-     - key (leading-one detect and shift of the power, exponent 2E plus the bit length) and region sum
+     - key (leading-one detect and shift of the power, exponent 2E plus the bit length), region sum, and the raise R from the leading one and the next 8 bits of the kept amplitude
    * - 3
      - raised level λ' from the level read from the key and the raise
    * - 4
@@ -430,7 +430,7 @@ Storage
 Assertions
 ----------
 
-The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; that the survivor maximum of a bin is 0 until its peaks are judged; that a bin's survivor maximum takes the raised level of a surviving peak when that level is not below S_before(q) and never when it lies more than 3 dB under it; that no ``saturated`` count of a beat exceeds 128 and no raise 510; and that every raised level, in the lag pipeline and in the peaks written into the block buffers, lies 0 to 510 over its level.
+The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; that the survivor maximum of a bin is 0 until its peaks are judged; that a bin's survivor maximum takes the raised level of a surviving peak when that level is not below S_before(q) and never when it lies more than 3 dB under it; that no ``clip_loss`` of a beat exceeds 16,256 and no raise 3,584; and that every raised level, in the lag pipeline and in the peaks written into the block buffers, lies 0 to 3,584 over its level.
 
 Limitations
 -----------
@@ -447,7 +447,7 @@ Limitations
 Verification
 ------------
 
-``dv/unit/cand`` holds the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the candidate manager of the reference model (``ffmodel.cand``), checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. It also checks that ``idle_o`` is low in the cycle after any cycle with lag, mask or list work or an arriving outcome. Beats are sent back to back or with random gaps. Every beat carries the ``saturated`` counts of its 8 lags, the same in all three regions of a block. The script derives them from the saturated samples of each block, the window of a lag reaching 127 samples past it into the next block, and they are 0 outside the clipped cases.
+``dv/unit/cand`` holds the vector script and the testbench. ``cand_vectors.py`` builds lag powers directly as ``ff_pss_out_t`` beats (exponential noise, cell peaks with their neighbouring lags, sidelobes, leakage into the other N_ID2 and the data symbols of the SSB), runs the candidate manager of the reference model (``ffmodel.cand``), checks the purpose of each directed case on the model, and writes every expected dispatch. The testbench plays the sequencer: it takes a dispatch while fewer than the case's slots are outstanding and ``done_o`` is low, sends the outcomes of the script, and compares every dispatch field by field and the counts at every check point. After an outcome it takes no dispatch until the unit has settled, which is where the model applies its takes. It also checks that ``idle_o`` is low in the cycle after any cycle with lag, mask or list work or an arriving outcome. Beats are sent back to back or with random gaps. Every beat carries the ``clip_loss`` of its 8 lags, the same in all three regions of a block. The script gives every search-rate sample a clip depth and sums the loss over the window of each lag with ``ffmodel.pss.lag_clip_loss``, the window reaching 127 samples past the lag into the next block. The losses are 0 outside the clipped cases.
 
 .. list-table::
    :header-rows: 1
@@ -492,17 +492,21 @@ Verification
    * - second_strong
      - SEARCH_DOMINANCE 8: a cell 45 dB above the floor and a second cell of another N_ID2 2 dB under it 600 SSB-rate samples later, each with its own symbols at −7 to −8 dB, and two cells 30 dB under the first, 960 and 1,500 SSB-rate samples after the second. The cell at 960 samples lies past the first cell's 17 bins and is masked by the second, and the cell at 1,500 samples is dispatched
    * - clipped_0, clipped_window
-     - SEARCH_DOMINANCE 8: a cell 45 dB above the floor at lag 24 of its block, its own symbols 2.5, 4.5 and 6 dB under it one, two and three symbols later, and a cell 30 dB weaker 20 bins after it, past the strong cell's 17 bins and within those of the first own symbol. In clipped_0 nothing saturates, the own symbols are dispatched and the first adds to S and masks the weak cell. In clipped_window samples 24 to 127 of the block saturate, so the strong peak's window holds 104 (raise 416), the lags after it fewer, and the own symbols in later blocks none. Only the first own symbol survives, it adds nothing to S, and the weak cell is dispatched
+     - SEARCH_DOMINANCE 8: a cell 45 dB above the floor at lag 24 of its block, its own symbols 2.5, 4.5 and 6 dB under it one, two and three symbols later, and a cell 30 dB weaker 20 bins after it, past the strong cell's 17 bins and within those of the first own symbol. In clipped_0 nothing is clipped, the own symbols are dispatched and the first adds to S and masks the weak cell. In clipped_window samples 24 to 127 of the block are clipped at depth 1, so the strong peak's window loses 6,656 (raise 416), the lags after it less, and the own symbols in later blocks nothing. Only the first own symbol survives, it adds nothing to S, and the weak cell is dispatched
+   * - clipped_deep
+     - SEARCH_DOMINANCE 6: as clipped_window with samples 24 to 127 clipped at depths 5, 6 and 7 in turn, so the strong window loses 13,068 (raise 1,220). The strong peak is set 1,220 levels (14.4 dB) under a cell 45 dB above the floor, and that cell's own symbols lie 7 to 8 dB under its unclipped level in all three N_ID2, above the clipped peak. A raise of 4 levels per clipped sample, at most 510, would let every own symbol survive and the first add to S. The raise masks them all, and only the strong cell and the weak cell 20 bins after it are dispatched
    * - clipped_pair
-     - SEARCH_DOMINANCE 4: the saturation of clipped_window under a cell 45 dB above the floor with sidelobes at −12 dB, a second cell of equal power and another N_ID2 16 lags later whose window holds 88 saturated samples, the strong cell's own symbols 2.5 to 3.5 dB under it, and cells 30 dB weaker 18 and 21 bins after the strong one. The second cell survives and adds to S only through its own raise, so the weak cell at 18 bins, past the strong cell's 17 bins, is masked by the second cell. The two strong cells and the weak cell at 21 bins are dispatched
+     - SEARCH_DOMINANCE 4: the clipping of clipped_window under a cell 22 dB above the floor with sidelobes at −12 dB, a second cell of equal power and another N_ID2 16 lags later whose window loses 5,632 (raise 352), the strong cell's own symbols 2.5 to 3.5 dB under it, and cells 14 dB above the floor 18 and 21 bins after it. The second cell survives and adds to S only through its own raise, so the weak cell at 18 bins, past the strong cell's 17 bins, is masked by the second cell. The two strong cells and the weak cell at 21 bins are dispatched
    * - clipped_bin
-     - SEARCH_DOMINANCE 8: a cell 45 dB above the floor at lag 32 of its block with samples 32 to 127 saturated, and a weaker cell of another N_ID2 in bin 0 of the block before. The strong peak lies one bin past the weak cell's window, and the lag before it, which rises to the peak and is no peak itself, lies in the window with a count of 96. Its level is set to lie half its raise (192) under the weak cell's dominance margin, so the weak cell is masked by that lag's raised level in B alone
-   * - clipped_127, clipped_128
-     - SEARCH_DOMINANCE 10: a cell 45 dB above the floor at lag 0 of its block, whose window holds 127 or 128 saturated samples, and two peaks of other N_ID2 one and two symbols later, not raised, whose levels are set exactly 340 and 341 under its level, so that they lie 510 and 509 over its level with the dominance margin. Both are dispatched with a raise of 508, and only the first with the raise of 128 samples held at 510
+     - SEARCH_DOMINANCE 8: a cell 45 dB above the floor at lag 32 of its block with samples 32 to 127 clipped at depth 1, and a weaker cell of another N_ID2 in bin 0 of the block before. The strong peak lies one bin past the weak cell's window, and the lag before it, which rises to the peak and is no peak itself, lies in the window and loses 6,144 (raise 384). Its level is set to lie half its raise (192) under the weak cell's dominance margin, so the weak cell is masked by that lag's raised level in B alone
+   * - clipped_16255, clipped_16256
+     - a cell at lag 0 of its block whose window is clipped at depth 7 in every sample, except one sample at depth 6 in clipped_16255, so the window loses 16,255 or 16,256 (raise 3,580 or 3,584). Two peaks of other N_ID2 one and two symbols later, not raised, are placed exactly at and one level under the cell's raised level less the dominance margin. The first is dispatched with the cell, and the second is masked. In clipped_16255 the cell lies 45 dB above the floor and SEARCH_DOMINANCE is 42. In clipped_16256 the cell has the largest level of a beat (exponent 63, power 2^32 − 1, level 40,447, raised 44,031) and SEARCH_DOMINANCE is 255, so the raised level plus the margin is 65,706, and the placed peaks lie in regions of exponent 28
+   * - floor_far
+     - a cell 2^36 times the noise power at lag 24 of its block, with its own symbols at −7 to −8 dB in all three N_ID2, and a cell 30 dB above the floor of the same N_ID2 1,500 SSB-rate samples after it. The regions of the strong cell and its own symbols lie 13 or 14 exponents above the floor, so the floor aligns to 0 there and is kept unchanged. Both cells are dispatched. A model whose floor becomes invalid in that case takes its next floor from the region of the first own symbol and loses the weak cell, which the script checks
    * - random_clipped0 to random_clipped2
-     - as random0 to random5, with a run of saturated samples in about 30% of the blocks, from a random first sample or the first to a random last sample or the last
+     - as random0 to random5, with a run of clipped samples in about 30% of the blocks, from a random first sample or the first to a random last sample or the last. Every sample of a run has a random depth from 1 to the largest depth of the run, which is drawn from 1 to 7
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.7 million cycles, 41 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset and clipped_pair in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped2 only, because the counts within a beat of the directed cases differ by at most 7). The saturation of the raised level at 65,535 is not reached through the beat, because a level with an exponent of at most 63 is at most 40,447, so no case tests it. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.7 million cycles, 53 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset, clipped_pair and clipped_deep in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped0, because the directed cases put their clipped peaks in lane 0). So were a raise without the doubling (clipped_window), a fraction of the kept amplitude read one bit too low (clipped_16255), and a floor made invalid where F' = 0 (floor_far). The raised level is never held at 65,535 through the beat, because a level with an exponent of at most 63 is at most 40,447 and the raise at most 3,584, so no case tests that limit. clipped_16256 reaches the largest raised level, 44,031. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------

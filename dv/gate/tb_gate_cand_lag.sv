@@ -42,7 +42,7 @@ module tb_gate_cand_lag;
   int beats;
   int block_writes;
   int events;
-  logic [LagsPerBeat-1:0][SaturatedW-1:0] counts;
+  ff_cand_clip_loss_t [LagsPerBeat-1:0] losses;
   int unsigned lag;
 
   ff_cand_lag u_dut (
@@ -108,7 +108,7 @@ module tb_gate_cand_lag;
     end
   end
 
-  // powers and hypotheses stay unknown, the beat framing and the saturated counts are known
+  // powers and hypotheses stay unknown, the beat framing and the clip losses are known
   initial begin
     rst_n = 1'b0;
     clear = 1'b0;
@@ -138,9 +138,9 @@ module tb_gate_cand_lag;
         pss.last  = (position % ff_pss_pkg::LagGroups) == ff_pss_pkg::LagGroups - 1;
         for (int unsigned lane = 0; lane < LagsPerBeat; lane++) begin
           lag = (position % ff_pss_pkg::LagGroups) * LagsPerBeat + lane;
-          counts[lane] = SaturatedW'((block * 37 + lag) % (WindowSamples + 1));
+          losses[lane] = ClipLossW'((block * 4099 + lag * 127) % (ClipLossMax + 1));
         end
-        pss.saturated = counts;
+        pss.clip_loss = losses;
         pss.exp = '0;
         pss.power = 'x;
         pss.hyp = 'x;

@@ -12,6 +12,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "py"))
 
 from ffmodel import cand as cm  # noqa: E402
+from ffmodel import pss  # noqa: E402
 
 MASK32 = (1 << 32) - 1
 NOISE = float(1 << 22)
@@ -50,11 +51,15 @@ class Case:
         self.last_block = 0
         self.blocks_sent = 0
         self.checks = 0
-        # offsets of the saturated search-rate samples of a block, and a last change to its lag powers
-        self.saturation = lambda block: ()
+        # clip depth of every search-rate sample of a block, and a last change to its lag powers
+        self.clipping = lambda block: np.zeros(LAGS, dtype=np.int64)
         self.edit = None
         self.sent = {}
-        self.counts = {}
+        self.losses = {}
+        self.floors = {}
+        # models of other rules fed the same blocks and taking every request, for the purpose
+        # checks only
+        self.others = []
 
     # stimulus
     def block_powers(self, index, cells, exp_floor):
@@ -98,22 +103,17 @@ class Case:
             regions.append((e, [int(x) for x in p], [int(h) for h in hyp[n]]))
         return regions
 
-    def window_counts(self, block):
-        """saturated samples in the window of each lag, which reaches into the next block"""
-        marks = np.zeros(2 * LAGS + 1, dtype=np.int64)
-        for offset, number in ((0, block), (LAGS, block + 1)):
-            for sample in self.saturation(number):
-                marks[offset + int(sample) + 1] += 1
-        total = np.cumsum(marks)
-        return total[LAGS:2 * LAGS] - total[:LAGS]
+    def window_clips(self, block):
+        """clip depths of the samples in the windows of a block's lags, which reach into the next block"""
+        return np.concatenate((self.clipping(block), self.clipping(block + 1)))
 
     def send_block(self, block, cells, run=True):
         regions = self.block_powers(block * 128, cells, int(self.rng.integers(0, 3)))
-        counts = self.window_counts(block)
+        losses = pss.lag_clip_loss(self.window_clips(block))
         if self.edit is not None:
-            self.edit(block, regions, counts)
+            self.edit(block, regions, losses)
         self.sent[block] = regions
-        self.counts[block] = counts
+        self.losses[block] = losses
         index = (block * 128) & MASK32
         self.lines.append("block %x" % index)
         for n in range(3):
@@ -121,8 +121,12 @@ class Case:
             for g in range(16):
                 self.lines.append("%d %s %s %s" % (e, " ".join("%x" % x for x in power[8 * g:8 * g + 8]),
                                                    " ".join(str(x) for x in hyp[8 * g:8 * g + 8]),
-                                                   " ".join(str(x) for x in counts[8 * g:8 * g + 8])))
-        self.model.block(index, regions, run, saturated=counts)
+                                                   " ".join(str(x) for x in losses[8 * g:8 * g + 8])))
+        self.model.block(index, regions, run, clip_loss=losses)
+        self.floors[block] = [(f.value, f.exp, f.valid) for f in self.model.floor]
+        for other in self.others:
+            other.block(index, regions, run, clip_loss=losses)
+            other.take(cm.QUEUE_DEPTH)
         self.blocks_sent += 1
         self.take(False)
 
@@ -142,7 +146,7 @@ class Case:
     def raise_of(self, cell):
         """raise of the lag at a cell's peak, as sent"""
         lag = (cell.position + 27) // 2
-        return raise_of(int(self.counts[lag // LAGS][lag % LAGS]))
+        return cm.clip_raise(int(self.losses[lag // LAGS][lag % LAGS]))
 
     @property
     def position(self):
@@ -170,6 +174,9 @@ class Case:
     def stop(self):
         self.lines.append("run 0")
         self.model.stop()
+        for other in self.others:
+            other.stop()
+            other.take(cm.QUEUE_DEPTH)
         self.take(False)
         self.settle()
 
@@ -690,10 +697,6 @@ def case_second_strong(rng):
     return case
 
 
-def raise_of(count):
-    return min(cm.SATURATION_STEP * count, cm.SATURATION_MAX)
-
-
 def lag_of(cell):
     return (cell.position + 27) // 2
 
@@ -707,26 +710,50 @@ def at_lag(block, lag):
     return 2 * (block * LAGS + lag) - 27
 
 
-def saturated_block(block, first, last=LAGS - 1):
-    """samples first to last of one block saturated, as by a strong PSS arriving after noise"""
-    return lambda number: range(first, last + 1) if number == block else ()
+def clipped_block(block, first, depth=1):
+    """samples first to 127 of one block clipped, as by a strong PSS arriving after noise;
+    depth is one clip depth or one per sample"""
+    def clips(number):
+        out = np.zeros(LAGS, dtype=np.int64)
+        if number == block:
+            out[first:] = depth
+        return out
+    return clips
+
+
+def place_level(regions, nid2, lag, target):
+    """set one lag power to an exact level in the exponent of its region"""
+    exp, power, _ = regions[nid2]
+    top = target // 256 - 2 * exp
+    require(8 <= top < 32, "a placed level needs 8 fraction bits in 32 bits")
+    power[lag] = (256 + target % 256) << (top - 8)
+    require(cm.level(power[lag], exp) == target, "exact level of a placed lag")
+
+
+def set_exponent(regions, nid2, exp):
+    """a region in a far higher exponent, where every lag of the noise reads 0"""
+    regions[nid2] = (exp, [0] * LAGS, regions[nid2][2])
 
 
 STRONG_BLOCK = 12
+# a count of clipped samples raised by 4 levels each, at most 6 dB, for the cases that
+# show where the clip loss decides otherwise
+COUNT_STEP = 4
+COUNT_MAX = 6 * cm.LEVEL_PER_DB
 
 
-def case_clipped(rng, name, saturated, dominance, dispatches):
-    """a strong PSS whose window may hold saturated samples, its own symbols 2.5 to 6 dB
-    under it one to three symbols later, and a weak cell 20 bins after it, which the
-    first own symbol masks when it adds to the survivor maxima"""
+def case_clipped(rng, name, clipped, dominance, dispatches):
+    """a strong PSS whose window may be clipped, its own symbols 2.5 to 6 dB under it one to
+    three symbols later, and a weak cell 20 bins after it, which the first own symbol masks
+    when it adds to the survivor maxima"""
     case = Case(name, rng, dominance=dominance)
     case.run()
     strong = Cell(0, at_lag(STRONG_BLOCK, 24), 30000.0)
     own = [Cell(k % 3, strong.position + k * SYMBOL, strong.power * 10.0 ** (-db / 10))
            for k, db in ((1, 2.5), (2, 4.5), (3, 6.0))]
     weak = Cell(2, strong.position + 1280, 30.0)
-    if saturated:
-        case.saturation = saturated_block(STRONG_BLOCK, lag_of(strong) % LAGS)
+    if clipped:
+        case.clipping = clipped_block(STRONG_BLOCK, lag_of(strong) % LAGS)
     case.burst(0, [strong, weak] + own, before=6, length=20)
     case.stop()
     case.answer_all(cells_reported([strong, weak]))
@@ -735,7 +762,7 @@ def case_clipped(rng, name, saturated, dominance, dispatches):
     require(bin_of(weak) - bin_of(strong) > cm.WINDOW_BEFORE >= bin_of(weak) - bin_of(own[0]),
             "the weak cell lies past the strong cell's shadow and inside the first own symbol's")
     require(all(case.raise_of(c) == 0 for c in own),
-            "the own symbols lie outside the saturated block and are not raised")
+            "the own symbols lie outside the clipped block and are not raised")
     shadow = case.level_of(strong) + case.raise_of(strong)
     margins = [case.level_of(c) + cm.LEVEL_PER_DB * dominance - shadow for c in own]
     timings = [d["coarse_timing"] for d in case.model.dispatched]
@@ -749,8 +776,50 @@ def case_clipped(rng, name, saturated, dominance, dispatches):
     return case
 
 
+def case_clipped_deep(rng):
+    """a PSS clipped 5 to 7 deep over most of its window, whose own symbols lie 7 to 8 dB under
+    its level before the clip and so above its peak: the raise masks them, where a count of
+    clipped samples would leave them passing and the first would mask a weak cell"""
+    dominance = 6
+    case = Case("clipped_deep", rng, dominance=dominance)
+    case.run()
+    first = 24
+    depths = 5 + np.arange(LAGS - first) % 3
+    fall = cm.clip_raise(int(pss.clip_loss(depths).sum())) / cm.LEVEL_PER_DB
+    unclipped = Cell(0, at_lag(STRONG_BLOCK, first), 30000.0)
+    strong = Cell(0, unclipped.position, unclipped.power * 10.0 ** (-fall / 10))
+    own = own_symbols(unclipped, 7.0)
+    weak = Cell(2, strong.position + 1280, 30.0)
+    case.clipping = clipped_block(STRONG_BLOCK, first, depths)
+    case.burst(0, [strong, weak] + own, before=6, length=20)
+    case.stop()
+    case.answer_all(cells_reported([strong, weak]))
+    case.check()
+
+    lag = lag_of(strong) % LAGS
+    count = int((case.window_clips(STRONG_BLOCK)[lag:lag + LAGS] > 0).sum())
+    require(count == LAGS - first and case.raise_of(strong) > COUNT_MAX,
+            "the strong window is clipped over %d samples and raised by more than 6 dB" % count)
+    require(all(case.raise_of(c) == 0 for c in own), "the own symbols are not raised")
+    level = case.level_of(strong)
+    by_count = level + min(COUNT_STEP * count, COUNT_MAX)
+    by_loss = level + case.raise_of(strong)
+    margin = cm.LEVEL_PER_DB * dominance
+    require(all(case.level_of(c) + margin >= by_count for c in own) and
+            case.level_of(own[0]) + cm.LEVEL_PER_DB * cm.SHADOW_DB >= by_count,
+            "raised by the count, every own symbol would survive and the first would add to S")
+    require(bin_of(weak) - bin_of(strong) > cm.WINDOW_BEFORE >= bin_of(weak) - bin_of(own[0]),
+            "the weak cell lies past the strong cell's shadow and inside the first own symbol's")
+    require(all(case.level_of(c) + margin < by_loss for c in own),
+            "raised by the clip loss, every own symbol is masked")
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(sorted(timings) == sorted([strong.position, weak.position]),
+            "the strong cell and the weak cell after its SSB are dispatched (%d)" % len(timings))
+    return case
+
+
 def case_clipped_pair(rng):
-    """a second cell of equal power whose PSS saturates in the same block survives and casts
+    """a second cell of equal power whose PSS is clipped in the same block survives and casts
     its shadow by its own raise, while the strong cell's own symbols are not raised"""
     dominance = 4
     case = Case("clipped_pair", rng, dominance=dominance)
@@ -761,7 +830,7 @@ def case_clipped_pair(rng):
     own = own_symbols(strong, 2.5)
     shaded = Cell(2, strong.position + 18 * 64, 25.0)
     weak = Cell(2, strong.position + 21 * 64, 25.0)
-    case.saturation = saturated_block(STRONG_BLOCK, lag_of(strong) % LAGS)
+    case.clipping = clipped_block(STRONG_BLOCK, lag_of(strong) % LAGS)
     case.burst(0, [strong, second, shaded, weak] + own, before=6, length=20)
     case.stop()
     case.answer_all(cells_reported([strong, second, weak]))
@@ -770,8 +839,8 @@ def case_clipped_pair(rng):
     strong_raised = case.level_of(strong) + case.raise_of(strong)
     second_level = case.level_of(second)
     second_raised = second_level + case.raise_of(second)
-    require(80 <= case.raise_of(second) // cm.SATURATION_STEP < case.raise_of(strong) //
-            cm.SATURATION_STEP, "the second cell's window holds fewer saturated samples")
+    require(0 < case.raise_of(second) < case.raise_of(strong),
+            "the second cell's window lost less of its amplitude")
     require(second_level + cm.LEVEL_PER_DB * dominance < strong_raised <=
             second_raised + cm.LEVEL_PER_DB * cm.SHADOW_DB,
             "the second cell survives and adds to the survivor maxima only with its own raise")
@@ -788,7 +857,7 @@ def case_clipped_pair(rng):
 
 def case_clipped_bin(rng):
     """a weak cell masked through the bin maximum of a raised lag that is no peak: the
-    rising edge of a strong PSS whose window holds the saturated samples"""
+    rising edge of a strong PSS whose window holds the clipped samples"""
     dominance = 8
     case = Case("clipped_bin", rng, dominance=dominance)
     case.run()
@@ -798,24 +867,21 @@ def case_clipped_bin(rng):
     placed = {}
 
     # the edge lag is set to lie half its raise over the weak cell's dominance margin
-    def edit(block, regions, counts):
+    def edit(block, regions, losses):
         if block == STRONG_BLOCK - 1:
             exp, power, _ = regions[weak.nid2]
             placed["weak"] = cm.level(power[lag_of(weak) % LAGS], exp)
         if block != STRONG_BLOCK:
             return
-        exp, power, _ = regions[strong.nid2]
-        lifted = raise_of(int(counts[edge_lag]))
+        lifted = cm.clip_raise(int(losses[edge_lag]))
         target = placed["weak"] + cm.LEVEL_PER_DB * dominance - lifted // 2
-        top = target // 256 - 2 * exp
-        require(top >= 8, "the edge level needs 8 fraction bits")
-        power[edge_lag] = (256 + target % 256) << (top - 8)
-        require(cm.level(power[edge_lag], exp) == target, "exact level of the edge lag")
+        place_level(regions, strong.nid2, edge_lag, target)
+        power = regions[strong.nid2][1]
         require(power[edge_lag] < power[edge_lag + 1], "the edge lag rises to the peak")
         placed["edge"] = target
         placed["lifted"] = lifted
     case.edit = edit
-    case.saturation = saturated_block(STRONG_BLOCK, lag_of(strong) % LAGS)
+    case.clipping = clipped_block(STRONG_BLOCK, lag_of(strong) % LAGS)
     case.burst(0, [strong, weak], before=6, length=16)
     case.stop()
     case.answer_all(cells_reported([strong]))
@@ -829,7 +895,7 @@ def case_clipped_bin(rng):
             exp, power, _ = case.sent[block][n]
             if (n, lag) in ((strong.nid2, lag_of(strong) - 1), (weak.nid2, lag_of(weak))):
                 continue
-            level = cm.level(power[offset], exp) + raise_of(int(case.counts[block][offset]))
+            level = cm.level(power[offset], exp) + cm.clip_raise(int(case.losses[block][offset]))
             require(level < margin, "lag %d of N_ID2 %d stays under the weak cell's margin" % (lag, n))
     require(bin_of(strong) - bin_of(weak) == cm.WINDOW_AFTER + 1,
             "the strong peak lies just past the weak cell's window, its rising edge inside it")
@@ -840,59 +906,121 @@ def case_clipped_bin(rng):
     return case
 
 
-def case_clipped_edge(rng, name, saturated):
-    """two peaks placed exactly at and one level step under the edge of a shadow raised by 510"""
-    dominance = 10
+def case_clipped_edge(rng, name, depths, dominance, top):
+    """two peaks placed exactly at and one level under the edge of the shadow of a PSS whose
+    window is clipped 6 or 7 deep in every sample; with top set, the PSS has the largest level
+    of a beat, so its raised level is the largest the unit can see"""
     case = Case(name, rng, dominance=dominance)
     case.run()
     strong = Cell(0, at_lag(STRONG_BLOCK, 0), 30000.0)
-    edge = Cell(1, strong.position + SYMBOL, strong.power * 10.0 ** (-4.0 / 10))
-    under = Cell(2, strong.position + 2 * SYMBOL, strong.power * 10.0 ** (-4.0 / 10))
+    edge = Cell(1, strong.position + SYMBOL, strong.power)
+    under = Cell(2, strong.position + 2 * SYMBOL, strong.power)
+    margin = cm.LEVEL_PER_DB * dominance
     placed = {}
 
-    # the two weaker peaks are set to an exact level over that of the strong one
-    def edit(block, regions, counts):
-        for cell, margin in ((strong, None), (edge, cm.SATURATION_MAX), (under, cm.SATURATION_MAX - 1)):
+    # the two weaker peaks are set to an exact level under the raised strong one
+    def edit(block, regions, losses):
+        for cell, step in ((strong, None), (edge, 0), (under, 1)):
             lag = lag_of(cell)
             if lag // LAGS != block:
                 continue
-            exp, power, _ = regions[cell.nid2]
-            if margin is None:
-                placed["strong"] = cm.level(power[lag % LAGS], exp)
+            if step is None:
+                if top:
+                    set_exponent(regions, cell.nid2, (1 << 6) - 1)
+                    regions[cell.nid2][1][lag % LAGS] = cm.POWER_MAX
+                exp, power, _ = regions[cell.nid2]
+                placed["strong"] = cm.level(power[lag % LAGS], exp) + cm.clip_raise(int(losses[lag % LAGS]))
                 continue
-            require(counts[lag % LAGS] == 0, "a placed peak is not raised")
-            target = placed["strong"] + margin - cm.LEVEL_PER_DB * dominance
-            top = target // 256 - 2 * exp
-            require(top >= 8, "a placed level needs 8 fraction bits")
-            power[lag % LAGS] = (256 + target % 256) << (top - 8)
-            require(cm.level(power[lag % LAGS], exp) == target, "exact level of a placed peak")
+            require(losses[lag % LAGS] == 0, "a placed peak is not raised")
+            target = placed["strong"] - margin - step
+            if top:
+                set_exponent(regions, cell.nid2, target // 512 - 15)
+            place_level(regions, cell.nid2, lag % LAGS, target)
     case.edit = edit
-    case.saturation = saturated_block(STRONG_BLOCK, LAGS - saturated)
+    case.clipping = clipped_block(STRONG_BLOCK, 0, depths)
     case.burst(0, [strong, edge, under], before=6, length=16)
     case.stop()
     case.answer_all(cells_reported([strong]))
     case.check()
 
-    require(case.counts[STRONG_BLOCK][0] == saturated, "the strong window holds %d samples" % saturated)
-    raised = case.raise_of(strong)
+    loss = int(case.losses[STRONG_BLOCK][0])
+    require(loss == pss.clip_loss(depths).sum() and case.raise_of(strong) >= cm.CLIP_FULL_LEVEL - 4,
+            "the strong window lost %d, raised by %d" % (loss, case.raise_of(strong)))
+    if top:
+        require(placed["strong"] + margin > cm.LEVEL_MAX,
+                "the raised level with the dominance margin passes 65,535")
     timings = [d["coarse_timing"] for d in case.model.dispatched]
     require(strong.position in timings and edge.position in timings,
             "the strong cell and the peak at the edge are dispatched")
-    require((under.position in timings) == (raised < cm.SATURATION_MAX),
-            "the peak one step under the edge is masked by the full raise only")
+    require(under.position not in timings, "the peak one level under the edge is masked")
     return case
 
 
-def random_saturation(seed):
-    """a run of saturated samples in about 30% of the blocks, from a generator of its own"""
-    def samples(block):
-        draw = np.random.default_rng([seed, block])
+class InvalidFloor(cm.Floor):
+    """a floor that becomes invalid where its update gives 0"""
+
+    def update(self, mean, exp):
+        if not self.valid:
+            super().update(mean, exp)
+            return
+        top = max(self.exp, exp)
+        old = int(cm.align(self.value, top - self.exp))
+        value = old - (old >> 4) + (int(cm.align(mean, top - exp)) >> 4)
+        if value == 0:
+            self.valid = False
+            return
+        self._set(value, top)
+
+
+class InvalidFloorModel(cm.CandModel):
+    floor_type = InvalidFloor
+
+
+def case_floor_far(rng):
+    """a cell about 2^36 over the noise: the floor aligns to 0 in the exponent of its regions
+    and is kept, so a weak cell after its SSB is dispatched"""
+    case = Case("floor_far", rng)
+    c = case.cfg
+    case.others.append(InvalidFloorModel(c["cfar"], c["dispatch"], c["dominance"], c["merge"],
+                                         c["period"], c["budget"], c["wanted"]))
+    case.run()
+    far = Cell(0, at_lag(STRONG_BLOCK, 24), float(1 << 36))
+    own = own_symbols(far, 7.0)
+    weak = Cell(0, far.position + 1500, 30.0)
+    case.burst(0, [far, weak] + own, before=6, length=20)
+    case.stop()
+    alternative = [d["coarse_timing"] for d in case.others[0].dispatched]
+    case.answer_all(cells_reported([far, weak]))
+    case.check()
+
+    block = lag_of(far) // LAGS
+    value, exp, valid = case.floors[block - 1][far.nid2]
+    region_exp = case.sent[block][far.nid2][0]
+    require(valid and cm.align(value, region_exp - exp) == 0,
+            "the floor aligns to 0 in the exponent of the far cell's region (%d over %d)" %
+            (region_exp, exp))
+    require(case.floors[block][far.nid2] == (value, exp, valid), "the far region leaves the floor")
+    timings = [d["coarse_timing"] for d in case.model.dispatched]
+    require(far.position in timings and weak.position in timings,
+            "the far cell and the weak cell after its SSB are dispatched")
+    require(far.position in alternative and weak.position not in alternative,
+            "a floor made invalid by the far region loses the weak cell")
+    return case
+
+
+def random_clipping(seed):
+    """a run of clipped samples in about 30% of the blocks, from a generator of its own"""
+    def clips(block):
+        draw = np.random.default_rng([seed, block & MASK32])
+        out = np.zeros(LAGS, dtype=np.int64)
         if draw.random() >= 0.3:
-            return ()
+            return out
         first = 0 if draw.random() < 0.3 else int(draw.integers(0, LAGS))
         last = LAGS - 1 if draw.random() < 0.5 else int(draw.integers(first, LAGS))
-        return range(first, last + 1)
-    return samples
+        deepest = int(draw.integers(1, pss.CLIP_MAX + 1))
+        out[first:last + 1] = draw.integers(1, deepest + 1, size=last + 1 - first)
+        return out
+    return clips
 
 
 def case_random(rng, name, bursts, seed=None):
@@ -904,7 +1032,7 @@ def case_random(rng, name, bursts, seed=None):
                 gaps=int(rng.integers(0, 2)))
     case.run()
     if seed is not None:
-        case.saturation = random_saturation(seed)
+        case.clipping = random_clipping(seed)
     count = int(rng.integers(3, 9))
     cells = []
     for i in range(count):
@@ -943,7 +1071,8 @@ def main():
     rng = np.random.default_rng(20240611)
     if mode == "short":
         cases = [case_two_cells(rng), case_r4(rng), case_retries(rng),
-                 case_wrap(rng, "search_index_wrap", 1 << 33), case_reset(rng), case_clipped_pair(rng)]
+                 case_wrap(rng, "search_index_wrap", 1 << 33), case_reset(rng), case_clipped_pair(rng),
+                 case_clipped_deep(rng)]
     else:
         cases = [case_two_cells(rng), case_dominance(rng), case_sidelobes(rng), case_slots(rng),
                  case_r4(rng), case_stale(rng), case_retries(rng),
@@ -957,10 +1086,12 @@ def main():
         cases.append(case_second_strong(rng))
         cases.append(case_clipped(rng, "clipped_0", False, 8, 4))
         cases.append(case_clipped(rng, "clipped_window", True, 8, 3))
+        cases.append(case_clipped_deep(rng))
         cases.append(case_clipped_pair(rng))
         cases.append(case_clipped_bin(rng))
-        cases.append(case_clipped_edge(rng, "clipped_127", 127))
-        cases.append(case_clipped_edge(rng, "clipped_128", 128))
+        cases.append(case_clipped_edge(rng, "clipped_16255", [7] * (LAGS - 1) + [6], 42, False))
+        cases.append(case_clipped_edge(rng, "clipped_16256", [7] * LAGS, 255, True))
+        cases.append(case_floor_far(rng))
         for seed in range(3):
             cases.append(case_random(rng, "random_clipped%d" % seed, 5, seed))
     for case in cases:

@@ -77,7 +77,7 @@ module tb_ff_cand_mgr;
   logic [31:0] drive_index;
   logic [1:0] drive_nid2;
   logic [3:0] drive_group;
-  logic [8*8-1:0] drive_saturated;
+  logic [8*14-1:0] drive_clip_loss;
   logic [5:0] drive_exp;
   logic [8*32-1:0] drive_power;
   logic [8*3-1:0] drive_hyp;
@@ -87,7 +87,7 @@ module tb_ff_cand_mgr;
     drive_nid2,
     drive_group,
     drive_group == 4'd15,
-    drive_saturated,
+    drive_clip_loss,
     drive_exp,
     drive_power,
     drive_hyp
@@ -175,7 +175,7 @@ module tb_ff_cand_mgr;
     $finish;
   endtask
 
-  // every beat carries the saturated counts of its 8 lags, the same in all three regions
+  // every beat carries the clip losses of its 8 lags, the same in all three regions
   task automatic send_beat(input logic [31:0] index, input integer position, output integer ok);
     integer e;
     logic [31:0] p[8];
@@ -222,9 +222,9 @@ module tb_ff_cand_mgr;
     drive_group = 4'(position % 16);
     drive_exp   = 6'(e);
     for (int i = 0; i < 8; i++) begin
-      drive_power[32*i+:32]   = p[i];
-      drive_hyp[3*i+:3]       = 3'(h[i]);
-      drive_saturated[8*i+:8] = 8'(c[i]);
+      drive_power[32*i+:32]     = p[i];
+      drive_hyp[3*i+:3]         = 3'(h[i]);
+      drive_clip_loss[14*i+:14] = 14'(c[i]);
     end
     pss_valid = 1'b1;
     @(posedge clk);
@@ -536,7 +536,7 @@ module tb_ff_cand_mgr;
     drive_index     = '0;
     drive_nid2      = '0;
     drive_group     = '0;
-    drive_saturated = '0;
+    drive_clip_loss = '0;
     drive_exp       = '0;
     drive_power     = '0;
     drive_hyp       = '0;
