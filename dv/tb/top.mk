@@ -95,6 +95,9 @@ $(eval $(call TB_TEST,top_search_weak_after_strong_min_30k,min,search_weak_after
 # the weak cell alone in four jobs and beside a cell 30 dB stronger in four, with the strong PSS 24, 38, 54 and 62
 # input samples into an ingress block
 $(eval $(call TB_TEST,top_search_weak_beside_strong_240k,default,search_weak_beside_strong_240k,top_program,model,+max_cycles=1200000))
+# the pair of the test above 40 and 46 dB above the noise, with the strong PSS 22 to 66 input samples into its
+# block, and the weak cell alone once at each level
+$(eval $(call TB_TEST,top_search_clipped_strong_240k,default,search_clipped_strong_240k,top_program,model,+max_cycles=1300000))
 # a cell and its echo 3 dB weaker under slow memory writes, then the cell alone, which must average two SSBs
 $(eval $(call TB_TEST,top_search_duplicate_meas_240k,default,search_duplicate_meas_240k,top_program,model,+max_cycles=300000))
 $(eval $(call TB_TEST,top_search_stale,default,search_stale_120k,top_stale_window,model))
@@ -183,6 +186,8 @@ top_search_hold_restart: $(TB_OUT)/default/build.stamp
 $(eval $(call TB_LONG_TEST,top_search_noise,default,search_noise_15k,top_program,model,+max_cycles=4000000))
 # the geometry of top_search_weak_beside_strong_240k at 30 kHz with one antenna, on two segments of the stream
 $(eval $(call TB_LONG_TEST,top_search_weak_beside_strong_min_30k,min,search_weak_beside_strong_min_30k,top_program,model,+max_cycles=3500000))
+# top_search_clipped_strong_240k at 30 kHz with one antenna and four places of the strong PSS at each level
+$(eval $(call TB_LONG_TEST,top_search_clipped_strong_min_30k,min,search_clipped_strong_min_30k,top_program,model,+max_cycles=4000000))
 
 # review case 3 at the reset values: two cells of one N_ID2 3 dB apart on the three-path channel, their first
 # paths 20 and 6 SSB-rate samples apart, each record held to the timing tolerance of its own first path
