@@ -46,7 +46,7 @@ The architecture was reviewed before design work, independently of its design an
      - A CFAR threshold over the noise floor alone lets a strong cell's sidelobes and leakage into the other N_ID2 lists fill all three lists, so a weak neighbour is never admitted and a sidelobe is reported with wrong timing.
      - serious
      - A dominance mask over the stronger peak's SSB span with a programmable ratio, a merge tolerance covering the channel's delay span, and the duplicate match within one symbol. Every lag enters the mask at a level raised by the amplitude that the ingress clamp took from its own window, so a PSS that the ingress saturates keeps its own SSS and PBCH peaks masked and its shadow within its SSB at every level of the cell above the noise, and a noise floor that lies under the resolution of a strong region is kept.
-     - ``test-cand`` (cases dominance, sidelobes, ssb_span, own_survivors and second_strong), ``top_search_dominance`` (a cell 30 dB above a weak cell of another N_ID2, every record checked against a real SSB of the stream), ``top_search_weak_after_strong_min_30k`` and ``top_search_weak_after_strong_240k`` (a weak cell 1,500 SSB-rate samples after a cell 30 dB stronger), ``top_search_weak_beside_strong_240k`` and ``top_search_weak_beside_strong_min_30k`` (the same with the strong PSS 24 to 62 samples into an ingress block after noise, so that the ingress saturates it, beside jobs of the weak cell alone, the second in ``make top-long``), ``top_search_clipped_strong_240k`` and ``top_search_clipped_strong_min_30k`` (the strong cell 40 and 46 dB above the noise with its PSS 20 to 70 samples into an ingress block), and ``test-cand`` (cases clipped, the raised levels of lags whose windows hold clipped samples, and the floor under a strong region)
+     - ``test-cand`` (cases dominance, sidelobes, ssb_span, own_survivors and second_strong), ``top_search_dominance`` (a cell 30 dB above a weak cell of another N_ID2, every record checked against a real SSB of the stream), ``top_search_weak_after_strong_min_30k`` and ``top_search_weak_after_strong_240k`` (a weak cell 1,500 SSB-rate samples after a cell 30 dB stronger), ``top_search_weak_beside_strong_240k`` and ``top_search_weak_beside_strong_min_30k`` (the same with the strong PSS 24 to 62 samples into an ingress block after noise, so that the ingress saturates it, beside jobs of the weak cell alone, the second in ``make top-long``), ``top_search_clipped_strong_240k`` and ``top_search_clipped_strong_min_30k`` (the strong cell 40 and 46 dB above the noise with its PSS 22 to 66 samples into an ingress block, the second in ``make top-long``), and ``test-cand`` (cases clipped, the raised levels of lags whose windows hold clipped samples, and the floor under a strong region)
    * - 8
      - In FR2 search only the 3 LSBs of the SSB index are known, so two beams of one cell whose indices differ in the MSBs share one measurement entry and its RSRP is wrong by up to 12 dB.
      - moderate

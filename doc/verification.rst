@@ -381,11 +381,11 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_clipped_strong_240k``
      - default
      - test
-     - the case of ``top_search_weak_beside_strong_240k`` with the strong cell 40 and 46 dB above the noise, where the clamp cuts its PSS deepest. Twelve neighbour jobs at 240 kHz with LMAX 8, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200 run one after another on a flat channel, each with new cell IDs, at the reset values of the search, threshold and ingress registers. The stream has two segments of white noise, 0.0025 of full scale per input sample in the first and 0.0015 in the second, with the weak cells at 10 and 16 dB SNR, and no input sample saturates. Each segment starts with a job of the weak cell alone at phase 2,000, followed by five jobs in which a cell of another N_ID2 30 dB stronger has its PSS at phase 500, 22, 30, 42, 54 and 66 input samples into an ingress block that follows blocks of noise. Every cell must be reported, and every record and completion must match the model. The model creates 4, 13, 12, 10, 7 and 4 candidates in the jobs of the first segment and 3, 5, 6, 3, 5 and 2 in those of the second. The case fails on a raise of 4 per saturated sample up to 6 dB with a floor that is dropped under a region's resolution, under which each job with both cells creates 38 to 46 candidates and the weak cell is not reported at 22, 30 and 42 samples at 40 dB and at 22 samples at 46 dB. The cycle limit is 1.3 million
+     - the case of ``top_search_weak_beside_strong_240k`` with the strong cell 40 and 46 dB above the noise, where the clamp cuts its PSS deepest. Twelve neighbour jobs at 240 kHz with LMAX 8, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200 run one after another on a flat channel, each with new cell IDs, at the reset values of the search, threshold and ingress registers. The stream has two segments of white noise, 0.0025 of full scale per input sample in the first and 0.0015 in the second, with the weak cells at 10 and 16 dB SNR, and no input sample saturates. Each segment starts with a job of the weak cell alone at phase 2,000, followed by five jobs in which a cell of another N_ID2 30 dB stronger has its PSS at phase 500, 22, 30, 42, 54 or 66 input samples into an ingress block that follows blocks of noise. Every cell must be reported, and every record and completion must match the model. The model creates 4, 13, 12, 10, 7 and 4 candidates in the jobs of the first segment and 3, 5, 6, 3, 5 and 2 in those of the second. The cycle limit is 1.3 million
    * - ``top_search_clipped_strong_min_30k``
      - reduced
      - top-long
-     - the case of ``top_search_clipped_strong_240k`` at 30 kHz with one antenna. A 5 ms period holds only five of the jobs at this rate, so each segment has the job of the weak cell alone and four jobs with both cells, the strong PSS 22, 38, 54 and 66 input samples into its ingress block. The model creates 7, 8, 10, 9 and 8 candidates in the jobs of the first segment and 4, 12, 6, 7 and 11 in those of the second. Under the raise of 4 per saturated sample each job with both cells creates 44 to 51 candidates, and the weak cell is not reported at 22 samples at 40 dB and at 22 and 38 samples at 46 dB. The jobs end about 3.4 million cycles into the stream, so the test runs in ``make top-long``. The cycle limit is 4 million
+     - the case of ``top_search_clipped_strong_240k`` at 30 kHz with one antenna. A 5 ms period holds only five of the jobs at this rate, so each segment has the job of the weak cell alone and four jobs with both cells, the strong PSS 22, 38, 54 and 66 input samples into its ingress block. The model creates 7, 8, 10, 9 and 8 candidates in the jobs of the first segment and 4, 12, 6, 7 and 11 in those of the second. The jobs end about 3.4 million cycles into the stream, so the test runs in ``make top-long``. The cycle limit is 4 million
    * - ``top_search_duplicate_meas_240k``
      - default
      - test
