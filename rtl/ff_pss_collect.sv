@@ -29,13 +29,14 @@ module ff_pss_collect #(
   localparam int unsigned MaxPending = 3;
   localparam int unsigned SampleW = 2 * ff_pkg::RingSampleW;
   localparam logic [BlockSampleW-1:0] LastSample = '1;
+  localparam int unsigned MaxBlockLoss = BlockSamples * (ClipUnit - 1);
 
   // input register
   logic in_valid_q;
   logic run_q;
   ff_pkg::ff_sidx_t in_index_q;
   ff_pkg::ff_bexp_t in_exp_q;
-  logic in_sat_q;
+  ff_pkg::ff_clip_t in_clip_q;
   logic [NumAnt-1:0][SampleW-1:0] in_sample_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -58,7 +59,7 @@ module ff_pss_collect #(
     if (sample_valid_i && run_i) begin
       in_index_q  <= sample_i.index;
       in_exp_q    <= sample_i.exp;
-      in_sat_q    <= sample_i.sat;
+      in_clip_q   <= sample_i.clip;
       in_sample_q <= all_samples[NumAnt-1:0];
     end
   end
@@ -71,12 +72,13 @@ module ff_pss_collect #(
   ff_pkg::ff_sidx_t prev_index_q;
   ff_pkg::ff_bexp_t block_exp_q;
   ff_pkg::ff_bexp_t prev_exp_q;
-  ff_pss_block_sat_t block_sat_q;
-  ff_pss_block_sat_t prev_sat_q;
-  ff_pss_block_sat_t block_sat;
-  ff_pss_flags_t block_flags_q;
-  ff_pss_flags_t prev_flags_q;
-  ff_pss_flags_t block_flags;
+  ff_pss_clip_loss_t block_loss_q;
+  ff_pss_clip_loss_t prev_loss_q;
+  ff_pss_clip_loss_t sample_loss;
+  ff_pss_clip_loss_t block_loss;
+  ff_pss_clips_t block_clips_q;
+  ff_pss_clips_t prev_clips_q;
+  ff_pss_clips_t block_clips;
 
   ff_pss_block_t in_block;
   logic [BlockSampleW-1:0] in_offset;
@@ -145,23 +147,24 @@ module ff_pss_collect #(
         block_exp_q <= in_exp_q;
       end
       if (collect_next) begin
-        block_sat_q   <= block_sat;
-        block_flags_q <= block_flags;
+        block_loss_q  <= block_loss;
+        block_clips_q <= block_clips;
       end
       if (collect_next && block_end) begin
         prev_exp_q   <= block_start ? in_exp_q : block_exp_q;
-        prev_sat_q   <= block_sat;
-        prev_flags_q <= block_flags;
+        prev_loss_q  <= block_loss;
+        prev_clips_q <= block_clips;
       end
     end
   end
 
-  // saturated samples of the block so far, this one included
-  assign block_sat   = (block_start ? '0 : block_sat_q) + ff_pss_block_sat_t'(in_sat_q);
+  // clip loss of the block so far, this sample included
+  assign sample_loss = ff_pss_clip_loss_t'(sample_clip_loss(in_clip_q));
+  assign block_loss  = (block_start ? '0 : block_loss_q) + sample_loss;
 
-  // The flags shift in from the top, so sample n sits in bit n once the block is
-  // complete. A new block clears the register to keep the count and the flags equal.
-  assign block_flags = {in_sat_q, block_start ? '0 : block_flags_q[BlockSamples-1:1]};
+  // The fields shift in from the top, so sample n sits in field n once the block is
+  // complete. A new block clears the register to keep the loss and the fields equal.
+  assign block_clips = {in_clip_q, block_start ? '0 : block_clips_q[BlockSamples-1:1]};
 
   // word gather, written one cycle after its eighth sample
   logic [Lanes-1:0][NumAnt-1:0][SampleW-1:0] gather_q;
@@ -182,9 +185,9 @@ module ff_pss_collect #(
   assign queue_in.block = in_block;
   assign queue_in.exp_prev = prev_exp_q;
   assign queue_in.exp_cur = block_exp_q;
-  assign queue_in.sat.count_prev = prev_sat_q;
-  assign queue_in.sat.prev = prev_flags_q;
-  assign queue_in.sat.cur = block_flags;
+  assign queue_in.clip.loss_prev = prev_loss_q;
+  assign queue_in.clip.prev = prev_clips_q;
+  assign queue_in.clip.cur = block_clips;
 
   always_ff @(posedge clk_i) begin
     if (queue_push) begin
@@ -245,26 +248,36 @@ module ff_pss_collect #(
       in_valid_q && collecting_q && contiguous && !block_start |-> in_exp_q == block_exp_q)
   else $error("block exponent changed within a block");
 
-  a_block_sat_range :
+  function automatic int unsigned fields_loss(ff_pss_clips_t clips);
+    int unsigned sum;
+    sum = 0;
+    for (int n = 0; n < BlockSamples; n++) begin
+      sum += int'(sample_clip_loss(clips[n]));
+    end
+    return sum;
+  endfunction
+
+  int unsigned block_fields_loss;
+  int unsigned history_fields_loss;
+
+  assign block_fields_loss   = fields_loss(block_clips_q);
+  assign history_fields_loss = fields_loss(push_entry_q.clip.prev);
+
+  a_block_loss_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      collecting_q |-> block_sat_q <= ff_pss_block_sat_t'(BlockSamples))
-  else $error("more saturated samples than the block holds");
+      collecting_q |-> block_loss_q <= ff_pss_clip_loss_t'(MaxBlockLoss))
+  else $error("clip loss beyond a full block");
 
-  int unsigned block_flag_count;
-  int unsigned history_flag_count;
-
-  assign block_flag_count   = $countones(block_flags_q);
-  assign history_flag_count = $countones(push_entry_q.sat.prev);
-
-  a_block_flags_count :
+  a_block_loss_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      collecting_q |-> block_flag_count == int'(block_sat_q))
-  else $error("sat flags of the block disagree with its count");
+      collecting_q |-> block_fields_loss == int'(block_loss_q))
+  else $error("clip fields of the block disagree with its loss");
 
-  a_history_flags_count :
+  a_history_loss_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_q |-> history_flag_count == int'(push_entry_q.sat.count_prev))
-  else $error("sat flags of the history block disagree with its count");
+      push_q |-> history_fields_loss == int'(push_entry_q.clip.loss_prev)
+      && push_entry_q.clip.loss_prev <= ff_pss_clip_loss_t'(MaxBlockLoss))
+  else $error("clip fields of the history block disagree with its loss");
 
   a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_pop_i |-> block_valid_o)

@@ -148,7 +148,7 @@ module ff_pss_issue #(
   always_ff @(posedge clk_i) begin
     if (start) begin
       info_o.index <= {block_i.block - 1'b1, BlockSampleW'(0)};
-      info_o.sat   <= block_i.sat;
+      info_o.clip  <= block_i.clip;
     end
   end
 

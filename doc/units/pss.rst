@@ -337,17 +337,19 @@ The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, w
    * - demodulator busy
      - the same with the second client offering frames at every frame boundary
    * - 30 kHz, ±0.25 subcarrier
-     - noisy and noiseless, either of the two nearest hypotheses accepted, and the noiseless PSS saturates its block, which follows silence
+     - noisy and noiseless, either of the two nearest hypotheses accepted, and the noiseless PSS clips samples of its block, which follows silence
    * - ±0.5 and ±1.25 subcarrier
      - 240 kHz, hypotheses 3, 1, 4 and 0
    * - noise only
      - bit-exact comparison only
    * - two cells
-     - same N_ID2, 12 SSB-rate samples (6 lags) apart, the second 3 dB weaker, both peaks found at their levels, and the PSS saturates its block, which the exponent of the noise before it scales
+     - same N_ID2, 12 SSB-rate samples (6 lags) apart, the second 3 dB weaker, both peaks found at their levels, and the PSS clips samples of its block, which the exponent of the noise before it scales
    * - strong after quiet
-     - a cell 30 dB above the noise, whose PSS saturates tens of samples of its block and so of two frames
+     - a cell 30 dB above the noise, whose PSS clips tens of samples of its block, some to a depth of 3 or more, and so of two frames
    * - rising noise
-     - noise whose level rises by 18 dB from block to block over a cycle of four, so that both blocks of a frame hold saturated samples
+     - noise whose level rises by 18 dB from block to block over a cycle of four, so that both blocks of a frame hold clipped samples
+   * - deep clip
+     - a noiseless cell 24 dB above the level of the other cases after silence, whose PSS clips samples up to depth 7
    * - random and slow consumer
      - ``out_ready_i`` high in 50% and in 12% of cycles, so the readout meets the power pipeline on the best buffer's read port
    * - run gaps and index jumps
@@ -359,10 +361,10 @@ The unit testbench (``dv/unit/pss``) connects the unit to the real FFT engine, w
    * - index wraps
      - six blocks at 240 kHz starting just below the wrap of the 32-bit SSB-rate index, and six starting just below the wrap of the search-rate index, bit-exact across both
 
-The noiseless, two-cell, strong and rising-noise cases must contain saturated samples, and the vector script stops when the model gives one of them no block whose ``saturated`` counts are above 0 and differ from lag to lag. The testbench reports, for every case, the beats with a count above 0 and those whose 8 counts are not all equal.
+The noiseless, two-cell, strong, rising-noise and deep-clip cases must contain clipped samples, and the vector script stops when the model gives one of them no block whose ``clip_loss`` sums are above 0 and differ from lag to lag. It also stops when no sample of the strong case has a clip depth of 3 or more, or no sample of the deep-clip case a depth of 7. The vector log gives the largest clip depth of every case and the number of its beats with a nonzero sum. The testbench reports, for every case, the beats with a sum above 0 and those whose 8 sums are not all equal.
 
 ``make test-pss`` runs all cases with RX2 and ``make test-pss-rx1`` without it, both in Verilator with random initial state and assertions on (about 2 s of simulation each). ``make test-pss-icarus`` runs a short budget case, the two-cell case and a short search-index wrap in Icarus. All three pass in ``.ci/run`` on the current sources (Verification, Runs on the current sources). The vector log lists the model's own peak for every case beside the known timing and offset.
 
-Eight one-line faults put into the RTL by hand were each caught: the tie rule of the maximum, the peak measure of the spectrum, the bank address of a shifted read, the product rounding increment, the stall of a region waiting for readout, the read-port priority of the power pipeline, the overflow distance and the history rule of the collector. The read-port priority and the history rule were caught only after the slow-consumer and index-jump cases had been added for them. Three faults in the ``saturated`` counts, each put into a copy of the sources, were caught by ``make test-pss-rx1``: every window taken one sample late, the flags of the two blocks swapped at readout, and the flags of a block stored in reverse order. The swapped flags also stop the simulation on the range assertion of the output counts, and ``make test-pss-icarus``, which runs without assertions, catches them by the comparison alone.
+Eight one-line faults put into the RTL by hand were each caught: the tie rule of the maximum, the peak measure of the spectrum, the bank address of a shifted read, the product rounding increment, the stall of a region waiting for readout, the read-port priority of the power pipeline, the overflow distance and the history rule of the collector. The read-port priority and the history rule were caught only after the slow-consumer and index-jump cases had been added for them. Three faults in the ``clip_loss`` sums, each put into a copy of the sources, were caught by ``make test-pss-rx1``: every window taken one sample late, the clip fields of the two blocks swapped at readout, and the fields of a block stored in reverse order. The swapped fields also stop the simulation on the range assertion of the output sums, and ``make test-pss-icarus``, which runs without assertions, catches them by the comparison alone.
 
 Verilator lint with ``-Wall`` and slang accept both builds of the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it. ``make test-pss-spectra`` reads ``ff_pss_spectra_pkg`` as data and checks every entry against an FFT of py3gpp's ``nrPSS``, independently of the table generator.

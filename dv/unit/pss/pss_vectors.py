@@ -4,10 +4,10 @@
 usage: pss_vectors.py OUT_FILE ANTENNAS CASE_SET
 
 The signals are SSBs from py3gpp at the SSB rate, passed through the ingress
-model (no decimation stage) to get search-rate samples with block exponents.
-The expected beats come from ffmodel.pss. The log lists the model's peak for
-every case beside the known timing and offset, and the testbench checks the
-same on the RTL output.
+model (no decimation stage) to get search-rate samples with block exponents
+and clip depths. The expected beats come from ffmodel.pss. The log lists the
+model's peak for every case beside the known timing and offset, and the
+testbench checks the same on the RTL output.
 """
 
 import pathlib
@@ -53,7 +53,7 @@ def signed32(value):
 
 
 def search_samples(signal, antennas, base):
-    """Ingress model at the SSB rate from SSB-rate index base: list of (k, exp, mantissa, sat)."""
+    """Ingress model at the SSB rate from SSB-rate index base: list of (k, exp, mantissa, clip)."""
     length = signal.shape[1]
     samples = np.zeros((antennas, length, 2), dtype=np.int64)
     scaled = signal * LEVEL
@@ -66,19 +66,19 @@ def search_samples(signal, antennas, base):
 def case_list(case_set):
     base = {"scs": 240, "cfo": 0.0, "snr": 12.0, "blocks": 6, "ready": READY_ALWAYS, "busy": 0,
             "reset": 0, "budget": 0, "cells": 1, "noise": False, "gaps": (), "skips": (), "base": 0,
-            "saturates": False, "step_db": 0.0}
+            "clipped": False, "depth": 0, "gain_db": 0.0, "step_db": 0.0}
     cases = [
         ("240kHz_cfo0_budget", {"blocks": 10, "budget": 1}),
         ("240kHz_cfo0_demod_busy", {"blocks": 8, "busy": 1, "budget": 1}),
         ("30kHz_cfo+0.25", {"scs": 30, "cfo": 0.25, "blocks": 3}),
         ("30kHz_cfo-0.25_noiseless", {"scs": 30, "cfo": -0.25, "snr": None, "blocks": 3,
-                                      "saturates": True}),
+                                      "clipped": True}),
         ("240kHz_cfo+0.5", {"cfo": 0.5}),
         ("240kHz_cfo-0.5", {"cfo": -0.5}),
         ("240kHz_cfo+1.25", {"cfo": 1.25}),
         ("240kHz_cfo-1.25", {"cfo": -1.25}),
         ("240kHz_noise_only", {"noise": True}),
-        ("240kHz_two_cells_3dB", {"cells": 2, "snr": 20.0, "saturates": True}),
+        ("240kHz_two_cells_3dB", {"cells": 2, "snr": 20.0, "clipped": True}),
         ("240kHz_random_ready", {"cfo": 0.8, "ready": READY_RANDOM}),
         ("240kHz_slow_consumer", {"cfo": -0.6, "ready": READY_SLOW}),
         ("240kHz_run_gaps", {"cfo": -0.9, "blocks": 7, "gaps": (520, 800)}),
@@ -89,13 +89,15 @@ def case_list(case_set):
         ("240kHz_reset", {"blocks": 6, "reset": 4000}),
         ("240kHz_after_reset", {"cfo": 0.5}),
         # the PSS after noise-only blocks overdrives the exponent of the noise
-        ("240kHz_strong_after_quiet", {"cfo": 0.2, "snr": 30.0, "saturates": True}),
-        # noise rising by 18 dB from block to block, so both blocks of a frame saturate
-        ("240kHz_rising_noise", {"noise": True, "step_db": 18.0, "saturates": True}),
+        ("240kHz_strong_after_quiet", {"cfo": 0.2, "snr": 30.0, "clipped": True, "depth": 3}),
+        # noise rising by 18 dB from block to block, so both blocks of a frame clip
+        ("240kHz_rising_noise", {"noise": True, "step_db": 18.0, "clipped": True}),
+        # a noiseless cell 24 dB above the others after silence, clipped up to depth 7
+        ("240kHz_deep_clip", {"cfo": 0.2, "snr": None, "gain_db": 24.0, "clipped": True, "depth": 7}),
     ]
     if case_set == "short":
         cases = [("240kHz_cfo+0.25_budget", {"cfo": 0.25, "blocks": 3, "budget": 1}),
-                 ("240kHz_two_cells_3dB", {"cells": 2, "snr": 20.0, "blocks": 2, "saturates": True}),
+                 ("240kHz_two_cells_3dB", {"cells": 2, "snr": 20.0, "blocks": 2, "clipped": True}),
                  ("240kHz_search_index_wrap", {"cfo": 0.4, "blocks": 3, "base": BELOW_SEARCH_WRAP})]
     return [(name, {**base, **params}) for name, params in cases]
 
@@ -131,12 +133,12 @@ def build_case(rng, p, antennas):
                                              cfo_sc=p["cfo"])
             signal = signal + second * 10.0 ** (-3.0 / 20.0)
             starts.append(((base + n1) & MASK32, 6.0))
-    search = search_samples(signal, antennas, base)
+    search = search_samples(signal * 10.0 ** (p["gain_db"] / 20.0), antennas, base)
     search = [s for s in search if (s[0] - k_base) & MASK32 < (search_blocks + 1) * SEARCH_BLOCK]
     runs = [[]]
     silent = {}
     skipped = 0
-    for k, exp, mant, sat in search:
+    for k, exp, mant, clip in search:
         relative = (k - k_base) & MASK32
         if any(first <= relative < last for first, last in p["skips"]):
             skipped += 1
@@ -145,7 +147,7 @@ def build_case(rng, p, antennas):
             runs.append([])
         silent[k] = skipped
         skipped = 0
-        runs[-1].append((k, exp, mant, sat))
+        runs[-1].append((k, exp, mant, clip))
     return runs, silent, nid2, starts
 
 
@@ -181,25 +183,29 @@ def main():
         beats = pss.pss_search(runs, antennas)
         mask = hyp_mask(p["cfo"])
         evaluate(beats, nid2, starts, mask, name)
-        # lag window counts of every processed block, shown as their range
-        counts = [saturated for _, _, saturated in pss.regions_of(beats)]
-        print(f"{name}: saturated samples per lag window, lowest and highest per block "
-              f"{[(int(c.min()), int(c.max())) for c in counts]}")
-        if p["saturates"] and not any(c.max() > 0 and c.min() != c.max() for c in counts):
-            sys.exit(f"{name}: no block whose lag windows hold different nonzero saturated counts")
+        # clip loss of the lag windows of every processed block, shown as its range
+        losses = [loss for _, _, loss in pss.regions_of(beats)]
+        depth = max((int(s[3]) for run in runs for s in run), default=0)
+        lossy = sum(1 for beat in beats if any(beat["clip_loss"]))
+        print(f"{name}: clip depth up to {depth}, {lossy} beats with a nonzero clip loss, "
+              f"lowest and highest per block {[(int(d.min()), int(d.max())) for d in losses]}")
+        if p["clipped"] and not any(d.max() > 0 and d.min() != d.max() for d in losses):
+            sys.exit(f"{name}: no block whose lag windows hold different nonzero clip losses")
+        if depth < p["depth"]:
+            sys.exit(f"{name}: clip depth {depth}, the case needs {p['depth']}")
         samples = [(1 if (r > 0 and i == 0) else 0, s) for r, run in enumerate(runs) for i, s in enumerate(run)]
         # a skipped stretch keeps its time, so the stream is silent for as many sample periods
         checks = [] if p["reset"] else [(nid2, signed32(n0), 1, mask, int(round(100 * rel)))
                                         for n0, rel in starts]
         lines.append(f"{name} {PERIOD[p['scs']]} {p['busy']} {p['ready']} {HOLD_CYCLES} {p['reset']} "
                      f"{p['budget']} {len(samples)} {len(beats)} {len(checks)}")
-        for gap, (k, exp, mant, sat) in samples:
+        for gap, (k, exp, mant, clip) in samples:
             values = [int(v) for v in mant.ravel()] + [0, 0] * (2 - antennas)
-            lines.append(f"S {gap} {silent[k]} {k:08x} {exp} {int(sat)} "
+            lines.append(f"S {gap} {silent[k]} {k:08x} {exp} {int(clip)} "
                          + " ".join(str(v) for v in values))
         for beat in beats:
             lines.append(f"B {beat['index']:08x} {beat['nid2']} {beat['group']} {beat['exp']} "
-                         + " ".join(str(v) for v in beat["saturated"]) + " "
+                         + " ".join(str(v) for v in beat["clip_loss"]) + " "
                          + " ".join(f"{v:08x}" for v in beat["power"]) + " "
                          + " ".join(str(v) for v in beat["hyp"]))
         for check in checks:

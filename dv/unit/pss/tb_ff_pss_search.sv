@@ -129,13 +129,13 @@ module tb_ff_pss_search;
   integer sample_silent[MaxSamples];
   logic [31:0] sample_index[MaxSamples];
   integer sample_exp[MaxSamples];
-  integer sample_sat[MaxSamples];
+  integer sample_clip[MaxSamples];
   integer sample_value[MaxSamples][4];
   logic [31:0] exp_index[MaxBeats];
   integer exp_nid2[MaxBeats];
   integer exp_group[MaxBeats];
   integer exp_exp[MaxBeats];
-  integer exp_saturated[MaxBeats][8];
+  integer exp_clip_loss[MaxBeats][8];
   logic [31:0] exp_power[MaxBeats][8];
   integer exp_hyp[MaxBeats][8];
   integer check_nid2[MaxChecks];
@@ -155,7 +155,7 @@ module tb_ff_pss_search;
   // sample bus, built flat because Icarus cannot drive a member of one element of a packed array
   logic [31:0] drive_index;
   logic [BlockExpW-1:0] drive_exp;
-  logic drive_sat;
+  ff_clip_t drive_clip;
   logic [MaxAnt-1:0][2*RingSampleW-1:0] drive_sample;
   integer drive_value[4];
 
@@ -163,7 +163,7 @@ module tb_ff_pss_search;
     assign drive_sample[a] = {RingSampleW'(drive_value[2*a+1]), RingSampleW'(drive_value[2*a])};
   end
 
-  assign sample = {drive_index, drive_exp, drive_sat, drive_sample};
+  assign sample = {drive_index, drive_exp, drive_clip, drive_sample};
 
   // received beats
   logic [31:0] got_index[MaxBeats];
@@ -171,19 +171,19 @@ module tb_ff_pss_search;
   integer got_group[MaxBeats];
   integer got_last[MaxBeats];
   integer got_exp[MaxBeats];
-  integer got_saturated[MaxBeats][8];
+  integer got_clip_loss[MaxBeats][8];
   logic [31:0] got_power[MaxBeats][8];
   integer got_hyp[MaxBeats][8];
   integer got_count;
   integer case_start;
   ff_pss_power_t [7:0] out_power;
   ff_pss_hyp_t [7:0] out_hyp;
-  ff_pss_lag_sat_t [7:0] out_saturated;
+  ff_pss_clip_loss_t [7:0] out_clip_loss;
 
   // flat copies, Icarus reads no element of a packed array member with a variable index
   assign out_power = out.power;
   assign out_hyp = out.hyp;
-  assign out_saturated = out.saturated;
+  assign out_clip_loss = out.clip_loss;
   integer case_active;
 
   always @(posedge clk) begin
@@ -214,7 +214,7 @@ module tb_ff_pss_search;
         for (int lane = 0; lane < 8; lane++) begin
           got_power[got_count][lane] = out_power[lane];
           got_hyp[got_count][lane] = int'(out_hyp[lane]);
-          got_saturated[got_count][lane] = int'(out_saturated[lane]);
+          got_clip_loss[got_count][lane] = int'(out_clip_loss[lane]);
         end
         got_count = got_count + 1;
       end
@@ -290,14 +290,14 @@ module tb_ff_pss_search;
     integer gap;
     integer silent;
     integer e;
-    integer sat;
+    integer clip;
     integer values[8];
     logic [31:0] index;
     integer busy;
     integer beat_nid2;
     integer beat_group;
     integer beat_exp;
-    integer saturated[8];
+    integer clip_loss[8];
     logic [31:0] powers[8];
     ok = 0;
     scanned = $fscanf(
@@ -326,7 +326,7 @@ module tb_ff_pss_search;
           silent,
           index,
           e,
-          sat,
+          clip,
           values[0],
           values[1],
           values[2],
@@ -339,7 +339,7 @@ module tb_ff_pss_search;
       sample_silent[n] = silent;
       sample_index[n] = index;
       sample_exp[n] = e;
-      sample_sat[n] = sat;
+      sample_clip[n] = clip;
       for (int v = 0; v < 4; v++) begin
         sample_value[n][v] = values[v];
       end
@@ -352,14 +352,14 @@ module tb_ff_pss_search;
           beat_nid2,
           beat_group,
           beat_exp,
-          saturated[0],
-          saturated[1],
-          saturated[2],
-          saturated[3],
-          saturated[4],
-          saturated[5],
-          saturated[6],
-          saturated[7],
+          clip_loss[0],
+          clip_loss[1],
+          clip_loss[2],
+          clip_loss[3],
+          clip_loss[4],
+          clip_loss[5],
+          clip_loss[6],
+          clip_loss[7],
           powers[0],
           powers[1],
           powers[2],
@@ -385,7 +385,7 @@ module tb_ff_pss_search;
       exp_group[n] = beat_group;
       exp_exp[n]   = beat_exp;
       for (int lane = 0; lane < 8; lane++) begin
-        exp_saturated[n][lane] = saturated[lane];
+        exp_clip_loss[n][lane] = clip_loss[lane];
         exp_power[n][lane]     = powers[lane];
         exp_hyp[n][lane]       = values[lane];
       end
@@ -422,7 +422,7 @@ module tb_ff_pss_search;
       repeat (sample_silent[n] * c_period) @(negedge clk);
       drive_index = sample_index[n];
       drive_exp   = BlockExpW'(sample_exp[n]);
-      drive_sat   = sample_sat[n] != 0;
+      drive_clip  = ff_clip_t'(sample_clip[n]);
       for (int v = 0; v < 4; v++) begin
         drive_value[v] = (v < 2 * NumAnt) ? sample_value[n][v] : 0;
       end
@@ -478,11 +478,11 @@ module tb_ff_pss_search;
   task automatic compare_beats(input integer prefix_only);
     integer expected;
     integer bad;
-    integer saturated;
+    integer lossy;
     integer varying;
     bad = 0;
     expected = 0;
-    saturated = 0;
+    lossy = 0;
     varying = 0;
     for (int n = 0; n < num_beats; n++) begin
       if (is_dropped(exp_index[n]) != 0) continue;
@@ -504,27 +504,27 @@ module tb_ff_pss_search;
       end else begin
         for (int lane = 0; lane < 8; lane++) begin
           if (got_power[expected][lane] != exp_power[n][lane] || got_hyp[expected][lane] != exp_hyp[n][lane] ||
-              got_saturated[expected][lane] != exp_saturated[n][lane]) begin
+              got_clip_loss[expected][lane] != exp_clip_loss[n][lane]) begin
             if (bad < 8) begin
-              $display("%s: beat %0d lane %0d power %h hyp %0d saturated %0d, expected %h %0d %0d",
+              $display("%s: beat %0d lane %0d power %h hyp %0d clip loss %0d, expected %h %0d %0d",
                        name, expected, lane, got_power[expected][lane], got_hyp[expected][lane],
-                       got_saturated[expected][lane], exp_power[n][lane], exp_hyp[n][lane],
-                       exp_saturated[n][lane]);
+                       got_clip_loss[expected][lane], exp_power[n][lane], exp_hyp[n][lane],
+                       exp_clip_loss[n][lane]);
             end
             bad = bad + 1;
           end
         end
       end
 
-      // beats with saturated windows, and those whose lanes differ
+      // beats with a clip loss, and those whose lanes differ
       for (int lane = 0; lane < 8; lane++) begin
-        if (got_saturated[expected][lane] != 0) begin
-          saturated = saturated + 1;
+        if (got_clip_loss[expected][lane] != 0) begin
+          lossy = lossy + 1;
           break;
         end
       end
       for (int lane = 1; lane < 8; lane++) begin
-        if (got_saturated[expected][lane] != got_saturated[expected][0]) begin
+        if (got_clip_loss[expected][lane] != got_clip_loss[expected][0]) begin
           varying = varying + 1;
           break;
         end
@@ -539,8 +539,8 @@ module tb_ff_pss_search;
       errors = errors + 1;
     end
     $display(
-        "%s: %0d beats compared bit for bit, %0d with saturated samples, %0d with varying counts, %0d mismatches",
-        name, expected, saturated, varying, bad);
+        "%s: %0d beats compared bit for bit, %0d with a nonzero clip loss, %0d with varying sums, %0d mismatches",
+        name, expected, lossy, varying, bad);
   endtask
 
   // peak of the N_ID2 near the known PSS start, from the RTL output
@@ -669,7 +669,7 @@ module tb_ff_pss_search;
     sample_valid = 1'b0;
     drive_index  = '0;
     drive_exp    = '0;
-    drive_sat    = 1'b0;
+    drive_clip   = '0;
     for (int v = 0; v < 4; v++) begin
       drive_value[v] = 0;
     end
