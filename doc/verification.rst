@@ -369,15 +369,15 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_weak_after_strong_240k``, ``top_search_weak_after_strong_min_30k``
      - default, reduced
      - test
-     - the requirements' corner case of a cell 30 dB above a weak neighbour, in four neighbour jobs at 240 kHz with LMAX 8 (descriptor word 1 given in the case) and four at 30 kHz with one antenna, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200, at the reset search settings. Each job has its own two cells on a flat channel at 6 dB SNR: the weak cell with its PSS at phase 2,000, and a cell of another N_ID2 30 dB stronger with its PSS 1,500 SSB-rate samples earlier, so that the two SSBs do not overlap. Every record and completion is checked against the model, and both cells of every job must be reported. The strong PSS starts 244, 20, 52 and 84 input samples into its ingress block at 240 kHz and 244, 52, 116 and 180 at 30 kHz. The model, with the raised levels of saturated lags, creates 5, 4, 3 and 3 candidates at 240 kHz and 3, 4, 3 and 3 at 30 kHz. The cycle limits are 900,000 and 2.5 million
+     - the requirements' corner case of a cell 30 dB above a weak neighbour, in four neighbour jobs at 240 kHz with LMAX 8 (descriptor word 1 given in the case) and four at 30 kHz with one antenna, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200, at the reset search settings. Each job has its own two cells on a flat channel at 6 dB SNR: the weak cell with its PSS at phase 2,000, and a cell of another N_ID2 30 dB stronger with its PSS 1,500 SSB-rate samples earlier, so that the two SSBs do not overlap. Every record and completion is checked against the model, and both cells of every job must be reported. The strong PSS starts 244, 20, 52 and 84 input samples into its ingress block at 240 kHz and 244, 52, 116 and 180 at 30 kHz. The model, with the raised levels of clipped lags, creates 5, 2, 3 and 2 candidates at 240 kHz and 3, 3, 3 and 3 at 30 kHz. The cycle limits are 900,000 and 2.5 million
    * - ``top_search_weak_beside_strong_240k``
      - default
      - test
-     - the same corner case with the strong PSS clipped by the ingress, which scales a block with the exponent of the block before. Eight neighbour jobs at 240 kHz with LMAX 8, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200 run one after another on one stream at 6 dB SNR with no channel, each with new cell IDs. In the first four the weak cell is alone with its PSS at phase 2,000. In the last four a cell of another N_ID2 30 dB stronger has its PSS at phase 500, and only noise lies in the blocks before it. The starts place the strong PSS 24, 38, 54 and 62 input samples into its ingress block, so that its cyclic prefix and most of its samples fall into a block scaled for noise, and each job of the first four has its weak cell at the block position of the weak cell of the matching later job. Every cell must be reported, and every record and completion must match the model, whose raised levels of saturated lags keep the strong cell's own SSS and PBCH peaks masked. The model creates 4, 6, 4 and 2 candidates in the jobs of the weak cell alone and 8, 2, 2 and 5 in those with both cells. The cycle limit is 1.2 million
+     - the same corner case with the strong PSS clipped by the ingress, which scales a block with the exponent of the block before. Eight neighbour jobs at 240 kHz with LMAX 8, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200 run one after another on one stream at 6 dB SNR with no channel, each with new cell IDs. In the first four the weak cell is alone with its PSS at phase 2,000. In the last four a cell of another N_ID2 30 dB stronger has its PSS at phase 500, and only noise lies in the blocks before it. The starts place the strong PSS 24, 38, 54 and 62 input samples into its ingress block, so that its cyclic prefix and most of its samples fall into a block scaled for noise, and each job of the first four has its weak cell at the block position of the weak cell of the matching later job. Every cell must be reported, and every record and completion must match the model, whose raised levels of saturated lags keep the strong cell's own SSS and PBCH peaks masked. The model creates 4, 6, 4 and 2 candidates in the jobs of the weak cell alone and 5, 2, 2 and 3 in those with both cells. The cycle limit is 1.2 million
    * - ``top_search_weak_beside_strong_min_30k``
      - reduced
      - top-long
-     - the case of ``top_search_weak_beside_strong_240k`` at 30 kHz with one antenna, with the strong PSS 24, 38, 54 and 62 input samples into its ingress block. A 5 ms period holds only four of the jobs at this rate, so the stream has two segments, the four jobs of the weak cell alone in the first and the four with both cells in the second. The first segment's ``level`` is set so that both segments have the same scale. The model creates 6, 2, 5 and 1 candidates in the jobs of the weak cell alone and 6, 4, 2 and 5 in those with both cells. The cycle limit is 3.5 million, which takes about 35 s of simulation on one core, so the test runs in ``make top-long``
+     - the case of ``top_search_weak_beside_strong_240k`` at 30 kHz with one antenna, with the strong PSS 24, 38, 54 and 62 input samples into its ingress block. A 5 ms period holds only four of the jobs at this rate, so the stream has two segments, the four jobs of the weak cell alone in the first and the four with both cells in the second. The first segment's ``level`` is set so that both segments have the same scale. The model creates 6, 2, 5 and 1 candidates in the jobs of the weak cell alone and 3, 3, 2 and 3 in those with both cells. The cycle limit is 3.5 million, which takes about 35 s of simulation on one core, so the test runs in ``make top-long``
    * - ``top_search_clipped_strong_240k``
      - default
      - test
