@@ -99,6 +99,7 @@ rtl/ff_pss_issue.sv
 rtl/ff_pss_lag.sv
 rtl/ff_pss_result.sv
 rtl/ff_pss_search.sv
+rtl/ff_pss_window_loss.sv
 rtl/ff_ram_1p.sv
 rtl/ff_ram_1r1w.sv
 rtl/ff_ram_readout.sv

@@ -44,11 +44,6 @@ module ff_pss_result #(
   localparam int unsigned LastNid2 = NumNid2 - 1;
   localparam logic [BeatW-1:0] LastBeat = '1;
   localparam logic [GroupW-1:0] LastGroup = '1;
-  localparam int unsigned ClipW = ff_pkg::ClipW;
-  localparam int unsigned GroupClipW = LagsPerBeat * ClipW;
-  localparam int unsigned SampleLossW = $clog2(ClipUnit);
-  localparam int unsigned ChangeW = SampleLossW + 1 + $clog2(LagsPerBeat);
-  localparam int unsigned MaxBlockLoss = BlockSamples * (ClipUnit - 1);
 
   typedef struct packed {
     ff_pss_hyp_t   hyp;
@@ -79,34 +74,6 @@ module ff_pss_result #(
       end
     end
     return (length > PeakLenW'(ProductShiftBias)) ? ShiftW'(length - PeakLenW'(ProductShiftBias)) : '0;
-  endfunction
-
-  typedef ff_pkg::ff_clip_t [LagsPerBeat-1:0] group_clips_t;
-
-  // Clip loss entering less the loss leaving the window over the lowest lanes of
-  // a group. The sum is a balanced tree, so that with the base of the group it can
-  // be built as carry-save adders ending in one carry-propagate adder.
-  function automatic ff_pss_clip_loss_t window_change(group_clips_t entering, group_clips_t leaving,
-                                                      int unsigned lanes);
-    logic [LagsPerBeat-1:0][ChangeW-1:0] lane_change;
-    logic [LagsPerBeat/2-1:0][ChangeW-1:0] pair_change;
-    logic [LagsPerBeat/4-1:0][ChangeW-1:0] quad_change;
-    logic [ChangeW-1:0] change;
-    for (int unsigned lane = 0; lane < LagsPerBeat; lane++) begin
-      lane_change[lane] = '0;
-      if (lane < lanes) begin
-        lane_change[lane] = ChangeW'(sample_clip_loss(entering[lane])) -
-            ChangeW'(sample_clip_loss(leaving[lane]));
-      end
-    end
-    for (int unsigned pair = 0; pair < LagsPerBeat / 2; pair++) begin
-      pair_change[pair] = lane_change[2*pair] + lane_change[2*pair+1];
-    end
-    for (int unsigned quad = 0; quad < LagsPerBeat / 4; quad++) begin
-      quad_change[quad] = pair_change[2*quad] + pair_change[2*quad+1];
-    end
-    change = quad_change[0] + quad_change[1];
-    return ClipLossW'($signed(change));
   endfunction
 
   // acceptance
@@ -273,17 +240,17 @@ module ff_pss_result #(
   logic region_done;
   logic info_valid;
   logic info_ready;
-  ff_pss_block_info_t info;
+  ff_pkg::ff_sidx_t info_index;
   logic [$clog2(InfoDepth+1)-1:0] info_count;
   ff_pss_exp_t [NumNid2-1:0] region_exp_q;
-  ff_pss_block_info_t [NumNid2-1:0] region_info_q;
+  ff_pkg::ff_sidx_t [NumNid2-1:0] region_index_q;
   logic readout_done;
   ff_pss_nid2_t read_nid2_q;
 
   assign region_done = frame_done && combine && (tag.hyp == HypW'(LastHyp));
 
   ff_fifo #(
-      .T    (ff_pss_block_info_t),
+      .T    (ff_pkg::ff_sidx_t),
       .Depth(InfoDepth)
   ) u_info (
       .clk_i      (clk_i),
@@ -291,10 +258,10 @@ module ff_pss_result #(
       .flush_i    (1'b0),
       .in_valid_i (info_valid_i),
       .in_ready_o (info_ready),
-      .in_data_i  (info_i),
+      .in_data_i  (info_i.index),
       .out_valid_o(info_valid),
       .out_ready_i(region_done && tag.nid2 == Nid2W'(LastNid2)),
-      .out_data_o (info),
+      .out_data_o (info_index),
       .count_o    (info_count)
   );
 
@@ -314,8 +281,8 @@ module ff_pss_result #(
 
   always_ff @(posedge clk_i) begin
     if (region_done) begin
-      region_exp_q[tag.nid2]  <= new_exp;
-      region_info_q[tag.nid2] <= info;
+      region_exp_q[tag.nid2]   <= new_exp;
+      region_index_q[tag.nid2] <= info_index;
     end
   end
 
@@ -324,12 +291,6 @@ module ff_pss_result #(
   logic read_pending_q;
   ff_pss_nid2_t pending_nid2_q;
   logic [GroupW-1:0] pending_group_q;
-  ff_pss_clip_loss_t pending_first_q;
-  group_clips_t pending_prev_q;
-  group_clips_t pending_cur_q;
-  ff_pss_frame_clip_t read_clip;
-  logic [BlockSamples*ClipW-1:0] read_prev;
-  logic [BlockSamples*ClipW-1:0] read_cur;
   logic read_issue;
   logic out_ready_fifo;
   logic [OutCountW-1:0] out_count;
@@ -356,41 +317,28 @@ module ff_pss_result #(
     end
   end
 
-  // Icarus takes no variable part select of a struct member, so the fields are
-  // copied to plain vectors first.
-  assign read_clip = region_info_q[read_nid2_q].clip;
-  assign read_prev = read_clip.prev;
-  assign read_cur  = read_clip.cur;
-
   always_ff @(posedge clk_i) begin
     if (read_issue) begin
       pending_nid2_q  <= read_nid2_q;
       pending_group_q <= read_group_q;
-      pending_first_q <= read_clip.loss_prev;
-      pending_prev_q  <= read_prev[read_group_q*GroupClipW+:GroupClipW];
-      pending_cur_q   <= read_cur[read_group_q*GroupClipW+:GroupClipW];
     end
   end
 
   // clip loss of the lag windows, one group per read
-  ff_pss_clip_loss_t loss_base;
-  ff_pss_clip_loss_t loss_next_q;
-  ff_pss_clip_loss_t [LagsPerBeat:0] window_loss;
+  ff_pss_clip_loss_t [LagsPerBeat-1:0] window_loss;
 
-  // The window of lag l holds samples l to 127 of the first block and 0 to l - 1
-  // of the second. The sums wrap in 14 bits, which is exact because each lies
-  // within 0 to 16,256.
-  assign loss_base = (pending_group_q == '0) ? pending_first_q : loss_next_q;
-
-  for (genvar lane = 0; lane <= LagsPerBeat; lane++) begin : g_window_loss
-    assign window_loss[lane] = loss_base + window_change(pending_cur_q, pending_prev_q, lane);
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_pending_q) begin
-      loss_next_q <= window_loss[LagsPerBeat];
-    end
-  end
+  ff_pss_window_loss u_window_loss (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .block_valid_i(info_valid_i),
+      .block_clip_i (info_i.clip),
+      .write_i      (region_done),
+      .write_nid2_i (tag.nid2),
+      .read_i       (read_issue),
+      .read_nid2_i  (read_nid2_q),
+      .read_group_i (read_group_q),
+      .loss_o       (window_loss)
+  );
 
   ff_ram_1r1w #(
       .Depth(BestDepth),
@@ -417,11 +365,11 @@ module ff_pss_result #(
 
   always_comb begin
     out_entry = '0;
-    out_entry.index = region_info_q[pending_nid2_q].index;
+    out_entry.index = region_index_q[pending_nid2_q];
     out_entry.nid2 = pending_nid2_q;
     out_entry.group = pending_group_q;
     out_entry.last = pending_group_q == LastGroup;
-    out_entry.clip_loss = window_loss[LagsPerBeat-1:0];
+    out_entry.clip_loss = window_loss;
     out_entry.exp = region_exp_q[pending_nid2_q];
     out_entry.power = read_power;
     out_entry.hyp = read_hyp;
@@ -468,32 +416,6 @@ module ff_pss_result #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       best_we |-> !full_q[best_waddr[BestAddrW-1-:Nid2W]])
   else $error("region written while it waits to be read out");
-
-  for (genvar lane = 0; lane < LagsPerBeat; lane++) begin : g_loss_range
-    a_out_loss_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_valid_o |-> out_o.clip_loss[lane] <= ff_pss_clip_loss_t'(MaxBlockLoss))
-    else $error("clip loss beyond a full lag window");
-  end
-
-  function automatic int unsigned fields_loss(ff_pss_clips_t clips);
-    int unsigned sum;
-    sum = 0;
-    for (int n = 0; n < BlockSamples; n++) begin
-      sum += int'(sample_clip_loss(clips[n]));
-    end
-    return sum;
-  endfunction
-
-  int unsigned second_block_loss;
-
-  assign second_block_loss = fields_loss(region_info_q[pending_nid2_q].clip.cur);
-
-  a_loss_second_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_pending_q && pending_group_q == LastGroup |->
-      int'(window_loss[LagsPerBeat]) == second_block_loss)
-  else $error("window loss past the last lag disagrees with the second block");
 
   a_last_on_beat31 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -237,7 +237,7 @@ Result beats are accepted at one per cycle and, once accepted, pass through a pi
 
 When the last pass of a region has been written, the region is read out in free read cycles of the best buffer into a 4-entry output FIFO. A region that has not been read out blocks the next block's first write to it by holding ``fft_out_ready_o`` low, which stalls the engine. Nothing is dropped on the result side.
 
-A finished region keeps the index, the clip fields and the history loss of its block, because the three regions of one block can wait beside regions of the next. The ``clip_loss`` sums are formed during readout. The window of lag l holds samples l to 127 of the first block of the frame and samples 0 to l − 1 of the second, so D(8g + i) = D(8g) − F(8g, i) + S(8g, i) for i = 0 to 8, where F and S sum the loss 128 − (128 >> c) of fields 8g to 8g + i − 1 of the first and the second block and D(0) is the history loss. A read of group g registers the 8 fields of each block at 8g to 8g + 7. In the next cycle the 8 lane sums and D(8g + 8) are formed from D(8g), with 14-bit arithmetic that wraps, and D(8g + 8) is kept for the next group. Every region starts again from the history loss.
+A finished region keeps the index of its block. The clip fields and the history loss are kept apart in the window-loss block (``ff_pss_window_loss``), which queues them in 2 entries as the blocks are handed over and copies them into one set per region when the region is finished. Every region needs its own set because the three regions of one block can wait beside regions of the next. The ``clip_loss`` sums are formed during readout. The window of lag l holds samples l to 127 of the first block of the frame and samples 0 to l − 1 of the second, so D(8g + i) = D(8g) − F(8g, i) + S(8g, i) for i = 0 to 8, where F and S sum the loss 128 − (128 >> c) of fields 8g to 8g + i − 1 of the first and the second block and D(0) is the history loss. A read of group g registers the 8 fields of each block at 8g to 8g + 7. In the next cycle the 8 lane sums and D(8g + 8) are formed from D(8g), with 14-bit arithmetic that wraps, and D(8g + 8) is kept for the next group. Every region starts again from the history loss.
 
 Budget
 ------
@@ -294,7 +294,7 @@ The unit uses 48 multipliers (32 of 16 × 12 bits in the issuer and 16 of 16 × 
      - 3 × 256 × 24 bits
      - constant function in ``ff_pss_spectra_pkg``
    * - clip fields and history loss
-     - 782 bits in each of 10 entries (3 block queue, 1 queue input, 1 issuer, 2 block information queue, 3 regions), and 768 bits in the collector
+     - 782 bits in each of 10 entries (3 block queue, 1 queue input, 1 issuer, 2 clip queue and 3 regions of the window-loss block), and 768 bits in the collector
      - flops
 
 Idle and clock gating
@@ -305,7 +305,7 @@ Idle and clock gating
 Assertions
 ----------
 
-The RTL asserts that the engine results arrive in the order in which frames were sent, with the expected tag and direction; that ``fft_in_valid_o`` and ``out_valid_o`` hold their data until accepted; that no inverse frame exponent sent to the engine exceeds 54; that the sample block exponent is constant within a block; that the clip loss of the block being collected and of a queued history block equals the loss summed over its clip fields and never exceeds 16,256; that every ``clip_loss`` of an output beat is at most 16,256, and that the sum past the last lag of a region equals the loss of the second block; that the spectrum buffer is not read before the antenna's spectrum is complete; that no region is written while it waits to be read out; and that the output FIFO and the block queue never overflow.
+The RTL asserts that the engine results arrive in the order in which frames were sent, with the expected tag and direction; that ``fft_in_valid_o`` and ``out_valid_o`` hold their data until accepted; that no inverse frame exponent sent to the engine exceeds 54; that the sample block exponent is constant within a block; that the clip loss of the block being collected and of a queued history block equals the loss summed over its clip fields and never exceeds 16,256; that every ``clip_loss`` sum is at most 16,256 when it is formed, and that the sum past the last lag of a region equals the loss of the second block; that the spectrum buffer is not read before the antenna's spectrum is complete; that no region is written while it waits to be read out; and that the output FIFO, the block queue and the clip queue of the window-loss block never overflow.
 
 Model interface
 ---------------

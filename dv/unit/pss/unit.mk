@@ -21,6 +21,7 @@ PSS_RTL := $(RTL_DIR)/ff_pss_pkg.sv \
   $(RTL_DIR)/ff_pss_collect.sv \
   $(RTL_DIR)/ff_pss_issue.sv \
   $(RTL_DIR)/ff_pss_lag.sv \
+  $(RTL_DIR)/ff_pss_window_loss.sv \
   $(RTL_DIR)/ff_pss_result.sv \
   $(RTL_DIR)/ff_pss_search.sv
 PSS_SRCS := $(PKG_SRCS) $(PSS_RTL) $(PSS_DIR)/tb_ff_pss_search.sv
