@@ -51,7 +51,7 @@ Weaknesses of figure
 - CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores, by default as many jobs as the machine has cores. On a clean clone with an empty HOME, ``.ci/run`` took 13.2 minutes with ``CI_JOBS=6`` on an otherwise idle eight-core machine. It has not been timed on two cores with the current tests, against the half hour aimed at.
 - ``make test`` took 16.4 minutes with two jobs on two cores of an otherwise idle eight-core machine (pinned with ``taskset``, with an empty compiler cache), with 144 tests passed. That is above the ten minutes aimed at.
 - A strong cell whose PSS the ingress clips deeply can be dispatched from a peak of its own N_ID2 a few samples before the PSS, which passes the mask because the clipped correlation is flat near its top. That candidate fails the SSS or DMRS test, the true peak merges into the busy entry, and the cell is not reported in that period. This was seen in 1 of about 60 model draws of the geometry of ``top_search_clipped_strong_min_30k`` (the strong cell 40 dB above the noise, its PSS 38 samples into its block), run outside the make targets.
-- The PSS search carries the 256 3-bit ``clip`` fields of a frame with the block through its queue, issuer, info queue and region registers, about 7,800 flops, where a store of four blocks in the collector and two copies on the result side would do.
+- The PSS search carries the 256 3-bit ``clip`` fields of a frame with the block through its queue, its issuer and the clip queue and region registers of ``ff_pss_window_loss``, about 8,600 flops, where a store of four blocks in the collector and two copies on the result side would do.
 - The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 - The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
