@@ -168,9 +168,9 @@ The whole block was built from the runs that ``make synth`` makes, one ``make sy
    * - Figure
      - Value
    * - cells
-     - 2,052,685 (90 of them in the top level)
+     - 2,077,967 (90 of them in the top level)
    * - area
-     - 289,272.2 µm², of which 23,417.4 µm² in macros
+     - 293,154.2 µm², of which 23,417.4 µm² in macros
    * - worst setup slack
      - 340.8 ps, in fine sync's correlator (``u_fine_sync/half_q[1]`` to ``u_fine_sync/u_corr/part1_im_q[3][31]``)
    * - worst hold slack
@@ -184,7 +184,7 @@ The whole block was built from the runs that ``make synth`` makes, one ``make sy
    * - RAM macros
      - 16 ``fakeregfile_64x64`` in the FFT engine, 18 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46`` in the PSS search, 20 ``fakeram7_256x32`` in the capture ring, 3 ``fakeram7_256x256`` in the RE buffer
 
-The timing run takes about 3 to 8 minutes in 6.1 GB, ``make synth-seq`` about 2 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 13,355 s with up to four runs sharing an eight-core machine, the longest being fine sync (2,923 s), the DMRS detector (2,792 s) and the demodulator (1,718 s).
+The timing run takes about 3 to 8 minutes in 6.1 GB, ``make synth-seq`` about 2 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 13,370 s with up to four runs sharing an eight-core machine, the longest being fine sync (2,941 s), the DMRS detector (2,348 s) and the ingress (1,659 s).
 
 Units
 ~~~~~
@@ -220,8 +220,8 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,105.0
      - 5.3
    * - ``ff_ingress``
-     - 218,825
-     - 29,243.4
+     - 218,604
+     - 29,233.6
      - 0
      - 765.2
      - 39.7
@@ -238,16 +238,16 @@ A unit run uses the default parameters of the module, which are those the top le
      - 1,036.1
      - 35.5
    * - ``ff_pss_search``
-     - 128,807
-     - 21,525.1
+     - 154,648
+     - 25,458.0
      - 4,617.7
-     - 709.7
-     - 16.2
+     - 716.3
+     - 8.1
    * - ``ff_cand_mgr``
-     - 124,157
-     - 15,433.1
+     - 123,819
+     - 15,391.9
      - 0
-     - 880.2
+     - 803.6
      - 34.5
    * - ``ff_fine_sync``
      - 351,347
@@ -333,14 +333,14 @@ A unit run uses the default parameters of the module, which are those the top le
      - ``g_stage[2].u_stage.g_twiddle.u_twiddle.g_lane[6].g_mult.rr_q[29]$_DFF_P_/D``
    * - ``ff_pss_search``
      - ``u_result``
-     - 709.7
-     - ``fft_out_beat_i[17]``
-     - ``u_result/u_lag.square_im_q[30]$_DFFE_PP_/D``
+     - 716.3
+     - ``fft_out_beat_i[114]``
+     - ``u_result/u_lag.square_im_q[125]$_DFFE_PP_/D``
    * - ``ff_cand_mgr``
      - ``u_lag``
-     - 880.2
-     - ``ctrl_i[37]``
-     - ``u_lag/u_floor.product_q[38]$_DFFE_PN0P_/D``
+     - 803.6
+     - ``ctrl_i[34]``
+     - ``u_lag/u_floor.product_q[39]$_DFFE_PN0P_/D``
    * - ``ff_fine_sync``
      - ``u_corr``
      - 340.8
@@ -627,7 +627,7 @@ The file also widens the legalization range of detailed placement to 2,000 µm a
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock. The ``cand_lag`` entry ran on the current sources. The other nine ran on the release sources, and their logic is the same in the current sources: ``make synth-pnr-ENTRY`` gives the same netlist on both trees for each of them, apart from the source attributes. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. Each entry took between 16 and 130 minutes, the ``cand_lag`` entry 47 minutes.
+Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock. The ``cand_lag`` entry ran on the current sources. The other nine ran on the release sources, and their logic is the same in the current sources: ``make synth-pnr-ENTRY`` gives the same netlist on both trees for each of them, apart from the source attributes. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. Each entry took between 16 and 130 minutes, the ``cand_lag`` entry 50 minutes.
 
 .. list-table:: Layout results (``make pnr-ENTRY``)
    :header-rows: 1
@@ -697,13 +697,13 @@ Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics a
      - 18.8
      - pass, ``gate-ingress_nco`` pass
    * - ``cand_lag``
-     - 19,168
-     - 2,338.5
-     - 77.3
-     - 395.8
-     - 76.2
-     - 1,393.6
-     - 12.4
+     - 20,355
+     - 2,450.3
+     - 78.8
+     - 538.1
+     - 78.4
+     - 1,438.1
+     - 13.3
      - pass, ``gate-cand_lag`` pass
    * - ``dma``
      - 21,384

@@ -75,7 +75,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | the same at 120 kHz | 20,000 cycles | 9,103 cycles | `make latency` |
 | the same at 240 kHz | 20,000 cycles | 8,961 cycles | `make latency` |
 | record latency in initial search, two cells, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 7,862 / 6,624 / 5,926 / 6,160 cycles | `make top-long` |
-| record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 10,481 / 6,403 / 7,944 / 13,224 cycles | `make top-long` |
+| record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 10,481 / 6,403 / 9,650 / 13,224 cycles | `make top-long` |
 | tracking datapath enables, one SSB per 20 ms, two periods, 15 kHz | 3% of cycles | 2.21% | `make top-long` |
 | the same at 240 kHz | 3% of cycles | 0.17% | `make top-long` |
 | quantization loss at 90% detection and 1% false alarm per window, two antennas, 2,000 streams per point from the input stream | 0.5 dB | 0.01 dB, with SEARCH_CFAR and SEARCH_DISPATCH at 0x0380 | `make perf-quant` |
@@ -88,7 +88,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
 | setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit +211.6 ps or more (capture ring +211.6 ps from its timebase input to its bad-window flags, fine sync +340.8 ps) | `make synth-UNIT` |
 | setup slack of the whole block, linked netlists, slow corner | 0 ps | +340.8 ps, in fine sync; +503.2 ps on the worst path between units; hold +33.3 ps | `make synth` |
-| cells and area of the whole block | — | 2,052,685 cells, 289,272 µm² (23,417 µm² of macros) | `make synth` |
+| cells and area of the whole block | — | 2,077,967 cells, 293,154 µm² (23,417 µm² of macros) | `make synth` |
 | power of the whole block, typical corner, initial search at 30 kHz reporting two cells (6.29 ms window) | no budget | 22.70 mW: 12.04 internal, 2.24 switching, 8.43 leakage | `make power` |
 | the same, tracking at 15 kHz with one SSB, average over one 20 ms period | no budget | 15.31 mW: 6.38 internal, 0.45 switching, 8.48 leakage | `make power` |
 | the same, while the tracking datapath runs (0.44 ms of the period) | no budget | 21.91 mW: 11.14 internal, 2.30 switching, 8.47 leakage | `make power` |
@@ -109,7 +109,7 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | capture ring | `ff_ring`, whole | 41,558 | 12,116.0 | +106.0 / +84.1 | +1,180.7 / +38.3 | `make pnr-ring` |
 | FFT engine | none: the twiddle stage that holds the worst path has 43,813 cells | — | — | — | — | `make synth-pnr-fft_twiddle PNR_PARAMS.fft_twiddle='Stage 2'` |
 | PSS search | none: the lag stage that holds the worst path has 45,346 cells with one antenna | — | — | — | — | `make synth-pnr-pss_lag PNR_PARAMS.pss_lag='Cfg 3'` |
-| candidate manager | lag stage `ff_cand_lag`, which holds the worst path | 19,168 | 2,338.5 | +395.8 / +76.2 | +1,393.6 / +12.4 | `make pnr-cand_lag` |
+| candidate manager | lag stage `ff_cand_lag`, which holds the worst path | 20,355 | 2,450.3 | +538.1 / +78.4 | +1,438.1 / +13.3 | `make pnr-cand_lag` |
 | fine sync | none: the correlator that holds the worst path has 57,566 cells with one antenna | — | — | — | — | `make synth-pnr-fine_sync_corr PNR_PARAMS.fine_sync_corr='NumAnt 1'` |
 | CORDIC (shared) | `ff_cordic`, whole | 17,304 | 2,452.1 | +1,383.9 / +61.5 | +1,746.2 / +0.3 | `make pnr-cordic` |
 | demodulator | none: the RE extraction that holds the worst path has 90,716 cells | — | — | — | — | `make synth-pnr-demod_extract` |
