@@ -24,13 +24,13 @@ The bit-accurate functions take and return integers as the unit sections define 
      - ``cordic(x, y, phase=0, vector=False, in_width=18, out_width=None)`` returns ``(out_x, out_y, out_phase)``, also on arrays
      - ``cordic_float(x, y, phase, vector)``
    * - ``ingress``
-     - ``ingress(samples, first_index, dec_stages, nco_step, exp_floor, headroom, num_ant, received=None, start=None)`` as in the ingress section, whose search-rate entries are ``(k, exp, mantissa, sat)``, and ``run(...)`` with the same arguments returning arrays
+     - ``ingress(samples, first_index, dec_stages, nco_step, exp_floor, headroom, num_ant, received=None, start=None)`` as in the ingress section, whose search-rate entries are ``(k, exp, mantissa, clip)``, and ``run(...)`` with the same arguments returning arrays
      - ``ingress_float(samples, first_index, dec_stages, nco_step, num_ant)``, and ``search_float(ssb_index, z)`` for the search stage
    * - ``pss``
-     - ``pss_search(runs, num_ant, dropped=())``, ``pss_spectra()`` and ``lag_to_ssb(index, lag)`` as in the PSS search section, and ``process_blocks(...)`` on arrays of blocks. A run holds ``(k, exp, mantissa)`` or ``(k, exp, mantissa, sat)`` per sample, and every output beat carries ``saturated``, one count per lane. ``block_regions(runs, num_ant, dropped=())`` and ``regions_of(beats)`` give ``(index, regions, saturated)`` per processed block, with ``saturated`` the 128 counts of the lags
+     - ``pss_search(runs, num_ant, dropped=())``, ``pss_spectra()`` and ``lag_to_ssb(index, lag)`` as in the PSS search section, and ``process_blocks(...)`` on arrays of blocks. A run holds ``(k, exp, mantissa)`` or ``(k, exp, mantissa, clip)`` per sample, and every output beat carries ``clip_loss``, one sum per lane. ``block_regions(runs, num_ant, dropped=())`` and ``regions_of(beats)`` give ``(index, regions, clip_loss)`` per processed block, with ``clip_loss`` the 128 sums of the lags
      - ``pss_search_float(first, x)``, which returns 2^32 times the summed correlation power per lag with its hypothesis
    * - ``cand``
-     - ``CandModel(cfar, dispatch, dominance, merge, period, budget, cells_wanted)`` with ``start``, ``clear``, ``block(index, regions, run=True, saturated=0)``, ``stop``, ``take``, ``offer``, ``take_one`` and ``outcome``, where ``saturated`` is the ``saturated`` field of the block's beats
+     - ``CandModel(cfar, dispatch, dominance, merge, period, budget, cells_wanted)`` with ``start``, ``clear``, ``block(index, regions, run=True, clip_loss=0)``, ``stop``, ``take``, ``offer``, ``take_one`` and ``outcome``, where ``clip_loss`` is the ``clip_loss`` field of the block's beats
      - ``CandFloat`` with the same methods, on float powers with exponent 0
    * - ``ring``
      - ``window(index, exps, bad, mantissa, window_first, window_last)`` and ``block_flags(index, bad)``
@@ -219,7 +219,7 @@ Self-tests
    * - ``tables``
      - PSS and SSS against py3gpp for every N_ID, the DMRS for a sample of cell IDs and all eight i_SSB, the fine-sync replica and its bias, the NCO, rotator and reciprocal tables, the ratio unit, and the DC gain and alias rejection of the halfband sets
    * - ``ingress``
-     - group delay against tones for every D, agreement with the floating-point chain with an NCO shift, the warm-up W(D), exponents from the previous block, the NCO direction, bad flags around a dropped beat, and the search stage
+     - group delay against tones for every D, agreement with the floating-point chain with an NCO shift, the warm-up W(D), exponents from the previous block, the NCO direction, bad flags around a dropped beat, the search stage, and the clip depth at the clamp edges, at exponents 0 and 1 and at full scale
    * - ``fine_sync``
      - the CFO estimate over ±0.6 subcarrier and after a coarse correction up to 1.25 subcarriers, the span rule of the fine lag against its definition on a single path and on two paths at two fractions, and the quality of a clean PSS against the replica's own loss
    * - ``pss_invariant``
@@ -239,7 +239,7 @@ Self-tests
    * - ``pss``
      - the stored spectra against an FFT of py3gpp's ``nrPSS`` and their bounds, the lag relation around the 32-bit wrap, the rounded alignment, the peak lag and hypothesis of a noiseless PSS for every N_ID2 at offsets of 0, ±0.5 and ±1 subcarrier, the scale of an aligned PSS (127 × 128), agreement with the floating-point search within 1% RMS of the power, the collector rules for a gap, a new run and an overflow, a search index that wraps, and the floating-point search stage against the bit-accurate one
    * - ``cand``
-     - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, the same dispatches from the floating-point manager, and in both modes the dominance mask of a strong cell whose SSS and PBCH symbols lie 9 dB or more under its PSS in two lists, which hides weak cells 100 SSB-rate samples before and 400 after its PSS and none 1,500 samples after it, the same cell with its symbols 7 dB under its PSS, which survive and still hide none 1,500 samples after it, and a second survivor 600 samples after the strong PSS that hides a cell 1,000 samples after it when it lies 2 dB under the strong PSS and not when it lies 5 dB under it. For saturated lags, in both modes, a strong PSS whose own SSS and PBCH peaks lie 2.5 dB under it carries the mask over a cell 1,500 samples (23 bins) after it when no lag window holds a saturated sample, and with 128 saturated samples in the window of every lag of its block the raised levels mask those peaks and the later cell is dispatched. The raise is 4 levels per saturated sample up to 510, and the raised level stops at 65,535
+     - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, the same dispatches from the floating-point manager, and in both modes the dominance mask of a strong cell whose SSS and PBCH symbols lie 9 dB or more under its PSS in two lists, which hides weak cells 100 SSB-rate samples before and 400 after its PSS and none 1,500 samples after it, the same cell with its symbols 7 dB under its PSS, which survive and still hide none 1,500 samples after it, and a second survivor 600 samples after the strong PSS that hides a cell 1,000 samples after it when it lies 2 dB under the strong PSS and not when it lies 5 dB under it. For clipped lags, in both modes, a strong PSS whose own SSS and PBCH peaks lie 2.5 dB under it carries the mask over a cell 1,500 samples (23 bins) after it when no lag window lost amplitude to the clamp, and with a clip loss of 8,192 (6 dB) in the window of every lag of its block the raised levels mask those peaks and the later cell is dispatched. The raise is 0, 4, 512, 1,024 and 3,584 levels at a clip loss of 0, 64, 8,192, 12,288 and 16,256, and the raised level stops at 65,535
    * - ``search``
      - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the weaker one within the timing tolerance of its own first path, the cases of ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` with their first candidate measured and every record within the tolerance of its own first path, the case of ``top_search_same_nid2_early_weak`` with its candidate measured although SECOND_VALID is clear and the fine lag lies inside the half range, the fine timing on the weaker cell's first path outside the tolerance and the record within it, the choice of a measured candidate, set for every search candidate and clear for every tracking candidate over combinations of retry, SECOND_VALID, fine lag and half range (0 included), the fine lag across the 32-bit wrap, and in both modes of the chain a later cell reported with the earlier one's N_ID1 second, an earlier cell outside the half range, a lone cell measured at the end of the range and inside it, a tracking candidate that keeps its fine timing and a retry that alone is an own-SSS candidate of the DMRS detector, the cell timing of both modes on a cell 3 dB below another of its N_ID2 with path delays from −40 to 60 samples, a duplicate table that still holds the first of 39 reported cells with CELLS_WANTED 32 and stops the model at the 40th, a later candidate that goes on after the earlier candidate it matched fails, one that ends as a duplicate after the earlier one is reported and never before, a chain of three in which the third waits for the second once the first has failed, a deferred candidate that passes its DMRS end and is then killed, as a duplicate of the reported earlier candidate or by an abort while it waits, and is never measured, while a candidate that waits for nothing and is aborted after its DMRS end may have been, the case of ``top_search_duplicate_meas_240k`` with the echo a duplicate and MEAS_COUNT 1 and 2 in the two records, unmasked with the averages, the dominance constant R(d), and the check that the two timing bounds agree
    * - ``search_control``
