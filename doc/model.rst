@@ -239,7 +239,7 @@ Self-tests
    * - ``pss``
      - the stored spectra against an FFT of py3gpp's ``nrPSS`` and their bounds, the lag relation around the 32-bit wrap, the rounded alignment, the peak lag and hypothesis of a noiseless PSS for every N_ID2 at offsets of 0, ±0.5 and ±1 subcarrier, the scale of an aligned PSS (127 × 128), agreement with the floating-point search within 1% RMS of the power, the collector rules for a gap, a new run and an overflow, a search index that wraps, and the floating-point search stage against the bit-accurate one
    * - ``cand``
-     - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, the same dispatches from the floating-point manager, and in both modes the dominance mask of a strong cell whose SSS and PBCH symbols lie 9 dB or more under its PSS in two lists, which hides weak cells 100 SSB-rate samples before and 400 after its PSS and none 1,500 samples after it, the same cell with its symbols 7 dB under its PSS, which survive and still hide none 1,500 samples after it, and a second survivor 600 samples after the strong PSS that hides a cell 1,000 samples after it when it lies 2 dB under the strong PSS and not when it lies 5 dB under it. For clipped lags, in both modes, a strong PSS whose own SSS and PBCH peaks lie 2.5 dB under it carries the mask over a cell 1,500 samples (23 bins) after it when no lag window lost amplitude to the clamp, and with a clip loss of 8,192 (6 dB) in the window of every lag of its block the raised levels mask those peaks and the later cell is dispatched. The raise is 0, 4, 512, 1,024 and 3,584 levels at a clip loss of 0, 64, 8,192, 12,288 and 16,256, and the raised level stops at 65,535
+     - levels and metrics against their definitions, the noise floor on exponential noise against the fixed point of the clip rule, floor normalization, a floor kept under a region whose exponent it cannot align to, a cell dispatched with its timing and coarse CFO, merging into a confirmed entry, entries in flight never replaced by a stronger peak (review case R4), retries and retirement with the RETIRED count across a clear and a start, the phase tolerance across the period wrap, the same dispatches from the floating-point manager, and in both modes the dominance mask of a strong cell whose SSS and PBCH symbols lie 9 dB or more under its PSS in two lists, which hides weak cells 100 SSB-rate samples before and 400 after its PSS and none 1,500 samples after it, the same cell with its symbols 7 dB under its PSS, which survive and still hide none 1,500 samples after it, and a second survivor 600 samples after the strong PSS that hides a cell 1,000 samples after it when it lies 2 dB under the strong PSS and not when it lies 5 dB under it. For clipped lags, in both modes, a strong PSS whose own SSS and PBCH peaks lie 2.5 dB under it carries the mask over a cell 1,500 samples (23 bins) after it when no lag window lost amplitude to the clamp, and with a clip loss of 8,192 (6 dB) in the window of every lag of its block the raised levels mask those peaks and the later cell is dispatched. The raise is 0, 4, 512, 1,024 and 3,584 levels at a clip loss of 0, 64, 8,192, 12,288 and 16,256, and the raised level stops at 65,535
    * - ``search``
      - generated search jobs at 15 kHz: every cell of an initial job reported once over three periods with its timing, i_SSB and CFO, a neighbour window that admits one of two cells, three raster points with the cells at the middle one, duplicates found across two raster points, an early end, identity failures with a retry per period and RETIRED with a retry pending at the point end, two cells of one N_ID2 3 dB apart reported through the retry with the first N_ID1 excluded (review case 3), the weaker one within the timing tolerance of its own first path, the cases of ``top_search_same_nid2_weak_first`` and ``top_search_same_nid2_half_range`` with their first candidate measured and every record within the tolerance of its own first path, the case of ``top_search_same_nid2_early_weak`` with its candidate measured although SECOND_VALID is clear and the fine lag lies inside the half range, the fine timing on the weaker cell's first path outside the tolerance and the record within it, the choice of a measured candidate, set for every search candidate and clear for every tracking candidate over combinations of retry, SECOND_VALID, fine lag and half range (0 included), the fine lag across the 32-bit wrap, and in both modes of the chain a later cell reported with the earlier one's N_ID1 second, an earlier cell outside the half range, a lone cell measured at the end of the range and inside it, a tracking candidate that keeps its fine timing and a retry that alone is an own-SSS candidate of the DMRS detector, the cell timing of both modes on a cell 3 dB below another of its N_ID2 with path delays from −40 to 60 samples, a duplicate table that still holds the first of 39 reported cells with CELLS_WANTED 32 and stops the model at the 40th, a later candidate that goes on after the earlier candidate it matched fails, one that ends as a duplicate after the earlier one is reported and never before, a chain of three in which the third waits for the second once the first has failed, a deferred candidate that passes its DMRS end and is then killed, as a duplicate of the reported earlier candidate or by an abort while it waits, and is never measured, while a candidate that waits for nothing and is aborted after its DMRS end may have been, the case of ``top_search_duplicate_meas_240k`` with the echo a duplicate and MEAS_COUNT 1 and 2 in the two records, unmasked with the averages, the dominance constant R(d), and the check that the two timing bounds agree
    * - ``search_control``

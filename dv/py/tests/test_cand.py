@@ -81,6 +81,18 @@ class FloorTest(unittest.TestCase):
         floor.update(0, 0)
         self.assertTrue(floor.valid)
 
+    def test_floor_under_the_region_kept(self):
+        # a floor of 2^30 x 4^12 aligns to 0 in a region of exponent 28 and is kept as it is
+        floor = cand.Floor()
+        floor.update(1 << 30, 12)
+        kept = (floor.value, floor.exp)
+        floor.update(0xFFFF_FFFF, 28)
+        self.assertTrue(floor.valid)
+        self.assertEqual((floor.value, floor.exp), kept)
+        # one exponent closer the floor aligns to 1 and takes a sixteenth of the region's mean
+        floor.update(1 << 31, 27)
+        self.assertEqual((floor.value, floor.exp, floor.valid), (((1 << 27) + 1) << 4, 25, True))
+
 
 class ListTest(unittest.TestCase):
     def test_cell_dispatched_with_timing_and_cfo(self):
