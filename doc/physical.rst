@@ -528,7 +528,7 @@ A submodule laid out alone keeps the parameters its unit passes it, which are it
      - candidate manager
      - ``ff_cand_lag`` (``u_lag``)
      - ``ctrl_i`` (SEARCH_CFAR) to the CFAR product of ``ff_cand_floor``
-     - 16,504
+     - 17,384
    * - ``sss_prod``
      - SSS detector
      - ``ff_sss_prod`` (``u_prod``), ``TagW`` 1
