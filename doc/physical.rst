@@ -561,8 +561,8 @@ No large unit comes below 40,000 cells through its own parameters. Four were syn
      - 99,172
    * - ``ff_pss_search``
      - 3
-     - 121,892
-     - 128,807
+     - 145,889
+     - 154,648
 
 The ingress, fine sync, the demodulator and the DMRS detector were not synthesized whole with one antenna, since each is more than twice the limit at full size and one antenna at most halves a datapath. The FFT engine's ``NumClients`` sets only its input and output multiplexers, and the candidate manager has no value parameter. The sequencer's tracking engine sits in a generate block of its top level, so it is laid out as the module it instantiates.
 
@@ -895,7 +895,7 @@ The report is written to ``build/power/report.txt``. Per scenario it gives the w
 Power results
 ~~~~~~~~~~~~~
 
-``make power`` ran on the netlists of the current sources (Whole block), and its simulations ran on the same sources. The simulations match 186,343 of the 186,374 register bits of the netlist by name, and the carried-over activity covers 190,559 of 2,056,814 nets (9.3%). OpenSTA propagates the rest.
+``make power`` ran on the netlists of the current sources (Whole block), and its simulations ran on the same sources. The simulations match 192,354 of the 192,385 register bits of the netlist by name, and the carried-over activity covers 196,570 of 2,082,096 nets (9.4%). OpenSTA propagates the rest.
 
 .. list-table:: Power of the whole block at the typical corner (``make power``)
    :header-rows: 1
@@ -907,20 +907,20 @@ Power results
      - Leakage (mW)
      - Total (mW)
    * - initial search at 30 kHz, two cells, 2,317,799 cycles (6.29 ms), datapath enables in 19.03% of them
-     - 12.04
+     - 11.71
      - 2.24
-     - 8.43
-     - 22.70
+     - 8.44
+     - 22.38
    * - tracking at 15 kHz with one SSB, one 20 ms period, datapath enables in 2.22% of it
      - 6.38
      - 0.45
      - 8.48
      - 15.31
    * - the same period from its first to its last datapath enable, 163,672 cycles (0.44 ms)
-     - 11.14
+     - 11.15
      - 2.30
      - 8.47
-     - 21.91
+     - 21.93
 
 .. list-table:: Power per unit in mW, total of internal, switching and leakage (``make power``)
    :header-rows: 1
@@ -951,23 +951,23 @@ Power results
      - 2.62
      - 3.45
    * - ``u_fft``
-     - 4.64
+     - 4.62
      - 2.18
      - 2.61
    * - ``u_pss_search``
-     - 5.58
+     - 5.39
      - 3.21
-     - 3.58
+     - 3.60
    * - ``u_cand_mgr``
      - 0.16
      - 0.14
      - 0.14
    * - ``u_fine_sync``
-     - 0.75
+     - 0.70
      - 0.09
      - 1.05
    * - ``u_demod``
-     - 0.43
+     - 0.40
      - 0.07
      - 0.62
    * - ``u_rebuf``
@@ -975,7 +975,7 @@ Power results
      - 0.39
      - 0.47
    * - ``u_sss``
-     - 0.37
+     - 0.34
      - 0.06
      - 0.42
    * - ``u_dmrs``
@@ -993,7 +993,7 @@ Power results
    * - top level
      - 0.13
      - 0.05
-     - 0.12
+     - 0.13
 
 Macros account for 8.12 mW of leakage in every scenario, from the Liberty files of the platform's stand-in RAMs. The units that are never gated (the sequencer, the result DMA, the register file and the stream interface) keep their internal power while the datapath is idle.
 
