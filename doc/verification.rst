@@ -543,7 +543,7 @@ The runs below were made on clones of the current sources, on an eight-core mach
      - Measured
    * - ``.ci/run``
      - passed
-     - 6 steps passed and 0 failed, 144 tests passed and 0 failed, 13.2 minutes on an otherwise idle machine (lint 0.2, elab 1.4, formal 2.5, test 10.0, coverage 0.1 and mutants 3.3, the steps overlapping). Line coverage 99.0% (7,890 of 7,968), branch coverage 97.2% (2,967 of 3,051), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
+     - 6 steps passed and 0 failed, 145 tests passed and 0 failed, 13.2 minutes on an otherwise idle machine (lint 0.2, elab 1.4, formal 3.0, test 10.0, coverage 0.1 and mutants 3.2, the steps overlapping). Line coverage 99.0% (7,946 of 8,024), branch coverage 97.2% (2,976 of 3,061), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
    * - ``make latency``
      - passed
      - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz
@@ -563,7 +563,7 @@ The runs below were made on clones of the current sources, on an eight-core mach
      - passed
      - the chain testbench matched 88,652 fields of 74 candidates with no mismatch, and the top-level runs of 100 input streams matched 174 records and 63,936 soft bits with no mismatch
 
-``make perf-rtl-exact`` took its thresholds from the calibration of the ``make perf-quant`` run above, copied into its build folder, since the model and the calibration streams are the same.
+``make perf-rtl-exact`` took its thresholds from the calibration of the ``make perf-quant`` run above, which ``make perf`` ran in the same build folder.
 
 Gated state
 -----------
@@ -672,7 +672,7 @@ In the ring's own sample count, which includes the ingress delay, the late SSB o
 Results
 ~~~~~~~
 
-The last coverage data came from the test step of ``.ci/run`` on the current sources (see Runs on the current sources), which ran ``make test-coverage`` and then ``make coverage-report`` with six jobs. 144 tests of ``make test`` passed.
+The last coverage data came from the test step of ``.ci/run`` on the current sources (see Runs on the current sources), which ran ``make test-coverage`` and then ``make coverage-report`` with six jobs. 145 tests of ``make test`` passed.
 
 .. list-table::
    :header-rows: 1
@@ -684,11 +684,11 @@ The last coverage data came from the test step of ``.ci/run`` on the current sou
      - Make target
    * - line coverage
      - 90%
-     - 99.0% (7,890 of 7,968)
+     - 99.0% (7,946 of 8,024)
      - ``make coverage-report``
    * - branch coverage
      - 90%
-     - 97.2% (2,967 of 3,051)
+     - 97.2% (2,976 of 3,061)
      - ``make coverage-report``
    * - cover points
      - every point of the test plan
