@@ -248,15 +248,6 @@ module ff_pss_collect #(
       in_valid_q && collecting_q && contiguous && !block_start |-> in_exp_q == block_exp_q)
   else $error("block exponent changed within a block");
 
-  function automatic int unsigned fields_loss(ff_pss_clips_t clips);
-    int unsigned sum;
-    sum = 0;
-    for (int n = 0; n < BlockSamples; n++) begin
-      sum += int'(sample_clip_loss(clips[n]));
-    end
-    return sum;
-  endfunction
-
   int unsigned block_fields_loss;
   int unsigned history_fields_loss;
 

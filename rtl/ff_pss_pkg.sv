@@ -58,7 +58,7 @@ package ff_pss_pkg;
 
   // what the result side keeps of a block in the engine
   typedef struct packed {
-    ff_pkg::ff_sidx_t  index;
+    ff_pkg::ff_sidx_t   index;
     ff_pss_frame_clip_t clip;
   } ff_pss_block_info_t;
 
@@ -86,6 +86,16 @@ package ff_pss_pkg;
     logic [7:0] kept;
     kept = 8'(ClipUnit) >> clip;
     return 7'(8'(ClipUnit) - kept);
+  endfunction
+
+  // clip loss of a whole block, for the checks of the collector and the result side
+  function automatic int unsigned fields_loss(ff_pss_clips_t clips);
+    int unsigned sum;
+    sum = 0;
+    for (int n = 0; n < BlockSamples; n++) begin
+      sum += int'(sample_clip_loss(clips[n]));
+    end
+    return sum;
   endfunction
 
 endpackage

@@ -160,15 +160,6 @@ module ff_pss_window_loss (
     else $error("clip loss beyond a full lag window");
   end
 
-  function automatic int unsigned fields_loss(ff_pss_clips_t clips);
-    int unsigned sum;
-    sum = 0;
-    for (int n = 0; n < BlockSamples; n++) begin
-      sum += int'(sample_clip_loss(clips[n]));
-    end
-    return sum;
-  endfunction
-
   int unsigned second_block_loss;
 
   assign second_block_loss = fields_loss(read_clip.cur);
