@@ -543,7 +543,7 @@ The runs below were made on clones of the current sources, on an eight-core mach
      - Measured
    * - ``.ci/run``
      - passed
-     - 6 steps passed and 0 failed, 145 tests passed and 0 failed, 13.2 minutes on an otherwise idle machine (lint 0.2, elab 1.4, formal 3.0, test 10.0, coverage 0.1 and mutants 3.2, the steps overlapping). Line coverage 99.0% (7,946 of 8,024), branch coverage 97.2% (2,976 of 3,061), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
+     - 6 steps passed and 0 failed, 145 tests passed and 0 failed, 12.4 minutes on an otherwise idle machine (lint 0.2, elab 1.3, formal 2.4, test 9.5, coverage 0.1 and mutants 2.9, the steps overlapping). Line coverage 99.0% (7,944 of 8,022), branch coverage 97.2% (2,976 of 3,061), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
    * - ``make latency``
      - passed
      - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz
@@ -684,7 +684,7 @@ The last coverage data came from the test step of ``.ci/run`` on the current sou
      - Make target
    * - line coverage
      - 90%
-     - 99.0% (7,946 of 8,024)
+     - 99.0% (7,944 of 8,022)
      - ``make coverage-report``
    * - branch coverage
      - 90%
