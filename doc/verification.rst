@@ -410,6 +410,10 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - two initial jobs with CELLS_WANTED 0 and 33 and three neighbour jobs with 0, 33 and 255, then a neighbour job at 240 kHz with CELLS_WANTED 1 that ends early after its one cell, and a tracking job with CELLS_WANTED 255, which tracking jobs ignore. The testbench derives the malformed statuses from the descriptors, and every completion and both cell records are checked against the model, with JOB_REJECTED raised. The other search tests set CELLS_WANTED 32, the largest value, because they count every candidate of the job.
+   * - ``top_malformed_reserved``
+     - default
+     - test
+     - a walk of the reserved bits of the job descriptor at 240 kHz: 212 descriptors, each well formed apart from one reserved bit. They set every reserved bit of the common words (the three job types in turn), of the words of each type that also carry a field (words 6 and 8 of an initial job, 6 and 7 of a neighbour job, 6 and 7 of a tracking job, and the first word of each cell of a tracking job of eight cells, cell c taking every eighth of its 16 reserved bits from c on), and one bit of each wholly reserved word of the initial and neighbour jobs. A neighbour job that finds a cell and a tracking job with NUM_CELLS 1, whose words of cells 1 to 7 are all ones and are ignored, run before the walk. The testbench takes the fields from the tables of the interface specification, checks that each job sets at most one reserved bit and that the walk reaches every bit listed, and expects malformed exactly for the walked jobs. Each walked job must complete within 2,000 cycles of the completion before it, so a missed bit, whose job then runs, fails at that job rather than at the cycle watchdog. Every completion and both cell records are checked against the model, with JOB_REJECTED raised. ``dv/tests/gen_malformed_reserved.py`` writes the case file
    * - ``top_search_abort``
      - default
      - test

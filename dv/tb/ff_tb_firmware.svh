@@ -1,5 +1,5 @@
 localparam int unsigned MaxRegs = 160;
-localparam int unsigned MaxJobs = 64;
+localparam int unsigned MaxJobs = 256;
 localparam int unsigned MaxEntries = 4096;
 localparam int unsigned MaxSsbs = 1024;
 localparam int unsigned LatencyTarget = 20000;

@@ -97,6 +97,7 @@ package ff_tb_pkg;
   localparam logic [3:0] StatusBusError = 4'd4;
 
   localparam logic [3:0] JobInitial = 4'd1;
+  localparam logic [3:0] JobNeighbour = 4'd2;
   localparam logic [3:0] JobTracking = 4'd3;
 
   typedef logic [RecordWords-1:0][31:0] record_t;

@@ -686,7 +686,6 @@ endtask
 // search jobs that the specification rejects for their window or CELLS_WANTED, each status decided here from
 // the descriptor
 task automatic test_malformed_window();
-  localparam logic [3:0] NeighbourType = 4'd2;
   localparam int unsigned CellsWantedMax = 32;
   longint unsigned period;
   longint unsigned window_end;
@@ -696,9 +695,9 @@ task automatic test_malformed_window();
 
   rejected = 0;
   for (int j = 0; j < num_jobs; j++) begin
-    if (desc_type(job_words[j]) != NeighbourType && desc_type(job_words[j]) != JobInitial) continue;
+    if (desc_type(job_words[j]) != JobNeighbour && desc_type(job_words[j]) != JobInitial) continue;
     window_bad = 0;
-    if (desc_type(job_words[j]) == NeighbourType) begin
+    if (desc_type(job_words[j]) == JobNeighbour) begin
       period = desc_period_samples(job_words[j]) >> job_words[j][1][6:4];
       window_end = longint'(job_words[j][6][23:0]) + longint'(job_words[j][7][23:0]);
       window_bad = job_words[j][7][23:0] == 24'h0 || window_end > period;
@@ -716,6 +715,129 @@ task automatic test_malformed_window();
   test_program();
   if (!irq_seen[IrqJobRejected]) tb_error("JOB_REJECTED not raised by the malformed jobs");
   tb_info($sformatf("%0d search jobs rejected as malformed", rejected));
+endtask
+
+// the bits of a descriptor word that carry a field of the job type, from the field tables of the interface
+// specification (Job descriptor); a tracking job's cells at and above NUM_CELLS are ignored whole
+function automatic logic [31:0] field_bits(descriptor_t d, int unsigned word);
+  int unsigned cells;
+  case (word)
+    0: return 32'hffff_000f;
+    1: return 32'hff0f_1f77;
+    2, 4: return 32'hffff_ffff;
+    3: return 32'hff0f_ffff;
+    5: return 32'h0000_ffff;
+    default: ;
+  endcase
+  case (desc_type(d))
+    JobInitial: begin
+      if (word == 6 || word == 8) return 32'h0000_ffff;
+      if (word == 7) return 32'hffff_ffff;
+    end
+    JobNeighbour: if (word == 6 || word == 7) return 32'h00ff_ffff;
+    JobTracking: begin
+      if (word == 6) return 32'h0000_000f;
+      cells = desc_num_cells(d);
+      if (word >= 8 && cells >= 1 && cells <= 8) begin
+        if ((word - 8) / 3 >= cells) return 32'hffff_ffff;
+        if ((word - 8) % 3 == 0) return 32'h003f_03ff;
+        return 32'hffff_ffff;
+      end
+    end
+    default: ;
+  endcase
+  return 32'h0;
+endfunction
+
+// A malformed job only reads its descriptor and writes its completion, so each must complete within a bound of
+// the completion before it. A reserved bit that the block misses lets its job run, and the test then fails here
+// rather than at the watchdog.
+task automatic pace_malformed();
+  localparam longint unsigned PaceCycles = 2000;
+  int unsigned seen;
+  longint unsigned since;
+  longint unsigned slowest;
+  logic [31:0] reserved;
+  seen = sb_completions;
+  since = cycle;
+  slowest = 0;
+  while (sb_completions < num_jobs && errors == 0) begin
+    @(posedge clk);
+    if (sb_completions != seen) begin
+      if (job_status[seen] == StatusMalformed && cycle - since > slowest) slowest = cycle - since;
+      seen = sb_completions;
+      since = cycle;
+    end else if (job_status[seen] == StatusMalformed && cycle - since > PaceCycles) begin
+      for (int w = 0; w < DescriptorWords; w++) begin
+        reserved = job_words[seen][w] & ~field_bits(job_words[seen], w);
+        if (reserved != '0)
+          tb_error($sformatf({"job %0d (JOB_ID 0x%04h, reserved bits %h of word %0d) not complete %0d cycles ",
+                              "after the job before it"}, seen, desc_job_id(job_words[seen]), reserved, w,
+                             PaceCycles));
+      end
+    end
+  end
+  tb_info($sformatf("malformed jobs completed at most %0d cycles after the job before each", slowest));
+endtask
+
+// A walk of the reserved bits: every job of the case that sets a reserved bit sets exactly one and must complete
+// malformed, and every other job must complete done. The case must walk every reserved bit of the words that
+// also carry a field, of each type, and at least one bit of every wholly reserved word.
+task automatic test_malformed_reserved();
+  logic [31:0] walked[4][DescriptorWords];
+  logic [31:0] reserved;
+  logic [31:0] want;
+  int unsigned set;
+  int unsigned rejected;
+  descriptor_t probe;
+
+  for (int t = 0; t < 4; t++) for (int w = 0; w < DescriptorWords; w++) walked[t][w] = '0;
+  rejected = 0;
+  for (int j = 0; j < num_jobs; j++) begin
+    set = 0;
+    for (int w = 0; w < DescriptorWords; w++) begin
+      reserved = job_words[j][w] & ~field_bits(job_words[j], w);
+      set += $countones(reserved);
+      // a bit of a cell's first word counts for every cell, and a common word's bit for every type
+      if (desc_type(job_words[j]) == JobTracking && w >= 8 && (w - 8) % 3 == 0) walked[3][8] |= reserved;
+      else if (w <= 5) walked[0][w] |= reserved;
+      else if (desc_type(job_words[j]) <= 3) walked[desc_type(job_words[j])][w] |= reserved;
+    end
+    if (set > 1) tb_error($sformatf("job %0d sets %0d reserved bits, the walk sets one", j, set));
+    if (desc_type(job_words[j]) < 1 || desc_type(job_words[j]) > 3)
+      tb_error($sformatf("job %0d has JOB_TYPE %0d", j, desc_type(job_words[j])));
+    if (set != 0) begin
+      job_status[j] = StatusMalformed;
+      rejected++;
+    end else begin
+      job_status[j] = StatusDone;
+    end
+  end
+  // walked[0] holds the common words, walked[t] words 6 to 31 of job type t
+  for (int t = 0; t < 4; t++) begin
+    // a descriptor of type t with eight cells, so that no word is ignored
+    probe = '0;
+    probe[0][3:0] = 4'(t == 0 ? 1 : t);
+    probe[6][3:0] = 4'd8;
+    for (int w = 0; w < DescriptorWords; w++) begin
+      if ((t == 0) != (w <= 5)) continue;
+      if (t == 3 && w >= 8 && (w - 8) % 3 == 0 && w != 8) continue;
+      want = ~field_bits(probe, w);
+      if (want == '1 && walked[t][w] != '0) continue;
+      if (walked[t][w] != want) begin
+        tb_error($sformatf("the walk misses reserved bits %h of word %0d of type %0d", want & ~walked[t][w], w,
+                           t));
+      end
+    end
+  end
+  if (rejected == 0 || rejected == num_jobs) tb_error("the case needs both walked and well-formed jobs");
+
+  fork
+    test_program();
+    pace_malformed();
+  join
+  if (!irq_seen[IrqJobRejected]) tb_error("JOB_REJECTED not raised by the malformed jobs");
+  tb_info($sformatf("%0d jobs rejected for one reserved bit each, %0d well formed", rejected, num_jobs - rejected));
 endtask
 
 // firmware posts one job, lets the ring run empty, then refills it
@@ -1620,6 +1742,8 @@ task automatic run_test(input string name);
     test_stale_window();
   end else if (name == "top_malformed_window") begin
     test_malformed_window();
+  end else if (name == "top_malformed_reserved") begin
+    test_malformed_reserved();
   end else if (name == "top_reset_mid_job") begin
     test_reset(1);
   end else if (name == "top_reset_alone") begin

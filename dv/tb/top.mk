@@ -102,6 +102,8 @@ $(eval $(call TB_TEST,top_search_clipped_strong_240k,default,search_clipped_stro
 $(eval $(call TB_TEST,top_search_duplicate_meas_240k,default,search_duplicate_meas_240k,top_program,model,+max_cycles=300000))
 $(eval $(call TB_TEST,top_search_stale,default,search_stale_120k,top_stale_window,model))
 $(eval $(call TB_TEST,top_malformed_window,default,malformed_window_240k,top_malformed_window,model))
+# one reserved bit per descriptor, every reserved bit of the words that carry a field and one of each reserved word
+$(eval $(call TB_TEST,top_malformed_reserved,default,malformed_reserved_240k,top_malformed_reserved,model))
 $(eval $(call TB_TEST,top_search_abort,default,search_abort_240k,top_abort_in_flight,model,+max_cycles=1000000,--abort at))
 $(eval $(call TB_TEST,top_search_enable_clear,default,search_enable_240k,top_enable_clear,model,+max_cycles=1000000,--enable-clear at))
 $(eval $(call TB_TEST,top_wrap_track,default,wrap_track_240k,top_program,model))
