@@ -547,7 +547,7 @@ The runs below were made on clones of the current sources, on an eight-core mach
      - Measured
    * - ``.ci/run``
      - passed
-     - 6 steps passed and 0 failed, 145 tests passed and 0 failed, 12.4 minutes on an otherwise idle machine (lint 0.2, elab 1.3, formal 2.4, test 9.5, coverage 0.1 and mutants 2.9, the steps overlapping). Line coverage 99.0% (7,944 of 8,022), branch coverage 97.2% (2,976 of 3,061), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
+     - 6 steps passed and 0 failed, 146 tests passed and 0 failed, 16.8 minutes on an otherwise idle machine (lint 0.3, elab 2.8, formal 4.0, test 12.9, coverage 0.1 and mutants 3.9, the steps overlapping). Line coverage 99.0% (7,944 of 8,022), branch coverage 97.2% (2,976 of 3,061), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
    * - ``make latency``
      - passed
      - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz
@@ -676,7 +676,7 @@ In the ring's own sample count, which includes the ingress delay, the late SSB o
 Results
 ~~~~~~~
 
-The last coverage data came from the test step of ``.ci/run`` on the current sources (see Runs on the current sources), which ran ``make test-coverage`` and then ``make coverage-report`` with six jobs. 145 tests of ``make test`` passed.
+The last coverage data came from the test step of ``.ci/run`` on the current sources (see Runs on the current sources), which ran ``make test-coverage`` and then ``make coverage-report`` with six jobs. 146 tests of ``make test`` passed.
 
 .. list-table::
    :header-rows: 1

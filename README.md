@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 12.4 minutes with six jobs on an otherwise idle eight-core machine. `make test` took 16.7 minutes with two jobs on two cores of the same machine, with its other cores idle (see Known issues).
+`.ci/run` took 16.8 minutes with six jobs on an otherwise idle eight-core machine. `make test` took 22.8 minutes with two jobs on two cores of the same machine, with its other cores idle (see Known issues).
 
 ## Measured results
 
@@ -119,7 +119,7 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | measurement unit | none: its top level holds 73,303 of its 74,614 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
 | result DMA | `ff_dma`, whole | 21,384 | 2,760.2 | +1,029.7 / +70.7 | +1,357.3 / +11.5 | `make pnr-dma` |
 
-Every figure of the table was measured by the make target in its row, on the current sources unless said here. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, timed together by `make sta`, and `make power`, `make gate-top` (Icarus, from unknown state, every control output known after reset) and `make top_track_240k_gate` (Verilator, records matching the model) ran on those netlists and passed. `make pnr-cand_lag` ran on the current sources, with its sign-off and `gate-cand_lag` passing. The other nine layouts ran on the release sources, and `make synth-pnr-ENTRY` gives the same netlist for each of them on both trees apart from source attributes (physical design document, Layout results). `make latency`, `make top-long` (20 tests) and `make perf` passed. `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 145 tests passed, 99.0% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 12.4 minutes with six jobs.
+Every figure of the table was measured by the make target in its row, on the current sources unless said here. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, timed together by `make sta`, and `make power`, `make gate-top` (Icarus, from unknown state, every control output known after reset) and `make top_track_240k_gate` (Verilator, records matching the model) ran on those netlists and passed. `make pnr-cand_lag` ran on the current sources, with its sign-off and `gate-cand_lag` passing. The other nine layouts ran on the release sources, and `make synth-pnr-ENTRY` gives the same netlist for each of them on both trees apart from source attributes (physical design document, Layout results). `make latency`, `make top-long` (20 tests) and `make perf` passed. `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 146 tests passed, 99.0% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 16.8 minutes with six jobs.
 
 ## Known issues
 
@@ -128,6 +128,6 @@ Every figure of the table was measured by the make target in its row, on the cur
 - The search settings are not calibrated for cells that send data in the symbols next to their SSBs.
 - Six large units (FFT engine, PSS search, fine sync, demodulator, DMRS detector, measurement unit) have no layout entry below 40,000 cells, and four (sequencer, ingress, candidate manager, SSS detector) are laid out only by the submodule that holds their worst path.
 - The layouts time their ports against one neighbour clock latency at both corners, which no unit's own tree matches at both, so they carry hold buffers for a skew that the block's own tree would not have.
-- `make test` took 16.7 minutes on two cores, against the ten minutes aimed at, and `.ci/run` has not been timed on two cores with the current tests.
+- `make test` took 22.8 minutes on two cores, against the ten minutes aimed at, and `.ci/run` has not been timed on two cores with the current tests.
 - The weaker of two cells of one N_ID2 is retried only when it ranks second on the shared channel estimate, and its PBCH soft bits share their resource elements with the stronger cell.
 - Tracking with one antenna is tested only at unit level.
