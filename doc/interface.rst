@@ -609,7 +609,7 @@ Every reported tracking candidate writes a cell record. The duplicate rule appli
 Search jobs
 ~~~~~~~~~~~
 
-An initial job searches RASTER_COUNT raster points one after another, and a neighbour job searches one point. At each point the PSS search correlates the stream with the three PSS, and the candidate manager keeps the peaks in lists per N_ID2, merges them over bursts and dispatches the strong ones as candidates. The manager's rules, set by SEARCH_CFAR, SEARCH_DISPATCH, SEARCH_DOMINANCE and SEARCH_MERGE, are given in the microarchitecture specification (Candidate manager). This section gives what the sequencer adds to them.
+An initial job searches RASTER_COUNT raster points one after another, and a neighbour job searches one point. At each point the PSS search correlates the stream with the three PSS, and the candidate manager keeps the peaks in lists per N_ID2, sorted by their power over the noise floor at every level that a cell can have, merges them over bursts and dispatches the strong ones as candidates. The manager's rules, set by SEARCH_CFAR, SEARCH_DISPATCH, SEARCH_DOMINANCE and SEARCH_MERGE, are given in the microarchitecture specification (Candidate manager). This section gives what the sequencer adds to them.
 
 Raster points
 ^^^^^^^^^^^^^
@@ -665,7 +665,7 @@ Fallback
    * - any end of the retry with an excluded N_ID1
      - the entry is confirmed
 
-Dispatch is level-sensitive: an entry above the threshold is dispatched on every occurrence while it waits and a slot is free. A pending retry takes a slot only when the block that ends within 512 SSB-rate samples before its occurrence has been searched, so it holds no slot while it waits for its occurrence. Entries that have a candidate in flight or await a retry are never replaced by a new peak, and outcomes return by a fixed entry tag. Confirmed and retired entries absorb later peaks at their phase, so a cell is dispatched at most once per point after it has been reported.
+Dispatch is level-sensitive: an entry above the threshold is dispatched on every occurrence while it waits and a slot is free. It is dispatched at the coarse timing and frequency hypothesis of the strongest of its peaks within SEARCH_MERGE in that occurrence, once every such peak has been searched. A pending retry takes a slot only when the block that ends within 512 SSB-rate samples before its occurrence has been searched, so it holds no slot while it waits for its occurrence. Entries that have a candidate in flight or await a retry are never replaced by a new peak, and outcomes return by a fixed entry tag. Confirmed and retired entries absorb later peaks at their phase, so a cell is dispatched at most once per point after it has been reported.
 
 The second N_ID1 is dominant when the SSS detector reports it as passing THR_SSS (SECOND_VALID) and its metric m_2 is within SEARCH_DOMINANCE (d dB) of the best metric m_1:
 

@@ -533,6 +533,10 @@ package ff_pkg;
   // candidate manager and sequencer, search jobs
   localparam int unsigned ListEntries = 16;
   localparam int unsigned EntryTagW = 6;
+  // candidate metric code {exponent[7:0], mantissa[15:0]}, the power over the
+  // noise floor in Q8.8 (microarchitecture specification, Candidate manager,
+  // Metric format)
+  localparam int unsigned CandMetricW = 24;
 
   typedef logic [EntryTagW-1:0] ff_entry_tag_t;
 
@@ -542,7 +546,7 @@ package ff_pkg;
     logic [1:0] nid2;
     ff_sidx_t coarse_timing;
     ff_cfo_t coarse_cfo;
-    logic [15:0] metric;
+    logic [CandMetricW-1:0] metric;
     logic retry;
     logic exclude_valid;
     logic [8:0] exclude_nid1;

@@ -1,7 +1,7 @@
 Candidate manager
 =================
 
-``ff_cand_mgr`` turns the lag powers of the PSS search into candidate requests for the sequencer. It keeps a running noise floor per N_ID2, reports the lags that pass the CFAR test and are local maxima, removes the echoes of stronger peaks with a dominance mask, and keeps three sorted lists of 16 entries, one per N_ID2. A peak merges into the entry at the same timing phase within the burst period, so a cell seen in several bursts builds up one entry. An entry whose accumulated metric is above the dispatch threshold is dispatched on the occurrence that updated it, and the outcome of every dispatch comes back by the entry's fixed tag.
+``ff_cand_mgr`` turns the lag powers of the PSS search into candidate requests for the sequencer. It keeps a running noise floor per N_ID2, reports the lags that pass the CFAR test and are local maxima, removes the echoes of stronger peaks with a dominance mask, and keeps three sorted lists of 16 entries, one per N_ID2. A peak merges into the entry at the same timing phase within the burst period, so a cell seen in several bursts builds up one entry. The lists rank entries by their accumulated power over the floor in a floating-point metric, which holds every level a cell can have over the floor. A peak that lifts an entry's metric above the dispatch threshold *arms* the entry, and the entry is requested once every peak that can merge into it within the same occurrence has been applied, at the timing and frequency hypothesis of the strongest of them. The outcome of every dispatch comes back by the entry's fixed tag.
 
 The unit runs on its own gated clock. The lags are processed one per cycle, so a block (48 beats of 8 lags) takes 384 cycles plus a few cycles per region, against 1,536 cycles per block at 240 kHz.
 
@@ -189,12 +189,21 @@ Metric, timing and phase
 
 A surviving peak at lag l of the block with search index I, hypothesis h and level λ_p, with λ_F the level of the floor that its region was tested against, carries:
 
-- metric r: with μ = λ_p − λ_F + 2,048 (signed), r = 0 for μ < 0, r = 65,535 for μ ≥ 4,096, and otherwise r = ((256 + μ mod 256) × 2^(μ >> 8)) >> 8. This is the power over the floor in Q8.8;
+- metric r: with μ = λ_p − λ_F + 2,048 (signed), k = μ >> 8 and f = μ mod 256, r = 0 for μ < 0 and otherwise r = ⌊(256 + f) × 2^(k − 8)⌋. This is the power over the floor in Q8.8, held in the metric format below;
 - occurrence n0 = 2 × (I + l) − 27 modulo 2^32, the SSB-rate index of the PSS useful-part start;
 - phase x = (φ + 2l − 27) modulo the period, where φ is the phase of the block;
 - coarse CFO (h − 2) × 2,048 in units of 2^−12 subcarrier.
 
 The first block processed after ``start_i`` or ``clear_i`` has phase 0. Every later processed block with index I' has phase (φ + 2 × ((I' − I) mod 2^32)) modulo the period, where I and φ belong to the previously processed block. The unit keeps this with a wrapping counter that adds at most 64 blocks (16,384 samples) per cycle and subtracts the period once when it is reached. A jump of k blocks therefore costs k / 64 cycles before the block is processed, and the period must be at least 16,384.
+
+Metric format
+~~~~~~~~~~~~~
+
+Peak metrics and entry metrics are unsigned values v in units of 2^−8, the linear power ratio over the floor in Q8.8. Each is held as a 24-bit code {e, m} with an 8-bit exponent e and a 16-bit mantissa m, standing for m × 2^e. A value below 65,536 is held exactly, with e = 0 and m = v. A larger value keeps its 16 leading bits: e is the least exponent with ⌊v / 2^e⌋ < 65,536 and m = ⌊v / 2^e⌋, so that 32,768 ≤ m < 65,536. The codes are thus in the order of their values, and every comparison of metrics (the list order, the replacement of an entry, the dispatch threshold and the strongest peak of an occurrence) compares the 24-bit codes as unsigned integers. SEARCH_DISPATCH is compared as the code {0, SEARCH_DISPATCH}.
+
+A peak metric r has the code {0, r} for k < 15 and {k − 15, (256 + f) × 128} for k ≥ 15. A level without the raise is at most 40,447, so k is at most 165 and the exponent of a peak metric at most 150.
+
+The sum a ⊕ b of two metrics is their exact sum truncated to the format. With {e_L, m_L} the larger code and {e_S, m_S} the other, s = m_L + (m_S >> (e_L − e_S)), a 17-bit value. The sum is {e_L + 1, s >> 1} if s ≥ 65,536 and {e_L, s} otherwise. The truncation of the aligned addend and that of the carry give together the truncation of the exact sum. A sum whose exponent would pass 255 is held at the largest code {255, 65,535}; an entry's exponent exceeds 150 only by the base-2 logarithm of the number of peaks it has merged, so no job reaches that code. Below 65,536 the format is the plain Q8.8 integer, and a sum that stays below it is exact.
 
 Lists
 -----
@@ -210,22 +219,25 @@ Each list holds 16 entries in order of decreasing metric, the empty entries last
      - Content
    * - ``state``
      - 3
-     - empty, waiting, busy, retry, confirmed or retired
+     - empty, waiting, armed, busy, retry, confirmed or retired
    * - ``id``
      - 4
      - the entry's tag within its list; the tag is 16 × N_ID2 + ``id``
    * - ``metric``
-     - 16
-     - accumulated metric, Q8.8 over the floor, saturating at 65,535
+     - 24
+     - accumulated metric in the metric format
    * - ``phase``
      - 24
      - phase of the peak that created the entry
+   * - ``peak``
+     - 24
+     - metric of the armed peak, the peak whose occurrence and hypothesis the entry holds while armed
    * - ``timing``
      - 32
-     - occurrence of the last request (advanced by the period for a retry)
+     - occurrence of the armed peak, which is that of the request (advanced by the period for a retry)
    * - ``hyp``
      - 3
-     - hypothesis of the peak of the last request
+     - hypothesis of the armed peak, which is that of the request
    * - ``retries``
      - 4
      - retries taken from the budget
@@ -235,22 +247,26 @@ Each list holds 16 entries in order of decreasing metric, the empty entries last
 
 After ``start_i`` or ``clear_i`` the ids of list n are 0 to 15 in order and every entry is empty. An entry keeps its id when it moves, so the tags of a list are always a permutation of its 16 tags.
 
-A state is *replaceable* when it is empty, waiting, confirmed or retired. Busy means that a request is queued, offered or has been taken and not answered. Retry means waiting for the occurrence one burst period after the last request.
+A state is *replaceable* when it is empty, waiting, confirmed or retired. Armed means that the entry's metric has passed the dispatch threshold and the entry waits until every peak that can merge into it within the same occurrence has been applied. Busy means that a request is queued, offered or has been taken and not answered. Retry means waiting for the occurrence one burst period after the last request.
 
 Peak update
 ~~~~~~~~~~~
 
 A surviving peak of N_ID2 n with phase x, metric r, occurrence n0 and hypothesis h updates list n:
 
-1. An entry that is not empty *matches* when its phase p gives d = \|x − p\| ≤ MERGE or period − d ≤ MERGE, with MERGE the value of SEARCH_MERGE. If entries match, the first of them in list order takes the peak: metric ← min(65,535, metric + r).
+1. An entry that is not empty *matches* when its phase p gives d = \|x − p\| ≤ MERGE or period − d ≤ MERGE, with MERGE the value of SEARCH_MERGE. If entries match, the first of them in list order takes the peak: metric ← metric ⊕ r. If that entry is armed and r > peak, the peak becomes its armed peak: timing n0, hyp h and peak r.
 2. Otherwise let w be the last replaceable entry in list order. If w exists and is empty, or r > metric of w, the peak replaces it: state waiting, metric r, phase x, retries 0, exclude 0, id kept. Otherwise the peak is dropped.
 3. The updated entry moves ahead of every entry before it that is empty or has a lower metric. Entries with an equal metric stay ahead.
-4. If the updated entry is waiting, its metric is greater than SEARCH_DISPATCH and ``done_o`` is low, it becomes busy with timing n0 and hyp h, and queues a request with its metric and retry 0.
+4. If the updated entry is waiting, its metric is greater than SEARCH_DISPATCH and ``done_o`` is low, it becomes armed with timing n0, hyp h and peak r.
 
-Retry scan
-~~~~~~~~~~
+Of the peaks of one occurrence that merge into an armed entry, the armed peak is therefore the one with the largest metric, the earliest on a tie, counted from the peak that armed it. A peak of a cell's PSS at a wrong frequency hypothesis a few samples ahead of the cell's own stronger peak, which the dominance margin lets through, arms the entry but gives its request neither its timing nor its hypothesis.
 
-After the list updates of a block end, with I the search index of the block just completed, Q = 2 × (I + 128) modulo 2^32. Lists 0 to 2 are scanned in list order, and every entry in state retry whose timing t satisfies Q + 512 − t ≥ 0 (as a signed 32-bit difference) becomes busy and queues a request with its metric and retry 1. The scan is skipped while ``done_o`` is high. A retry is therefore requested in the block that ends within 512 SSB-rate samples (two blocks) before its occurrence, or at the first block end after it.
+Scan
+~~~~
+
+After the list updates of a block end, with I the search index of the block just completed, Q = 2 × (I + 128) modulo 2^32. Lists 0 to 2 are scanned in list order. Every entry in state armed whose timing t satisfies Q − 2 × MERGE − 284 − t ≥ 0, and every entry in state retry whose timing t satisfies Q + 512 − t ≥ 0 (each as a signed 32-bit difference), becomes busy and queues a request with its metric, with retry 0 for an armed entry and retry 1 for a retry. A flush ends with a scan of its own after its list updates, in which every armed entry becomes busy and queues its request with retry 0, and no retry is requested. The scans are skipped while ``done_o`` is high.
+
+A peak that can still merge into an armed entry within the same occurrence lies within MERGE of the entry's phase, and so no more than 2 × MERGE samples after the armed peak. The peaks that wait for their dominance test at the scan, those of block I, have occurrences of 2I − 27 = Q − 283 or later. An armed entry is therefore requested at the first block end at which every such peak has been applied, or at the flush that ends the sequence of blocks. With the reset MERGE of 15, an armed peak in lags 0 to 112 of its block is requested at the block end that applied it, and one in a later lag at the next block end. A retry is requested in the block that ends within 512 SSB-rate samples (two blocks) before its occurrence, or at the first block end after it.
 
 Dispatch
 ~~~~~~~~
@@ -270,7 +286,7 @@ The requests wait in a queue of 48. While no dispatch is offered and ``done_o`` 
    * - ``coarse_cfo``
      - (hyp − 2) × 2,048
    * - ``metric``
-     - the metric queued with the request
+     - the metric queued with the request, as its 24-bit code
    * - ``retry``
      - as queued
    * - ``exclude_valid``, ``exclude_nid1``
@@ -302,7 +318,7 @@ An outcome finds its entry by tag, which must be busy. With ``retries`` counted 
    * - duplicate, dropped or aborted
      - waiting
 
-A waiting entry is dispatched again by its next peak above the threshold. A confirmed or retired entry absorbs later peaks at its phase without a request, which keeps a reported cell from being reported again from the same timing. Busy and retry entries also absorb peaks, and they are never replaced. The retry with an excluded N_ID1 is taken once per entry.
+A waiting entry is dispatched again by its next peak above the threshold. A confirmed or retired entry absorbs later peaks at its phase without a request, which keeps a reported cell from being reported again from the same timing. Armed, busy and retry entries also absorb peaks, and they are never replaced. The retry with an excluded N_ID1 is taken once per entry.
 
 Counts, done and idle
 ~~~~~~~~~~~~~~~~~~~~~
@@ -324,9 +340,9 @@ Counts, done and idle
      - 6
      - entries in state retry plus retry requests queued or offered and not yet taken
 
-``retired_count_o`` = min(65,535, retired + pending), registered, so it is final one cycle after the last outcome of a job. ``done_o`` is high while CELLS_WANTED is not zero and cells ≥ CELLS_WANTED. While it is high no request is queued, no retry is scanned and no new dispatch is offered. A dispatch already offered stays offered, and ``clear_i`` or ``start_i`` withdraw it.
+``retired_count_o`` = min(65,535, retired + pending), registered, so it is final one cycle after the last outcome of a job. ``done_o`` is high while CELLS_WANTED is not zero and cells ≥ CELLS_WANTED. While it is high no request is queued, no scan is made, armed entries stay armed and no new dispatch is offered. A dispatch already offered stays offered, and ``clear_i`` or ``start_i`` withdraw it.
 
-``idle_o`` is high when no beat is held or in the lag pipeline, no region, block-end or flush work is left (a flush is due while ``run_i`` is low and a block waits), the list engine and the outcome queue are empty, and, unless ``done_o`` is high, no request is queued or offered. Entries in states busy and retry do not keep the unit awake, because their outcomes and the blocks that make them due wake it.
+``idle_o`` is high when no beat is held or in the lag pipeline, no region, block-end or flush work is left (a flush is due while ``run_i`` is low and a block waits), the list engine and the outcome queue are empty, and, unless ``done_o`` is high, no request is queued or offered. Entries in states armed, busy and retry do not keep the unit awake, because their outcomes, the blocks that make them due and the flush wake it.
 
 Microarchitecture
 -----------------
