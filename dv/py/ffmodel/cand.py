@@ -15,7 +15,10 @@ ENTRIES = 16
 QUEUE_DEPTH = 48
 MASK32 = 0xFFFF_FFFF
 POWER_MAX = MASK32
-METRIC_MAX = 65535
+# metric code {exponent[7:0], mantissa[15:0]} standing for mantissa x 2^exponent
+METRIC_MANTISSA_BITS = 16
+METRIC_EXP_MAX = 255
+METRIC_CODE_MAX = (METRIC_EXP_MAX << METRIC_MANTISSA_BITS) | ((1 << METRIC_MANTISSA_BITS) - 1)
 CELLS_MAX = 255
 RETIRED_MAX = 65535
 LEVEL_PER_DB = 85
@@ -31,12 +34,15 @@ SEARCH_DELAY = 27
 CFO_STEP = 2048
 CFO_MASK = (1 << 20) - 1
 METRIC_OFFSET = 2048
-METRIC_TOP = 4096
+# an armed entry waits for the peaks within 2 x MERGE after its armed peak; at a
+# scan the peaks of the block just completed start at Q - 283
+ARMED_LEAD = 284
 
 # ff_end_e
 END_REPORTED, END_FREQ, END_IDENTITY, END_DMRS, END_DUPLICATE, END_DROPPED, END_ABORTED = range(7)
 
-EMPTY, WAITING, BUSY, RETRY, CONFIRMED, RETIRED = "empty", "waiting", "busy", "retry", "confirmed", "retired"
+EMPTY, WAITING, ARMED, BUSY, RETRY, CONFIRMED, RETIRED = (
+    "empty", "waiting", "armed", "busy", "retry", "confirmed", "retired")
 REPLACEABLE = (EMPTY, WAITING, CONFIRMED, RETIRED)
 
 
@@ -62,14 +68,33 @@ def clip_raise(loss):
     return 2 * (CLIP_FULL_LEVEL - level(CLIP_FULL - loss, 0))
 
 
+def metric_code(value):
+    """The metric code of a Q8.8 value: exact below 2^16, else its 16 leading bits."""
+    value = int(value)
+    if value < 0:
+        raise ValueError("negative metric")
+    exponent = max(0, value.bit_length() - METRIC_MANTISSA_BITS)
+    if exponent > METRIC_EXP_MAX:
+        return METRIC_CODE_MAX
+    return (exponent << METRIC_MANTISSA_BITS) | (value >> exponent)
+
+
+def metric_value(code):
+    """The Q8.8 value that a metric code stands for."""
+    return (int(code) & ((1 << METRIC_MANTISSA_BITS) - 1)) << (int(code) >> METRIC_MANTISSA_BITS)
+
+
+def metric_add(a, b):
+    """a (+) b: the exact sum of two metric codes, truncated to the format."""
+    return metric_code(metric_value(a) + metric_value(b))
+
+
 def metric_of(peak_level, floor_level):
-    """Power over the floor in Q8.8 from two levels."""
+    """Power over the floor in Q8.8 from two levels, as a metric code."""
     mu = peak_level - floor_level + METRIC_OFFSET
     if mu < 0:
         return 0
-    if mu >= METRIC_TOP:
-        return METRIC_MAX
-    return ((256 + mu % 256) << (mu >> 8)) >> 8
+    return metric_code(((256 + mu % 256) << (mu >> 8)) >> 8)
 
 
 def scaled(value, shift):
@@ -88,6 +113,7 @@ class Entry:
     id: int
     state: str = EMPTY
     metric: int = 0
+    peak: int = 0
     phase: int = 0
     timing: int = 0
     hyp: int = 0
@@ -150,6 +176,7 @@ class CandModel:
     floor_type = Floor
     level = staticmethod(level)
     metric_of = staticmethod(metric_of)
+    metric_add = staticmethod(metric_add)
     greater = staticmethod(greater)
     level_per_db = LEVEL_PER_DB
     power_type = int
@@ -314,6 +341,7 @@ class CandModel:
                 if tail is not None and tail["candidate"]:
                     self._keep(tail["block"], tail["peak"])
             self._judge(self.waiting, len(self.history))
+            self._scan_flush()
         self._clear_sequence()
 
     def _judge(self, block, known):
@@ -363,7 +391,11 @@ class CandModel:
             distance = abs(phase - entry.phase)
             if distance <= self.merge or self.period - distance <= self.merge:
                 chosen = position
-                entry.metric = min(METRIC_MAX, entry.metric + metric)
+                entry.metric = self.metric_add(entry.metric, metric)
+                if entry.state == ARMED and metric > entry.peak:
+                    entry.timing = occurrence
+                    entry.hyp = peak.hyp
+                    entry.peak = metric
                 break
         if chosen is None:
             candidates = [position for position, entry in enumerate(entries) if entry.state in REPLACEABLE]
@@ -385,10 +417,10 @@ class CandModel:
             target -= 1
         entries.insert(target, entry)
         if entry.state == WAITING and entry.metric > self.dispatch_threshold and not self.done:
-            entry.state = BUSY
+            entry.state = ARMED
             entry.timing = occurrence
             entry.hyp = peak.hyp
-            self._request(peak.nid2, entry, 0)
+            entry.peak = metric
 
     def _request(self, nid2, entry, retry):
         if len(self.queue) >= QUEUE_DEPTH:
@@ -398,11 +430,25 @@ class CandModel:
     def _scan(self, q):
         if self.done:
             return
+        armed_q = q - 2 * self.merge - ARMED_LEAD
         for nid2, entries in enumerate(self.lists):
             for entry in entries:
-                if entry.state == RETRY and signed32(q + RETRY_LEAD - entry.timing) >= 0:
+                if entry.state == ARMED and signed32(armed_q - entry.timing) >= 0:
+                    entry.state = BUSY
+                    self._request(nid2, entry, 0)
+                elif entry.state == RETRY and signed32(q + RETRY_LEAD - entry.timing) >= 0:
                     entry.state = BUSY
                     self._request(nid2, entry, 1)
+
+    def _scan_flush(self):
+        """The scan that ends a flush: every armed entry is requested, no retry."""
+        if self.done:
+            return
+        for nid2, entries in enumerate(self.lists):
+            for entry in entries:
+                if entry.state == ARMED:
+                    entry.state = BUSY
+                    self._request(nid2, entry, 0)
 
     def find(self, tag):
         nid2, ident = divmod(int(tag), ENTRIES)
@@ -506,18 +552,17 @@ def level_float(power, exp):
 
 
 def metric_float(peak_level, floor_level):
-    """Power over the floor in Q8.8 units, unrounded, with the clamps of the bit-accurate metric."""
+    """Power over the floor in Q8.8 units, unrounded, with the lower clamp of the bit-accurate metric."""
     mu = peak_level - floor_level + METRIC_OFFSET
     if mu < 0:
         return 0.0
-    return min(float(METRIC_MAX), 2.0 ** (mu / 256.0))
+    return 2.0 ** (mu / 256.0)
 
 
 class CandFloat(CandModel):
     """The same manager on exact powers: no levels, no rounded floor, exact decibels.
 
-    Regions carry float powers with exponent 0. Metrics accumulate without
-    saturation steps other than the Q8.8 ceiling.
+    Regions carry float powers with exponent 0. Metrics accumulate exactly.
     """
 
     floor_type = FloorFloat
@@ -526,6 +571,10 @@ class CandFloat(CandModel):
     level_per_db = 256.0 * np.log2(10.0) / 10.0
     power_type = float
     array_type = float
+
+    @staticmethod
+    def metric_add(a, b):
+        return a + b
 
     @staticmethod
     def greater(a, b):

@@ -55,7 +55,7 @@ class LevelTest(unittest.TestCase):
         self.assertEqual(cand.metric_of(1000, 1000), 256)
         self.assertEqual(cand.metric_of(1256, 1000), 512)
         self.assertEqual(cand.metric_of(0, 3000), 0)
-        self.assertEqual(cand.metric_of(5000, 0), 65535)
+        self.assertEqual(cand.metric_of(5000, 0), (12 << 16) | (392 << 7))
 
 
 class FloorTest(unittest.TestCase):
