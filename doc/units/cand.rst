@@ -254,12 +254,12 @@ Peak update
 
 A surviving peak of N_ID2 n with phase x, metric r, occurrence n0 and hypothesis h updates list n:
 
-1. An entry that is not empty *matches* when its phase p gives d = \|x − p\| ≤ MERGE or period − d ≤ MERGE, with MERGE the value of SEARCH_MERGE. If entries match, the first of them in list order takes the peak: metric ← metric ⊕ r. If that entry is armed and r > peak, the peak becomes its armed peak: timing n0, hyp h and peak r.
-2. Otherwise let w be the last replaceable entry in list order. If w exists and is empty, or r > metric of w, the peak replaces it: state waiting, metric r, phase x, retries 0, exclude 0, id kept. Otherwise the peak is dropped.
+1. An entry that is not empty *matches* when its phase p gives d = \|x − p\| ≤ MERGE or period − d ≤ MERGE, with MERGE the value of SEARCH_MERGE. If entries match, the first of them in list order takes the peak: metric ← metric ⊕ r. If that entry is waiting or armed, and r > peak or (n0 − timing) mod 2^32 > 2 × MERGE, the peak becomes its strongest peak: timing n0, hyp h and peak r.
+2. Otherwise let w be the last replaceable entry in list order. If w exists and is empty, or r > metric of w, the peak replaces it: state waiting, metric r, phase x, timing n0, hyp h, peak r, retries 0, exclude 0, id kept. Otherwise the peak is dropped.
 3. The updated entry moves ahead of every entry before it that is empty or has a lower metric. Entries with an equal metric stay ahead.
-4. If the updated entry is waiting, its metric is greater than SEARCH_DISPATCH and ``done_o`` is low, it becomes armed with timing n0, hyp h and peak r.
+4. If the updated entry is waiting, its metric is greater than SEARCH_DISPATCH and ``done_o`` is low, it becomes armed. It keeps its timing, hyp and peak.
 
-Of the peaks of one occurrence that merge into an armed entry, the armed peak is therefore the one with the largest metric, the earliest on a tie, counted from the peak that armed it. A peak of a cell's PSS at a wrong frequency hypothesis a few samples ahead of the cell's own stronger peak, which the dominance margin lets through, arms the entry but gives its request neither its timing nor its hypothesis.
+The peaks of one list arrive in the order of their occurrences, and a peak that merges into an entry lies within MERGE of its phase, so the peaks of one occurrence lie within 2 × MERGE samples of each other, and a later peak more than 2 × MERGE after the held one belongs to a later occurrence. The strongest peak of a waiting or armed entry is therefore the peak with the largest metric, the earliest on a tie, among its peaks of the current occurrence, whichever of them lifted the metric over the threshold. A peak of a cell's PSS at a wrong frequency hypothesis a few samples before or after the cell's own stronger peak, which the dominance margin lets through, gives the request neither its timing nor its hypothesis.
 
 Scan
 ~~~~
@@ -306,19 +306,19 @@ An outcome finds its entry by tag, which must be busy. With ``retries`` counted 
    * - any, on a request with ``exclude`` set
      - confirmed, ``exclude`` cleared; a reported outcome counts a cell
    * - ``created`` = 0 (the ring found the window stale)
-     - waiting
+     - waiting, peak 0
    * - reported
      - confirmed, and a cell is counted; with ``second_valid`` and ``second_dominant`` set, retry instead, with timing + period, ``exclude`` set and ``exclude_nid1`` = ``nid1``
    * - frequency failure
-     - waiting
+     - waiting, peak 0
    * - identity or DMRS failure, ``retries`` < RETRY
      - retry, with timing + period and ``retries`` + 1
    * - identity or DMRS failure, ``retries`` = RETRY
      - retired, counted
    * - duplicate, dropped or aborted
-     - waiting
+     - waiting, peak 0
 
-A waiting entry is dispatched again by its next peak above the threshold. A confirmed or retired entry absorbs later peaks at its phase without a request, which keeps a reported cell from being reported again from the same timing. Armed, busy and retry entries also absorb peaks, and they are never replaced. The retry with an excluded N_ID1 is taken once per entry.
+A waiting entry is dispatched again by its next peak above the threshold. Its peak is 0, so the first peak that merges into it takes the timing and hypothesis, even of the same occurrence. A confirmed or retired entry absorbs later peaks at its phase without a request, which keeps a reported cell from being reported again from the same timing. Armed, busy and retry entries also absorb peaks, and they are never replaced. The retry with an excluded N_ID1 is taken once per entry.
 
 Counts, done and idle
 ~~~~~~~~~~~~~~~~~~~~~
@@ -451,7 +451,7 @@ The RTL asserts that every outcome finds a busy entry and arrives while one is o
 Limitations
 -----------
 
-- Requests leave in the order in which they were queued. When every slot is busy for long, the oldest requests are offered first and may find their windows stale, while the same entries' later occurrences wait behind them. They are then dispatched on a later burst, which the level-sensitive rule guarantees.
+- Requests leave in the order in which they were queued. A scan queues its requests in the order of the lists and of the entries within each list, which is the order of their metrics and not of their windows. A request whose window starts up to two blocks earlier than that of a request ahead of it can therefore find its window stale where slots are scarce. When every slot is busy for long, the oldest requests are offered first and may find their windows stale, while the same entries' later occurrences wait behind them. They are then dispatched on a later burst, which the level-sensitive rule guarantees.
 
 - Of several peaks of one N_ID2 within one bin of 32 lags (64 SSB-rate samples) only the strongest is kept. Two cells of one N_ID2 closer than that form one entry, and the weaker one is found only by the retry with the first N_ID1 excluded, whose timing the SSS detector takes from that cell's own SSS.
 - A weak cell within one symbol before or four symbols after the PSS of a surviving cell more than SEARCH_DOMINANCE stronger is never listed.

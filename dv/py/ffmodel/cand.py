@@ -392,7 +392,8 @@ class CandModel:
             if distance <= self.merge or self.period - distance <= self.merge:
                 chosen = position
                 entry.metric = self.metric_add(entry.metric, metric)
-                if entry.state == ARMED and metric > entry.peak:
+                later = ((occurrence - entry.timing) & MASK32) > 2 * self.merge
+                if entry.state in (WAITING, ARMED) and (metric > entry.peak or later):
                     entry.timing = occurrence
                     entry.hyp = peak.hyp
                     entry.peak = metric
@@ -408,6 +409,9 @@ class CandModel:
             entry.state = WAITING
             entry.metric = metric
             entry.phase = phase
+            entry.timing = occurrence
+            entry.hyp = peak.hyp
+            entry.peak = metric
             entry.retries = 0
             entry.exclude = 0
             chosen = position
@@ -418,9 +422,6 @@ class CandModel:
         entries.insert(target, entry)
         if entry.state == WAITING and entry.metric > self.dispatch_threshold and not self.done:
             entry.state = ARMED
-            entry.timing = occurrence
-            entry.hyp = peak.hyp
-            entry.peak = metric
 
     def _request(self, nid2, entry, retry):
         if len(self.queue) >= QUEUE_DEPTH:
@@ -503,6 +504,7 @@ class CandModel:
             entry.exclude = 0
         elif not created:
             entry.state = WAITING
+            entry.peak = 0
         elif code == END_REPORTED:
             if second_valid and second_dominant:
                 entry.state = RETRY
@@ -521,6 +523,7 @@ class CandModel:
                 self.retired = min(RETIRED_MAX, self.retired + 1)
         else:
             entry.state = WAITING
+            entry.peak = 0
 
 
 class FloorFloat(Floor):
