@@ -79,7 +79,7 @@ A killed candidate may have passed its measurement to the result DMA, which upda
 
 A dropped beat takes its samples out of the ingress input as the ingress section states. The PSS search then skips every block whose frame holds a gap, so the block of the gap and the one after it are not processed, and the manager flushes at the next processed block. The search stage presents its transient after the gap with no flag, so peaks can appear there. A window over a bad block is dropped when it completes, the candidate ends as dropped and is counted in CNT_OVERRUN, and its entry waits for the next peak. Around a dropped beat the ingress is run from the start of the search run, or from the open time of a tracking window, because a gap in the warm-up moves the first presented block.
 
-The cycle timing of the block decides some of these steps, for example whether the first block of an interval is processed or when an outcome arrives. The model therefore runs a search job three times, with the earliest timing that the specification allows for each step, with the latest, and with one in between, and stops with an error when the runs give different records or counts. With an abort it runs five times: the earliest and the latest timing each with the earliest and the latest abort, and the middle timing with the abort in between. A failed cell-record write is run the same way, with the failure at the DMRS end and at the visible time of its record, and halfway under the middle timing. The candidates of an aborted tracking job, and of one that meets a failed write, are timed with the same bounds. A SLOT field that differs between the runs is masked.
+The cycle timing of the block decides some of these steps, for example whether the first block of an interval is processed or when an outcome arrives. The model therefore runs a search job three times, with the earliest timing that the specification allows for each step, with the latest, and with one in between, and stops with an error when the runs give different records or counts. With an abort it runs five times: the earliest and the latest timing each with the earliest and the latest abort, and the middle timing with the abort in between. A failed cell-record write is run the same way, with the failure at the DMRS end and at the visible time of its record, and halfway under the middle timing. The candidates of an aborted tracking job, and of one that meets a failed write, are timed with the same bounds. A SLOT field is masked when it differs between the runs, when the take of its dispatch and the end of another candidate of the job fall in overlapping ranges of time over the runs, or when its dispatch is taken while a candidate whose slot is masked by these rules may be live, because the slot of a take depends on which candidates have ended by then.
 
 .. list-table:: Timing bounds of a search job, in cycles unless stated
    :header-rows: 1

@@ -312,6 +312,8 @@ class Result:
         self.reports = []
         # candidates that reached the measurement engine: reported, or killed after it had taken them
         self.measured = []
+        # every candidate created, with the times of its take and its end
+        self.created = []
         self.notes = []
         self.end = 0
         self.saturated = 0
@@ -335,9 +337,48 @@ class Result:
             return "the reported candidates differ"
         return ""
 
+    @staticmethod
+    def candidate_key(candidate):
+        return (candidate.extra["point"].number, candidate.extra["coarse"], candidate.extra["tag"])
+
     def merge_slots(self, others):
+        """Mask a SLOT that the runs give differently or that a timing between the runs could change.
+
+        The slot of a take depends on which candidates have ended by then. The
+        runs place every take and end at fixed corners, so a take and another
+        candidate's end whose ranges over the runs overlap can fall either way,
+        and so can a take while a candidate of uncertain slot is live.
+        """
+        runs = [self] + others
+        spans = {}
+        for result in runs:
+            for candidate in result.created:
+                span = spans.setdefault(self.candidate_key(candidate),
+                                        {"slots": set(), "taken": [], "ended": []})
+                span["slots"].add(candidate.extra["slot"])
+                span["taken"].append(candidate.extra["taken_at"])
+                span["ended"].append(candidate.extra.get("ended_at", float("inf")))
+        order = sorted(spans, key=lambda key: min(spans[key]["taken"]))
+        uncertain = set()
+        for key in order:
+            span = spans[key]
+            low, high = min(span["taken"]), max(span["taken"])
+            if len(span["slots"]) > 1:
+                uncertain.add(key)
+                continue
+            for other, other_span in spans.items():
+                if other == key:
+                    continue
+                end_low, end_high = min(other_span["ended"]), max(other_span["ended"])
+                if end_low <= high and low <= end_high:
+                    uncertain.add(key)
+                    break
+                if other in uncertain and min(other_span["taken"]) <= high and low <= end_high:
+                    uncertain.add(key)
+                    break
         for number, report in enumerate(self.reports):
-            if any(o.reports[number]["slot"] != report["slot"] for o in others):
+            if (any(o.reports[number]["slot"] != report["slot"] for o in others)
+                    or self.candidate_key(report["cand"]) in uncertain):
                 report["slot"] = None
 
     def merge_measured(self, others):
@@ -636,6 +677,8 @@ class Simulation:
             extra={"slot": slot, "tag": dispatch["tag"], "coarse": coarse, "run_start": run["start"],
                    "expected": coarse * search.scale - search.delay, "point": self.point})
         self.slots[slot] = candidate
+        candidate.extra["taken_at"] = now
+        self.result.created.append(candidate)
         ready = max(now, last * search.scale + self.cycles(8))
         self.push(ready, "issue", candidate)
 
@@ -720,6 +763,8 @@ class Simulation:
         if candidate.extra.get("ended"):
             return
         candidate.extra["ended"] = True
+        if now is not None:
+            candidate.extra["ended_at"] = now
         out = candidate.extra.get("out", {})
         counts = self.result.counts
         claim = self.claims.pop(id(candidate), None)
