@@ -665,7 +665,7 @@ Fallback
    * - any end of the retry with an excluded N_ID1
      - the entry is confirmed
 
-Dispatch is level-sensitive: an entry above the threshold is dispatched on every occurrence while it waits and a slot is free. It is dispatched at the coarse timing and frequency hypothesis of the strongest of its peaks within SEARCH_MERGE in that occurrence, once every such peak has been searched. A pending retry takes a slot only when the block that ends within 512 SSB-rate samples before its occurrence has been searched, so it holds no slot while it waits for its occurrence. Entries that have a candidate in flight or await a retry are never replaced by a new peak, and outcomes return by a fixed entry tag. Confirmed and retired entries absorb later peaks at their phase, so a cell is dispatched at most once per point after it has been reported.
+Dispatch is level-sensitive: an entry above the threshold is dispatched on every occurrence while it waits and a slot is free. It is dispatched at the coarse timing and frequency hypothesis of the strongest of its peaks within SEARCH_MERGE in that occurrence, once every such peak has been searched. A pending retry takes a slot only when the block that ends within 512 SSB-rate samples before its occurrence has been searched, so it holds no slot while it waits for its occurrence. Entries that have a candidate in flight are never replaced by a new peak, and outcomes return by a fixed entry tag. A stronger peak can take the place of an entry that awaits a retry, whose retry then counts as retired. Confirmed and retired entries absorb later peaks at their phase, so a cell is dispatched at most once per point after it has been reported.
 
 The second N_ID1 is dominant when the SSS detector reports it as passing THR_SSS (SECOND_VALID) and its metric m_2 is within SEARCH_DOMINANCE (d dB) of the best metric m_1:
 

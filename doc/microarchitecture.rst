@@ -241,7 +241,7 @@ Search path
 
 The rules below bind the candidate manager and the sequencer, whose sections follow with the unit sections. The raster points, the search intervals, the admission of a request, the fallback policy and the duplicate rule are specified in the interface specification (Search jobs).
 
-The candidate manager keeps three sorted lists of 16 entries, one per N_ID2. An entry that has a candidate in flight or is waiting for a retry is never replaced by a new peak, and every outcome returns to its entry by a fixed entry tag that does not change when the list is sorted, so an outcome only ever affects the entry that was dispatched. Dispatch is level-sensitive: an entry above the dispatch threshold is dispatched on any occurrence while a slot is free, at the timing and hypothesis of the strongest of its peaks in that occurrence. The lists rank entries by a floating-point metric that does not saturate at any level of a cell over the noise floor. When the ring answers a window open as stale, or the sequencer refuses the request, no candidate is created and the entry waits for its next peak. The sequencer answers every request it takes with exactly one outcome, by the entry's tag. The duplicate rule applies to search jobs only and is applied by the sequencer when a candidate leaves the SSS detector.
+The candidate manager keeps three sorted lists of 16 entries, one per N_ID2. An entry that has a candidate in flight is never replaced by a new peak, and every outcome returns to its entry by a fixed entry tag that does not change when the list is sorted, so an outcome only ever affects the entry that was dispatched. Dispatch is level-sensitive: an entry above the dispatch threshold is dispatched on any occurrence while a slot is free, at the timing and hypothesis of the strongest of its peaks in that occurrence. The lists rank entries by a floating-point metric that does not saturate at any level of a cell over the noise floor. When the ring answers a window open as stale, or the sequencer refuses the request, no candidate is created and the entry waits for its next peak. The sequencer answers every request it takes with exactly one outcome, by the entry's tag. The duplicate rule applies to search jobs only and is applied by the sequencer when a candidate leaves the SSS detector.
 
 The PSS search and the candidate manager run on their own gated clocks. The PSS search is clocked while ``pss_run_o`` is high and until it reports idle. The candidate manager is clocked while it is not idle, while its counts have not settled (``settled_o`` low), while a PSS result is offered to it, and in the cycles of a start, a clear, an outcome, a kill or a change of its run level. Its idle flag does not wait for the counts, and the sequencer waits for ``settled_o`` before a point ends.
 

@@ -247,7 +247,7 @@ Each list holds 16 entries in order of decreasing metric, the empty entries last
 
 After ``start_i`` or ``clear_i`` the ids of list n are 0 to 15 in order and every entry is empty. An entry keeps its id when it moves, so the tags of a list are always a permutation of its 16 tags.
 
-A state is *replaceable* when it is empty, waiting, confirmed or retired. Armed means that the entry's metric has passed the dispatch threshold and the entry waits until every peak that can merge into it within the same occurrence has been applied. Busy means that a request is queued, offered or has been taken and not answered. Retry means waiting for the occurrence one burst period after the last request.
+A state is *replaceable* when it is empty, waiting, retry, confirmed or retired. A retry entry has no outcome outstanding, so a stronger peak can take its place like that of any other entry without a candidate in flight. Armed means that the entry's metric has passed the dispatch threshold and the entry waits until every peak that can merge into it within the same occurrence has been applied. Busy means that a request is queued, offered or has been taken and not answered. Retry means waiting for the occurrence one burst period after the last request.
 
 Peak update
 ~~~~~~~~~~~
@@ -255,7 +255,7 @@ Peak update
 A surviving peak of N_ID2 n with phase x, metric r, occurrence n0 and hypothesis h updates list n:
 
 1. An entry that is not empty *matches* when its phase p gives d = \|x − p\| ≤ MERGE or period − d ≤ MERGE, with MERGE the value of SEARCH_MERGE. If entries match, the first of them in list order takes the peak: metric ← metric ⊕ r. If that entry is waiting or armed, and r > peak or (n0 − timing) mod 2^32 > 2 × MERGE, the peak becomes its strongest peak: timing n0, hyp h and peak r.
-2. Otherwise let w be the last replaceable entry in list order. If w exists and is empty, or r > metric of w, the peak replaces it: state waiting, metric r, phase x, timing n0, hyp h, peak r, retries 0, exclude 0, id kept. Otherwise the peak is dropped.
+2. Otherwise let w be the last replaceable entry in list order. If w exists and is empty, or r > metric of w, the peak replaces it: state waiting, metric r, phase x, timing n0, hyp h, peak r, retries 0, exclude 0, id kept. If w was in state retry, its retry is abandoned and counted as retired, as at ``clear_i``. Otherwise the peak is dropped.
 3. The updated entry moves ahead of every entry before it that is empty or has a lower metric. Entries with an equal metric stay ahead.
 4. If the updated entry is waiting, its metric is greater than SEARCH_DISPATCH and ``done_o`` is low, it becomes armed. It keeps its timing, hyp and peak.
 
@@ -318,7 +318,7 @@ An outcome finds its entry by tag, which must be busy. With ``retries`` counted 
    * - duplicate, dropped or aborted
      - waiting, peak 0
 
-A waiting entry is dispatched again by its next peak above the threshold. Its peak is 0, so the first peak that merges into it takes the timing and hypothesis, even of the same occurrence. A confirmed or retired entry absorbs later peaks at its phase without a request, which keeps a reported cell from being reported again from the same timing. Armed, busy and retry entries also absorb peaks, and they are never replaced. The retry with an excluded N_ID1 is taken once per entry.
+A waiting entry is dispatched again by its next peak above the threshold. Its peak is 0, so the first peak that merges into it takes the timing and hypothesis, even of the same occurrence. A confirmed or retired entry absorbs later peaks at its phase without a request, which keeps a reported cell from being reported again from the same timing. Armed, busy and retry entries also absorb peaks. Armed and busy entries are never replaced, and a retry entry is replaced only by a stronger peak of another phase that finds no weaker replaceable entry after it in its list. The retry with an excluded N_ID1 is taken once per entry.
 
 Counts, done and idle
 ~~~~~~~~~~~~~~~~~~~~~
@@ -335,7 +335,7 @@ Counts, done and idle
      - reported outcomes since ``start_i``, saturating
    * - retired
      - 16
-     - entries retired since ``start_i``, plus the pending retries at each ``clear_i``, saturating
+     - entries retired since ``start_i``, plus the retry entries replaced by a peak and the pending retries at each ``clear_i``, saturating
    * - pending
      - 6
      - entries in state retry plus retry requests queued or offered and not yet taken
@@ -457,6 +457,7 @@ Limitations
 - A weak cell within one symbol before or four symbols after the PSS of a surviving cell more than SEARCH_DOMINANCE stronger is never listed.
 - A peak on a strong cell's own SSS or PBCH symbols that lies within SEARCH_DOMINANCE of its PSS peak survives and is dispatched as a candidate that fails.
 - A surviving cell more than 3 dB under an earlier survivor within 17 bins masks no bin after its own. Its sidelobes and its own symbols past the earlier survivor's shadow, and weak cells there, are judged against that shadow and B alone.
+- A retry entry is replaced by a stronger peak of another phase when its list holds no weaker replaceable entry, so a cell whose candidate failed then loses its retry and the metric it has accumulated. It is listed again by its next peak if its list has room.
 - A duplicate outcome returns the entry to waiting, so an entry that keeps matching another entry's cell is dispatched once per burst period and ends as a duplicate each time.
 - The search-rate index wraps at 2^32, and the SSB-rate timings wrap at 2^32 when the search-rate index crosses a multiple of 2^31. Contiguity, the phase step and every timing are taken modulo 2^32, so lists merge and retries fall due across both wraps. This holds while consecutive processed blocks are less than 2^32 search-rate samples apart and a retry's timing lies less than 2^31 samples from the scan's Q, which the period and the retry lead keep far inside. A jump of the search index by k blocks stalls the input for k / 64 cycles.
 

@@ -43,7 +43,7 @@ END_REPORTED, END_FREQ, END_IDENTITY, END_DMRS, END_DUPLICATE, END_DROPPED, END_
 
 EMPTY, WAITING, ARMED, BUSY, RETRY, CONFIRMED, RETIRED = (
     "empty", "waiting", "armed", "busy", "retry", "confirmed", "retired")
-REPLACEABLE = (EMPTY, WAITING, CONFIRMED, RETIRED)
+REPLACEABLE = (EMPTY, WAITING, RETRY, CONFIRMED, RETIRED)
 
 
 def signed32(value):
@@ -406,6 +406,9 @@ class CandModel:
             entry = entries[position]
             if entry.state != EMPTY and metric <= entry.metric:
                 return
+            if entry.state == RETRY:
+                # the abandoned retry counts as retired, as at a clear
+                self.retired = min(RETIRED_MAX, self.retired + 1)
             entry.state = WAITING
             entry.metric = metric
             entry.phase = phase
