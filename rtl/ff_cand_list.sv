@@ -34,12 +34,13 @@ module ff_cand_list #(
   localparam int unsigned EntryIndexW = Nid2W + PosW;
   localparam int unsigned DiffW = PhaseW + 1;
   localparam logic [EntryIndexW-1:0] LastEntry = EntryIndexW'(TotalEntries - 1);
-  localparam ff_cand_metric_t MetricMax = '1;
+  localparam int unsigned TimingW = ff_pkg::SampleIndexW;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     EngIdle,
     EngMatch,
     EngChoose,
+    EngMerge,
     EngPlace,
     EngWrite,
     EngFind,
@@ -61,10 +62,14 @@ module ff_cand_list #(
   logic [ListLen-1:0] match_q;
   logic [ListLen-1:0] replace_q;
   logic [PosW-1:0] target_q;
+  logic merge_q;
+  logic room_q;
+  ff_cand_entry_t base_q;
   logic [PosW-1:0] place_q;
   ff_cand_entry_t new_q;
-  logic request_q;
   logic [EntryIndexW-1:0] scan_q;
+  ff_pkg::ff_sidx_t scan_armed_q;
+  ff_pkg::ff_sidx_t scan_retry_q;
   logic [PosW-1:0] found_q;
 
   // the list of the current operation, as a view
@@ -109,9 +114,9 @@ module ff_cand_list #(
   end
 
   // first match and last replaceable entry
-  logic [ PosW-1:0] match_head;
-  logic [ PosW-1:0] replace_tail;
-  logic [MetricW:0] merged_sum;
+  logic [PosW-1:0] match_head;
+  logic [PosW-1:0] replace_tail;
+  logic [PosW-1:0] choice;
 
   always_comb begin
     match_head   = '0;
@@ -128,24 +133,24 @@ module ff_cand_list #(
     end
   end
 
-  // merge into the first match, or replace the last replaceable entry
-  ff_cand_entry_t head_entry;
-  ff_cand_entry_t tail_entry;
+  assign choice = (match_q != '0) ? match_head : replace_tail;
+
+  // merge into the first match, or replace the last replaceable entry; an armed
+  // entry takes the timing and hypothesis of a stronger peak
   ff_cand_entry_t chosen;
   logic chosen_valid;
 
-  assign head_entry = view[match_head];
-  assign tail_entry = view[replace_tail];
-  assign merged_sum = (MetricW + 1)'(head_entry.metric) + (MetricW + 1)'(op_q.metric);
-
   always_comb begin
-    chosen       = head_entry;
+    chosen       = base_q;
     chosen_valid = 1'b1;
-    if (match_q != '0) begin
-      chosen.metric = merged_sum[MetricW] ? MetricMax : merged_sum[MetricW-1:0];
-    end else if ((replace_q != '0) && ((tail_entry.state == EntryEmpty) ||
-        (op_q.metric > tail_entry.metric))) begin
-      chosen              = tail_entry;
+    if (merge_q) begin
+      chosen.metric = metric_add(base_q.metric, op_q.metric);
+      if ((base_q.state == EntryArmed) && (op_q.metric > base_q.peak)) begin
+        chosen.timing = op_q.timing;
+        chosen.hyp    = op_q.hyp;
+        chosen.peak   = op_q.metric;
+      end
+    end else if (room_q && ((base_q.state == EntryEmpty) || (op_q.metric > base_q.metric))) begin
       chosen.state        = EntryWaiting;
       chosen.metric       = op_q.metric;
       chosen.phase        = op_q.phase;
@@ -157,18 +162,19 @@ module ff_cand_list #(
     end
   end
 
-  // a waiting entry above the threshold asks for a candidate on this occurrence
-  ff_cand_entry_t placed;
-  logic placed_request;
+  // a waiting entry above the threshold is armed by this peak
+  ff_cand_metric_t threshold;
+  ff_cand_entry_t  placed;
+
+  assign threshold = MetricW'(dispatch_threshold_i);
 
   always_comb begin
-    placed         = new_q;
-    placed_request = 1'b0;
-    if ((new_q.state == EntryWaiting) && (new_q.metric > dispatch_threshold_i) && !done_i) begin
-      placed.state   = EntryBusy;
-      placed.timing  = op_q.timing;
-      placed.hyp     = op_q.hyp;
-      placed_request = 1'b1;
+    placed = new_q;
+    if ((new_q.state == EntryWaiting) && (new_q.metric > threshold) && !done_i) begin
+      placed.state  = EntryArmed;
+      placed.timing = op_q.timing;
+      placed.hyp    = op_q.hyp;
+      placed.peak   = op_q.metric;
     end
   end
 
@@ -248,48 +254,50 @@ module ff_cand_list #(
     end
   end
 
-  // retry scan
+  // scan: armed entries whose occurrence can take no more peaks, and retries
+  // that fall due; the scan that ends a flush requests every armed entry
   ff_cand_entry_t scan_entry;
-  ff_pkg::ff_sidx_t scan_lead;
+  ff_pkg::ff_sidx_t armed_gap;
+  ff_pkg::ff_sidx_t retry_gap;
+  logic scan_armed;
+  logic scan_retry;
   logic scan_due;
 
   assign scan_entry = list_q[scan_q];
-  assign scan_lead = op_q.timing + ff_pkg::ff_sidx_t'(RetryLead) - scan_entry.timing;
-  assign scan_due   = (scan_entry.state == EntryRetry) && !done_i &&
-      !scan_lead[ff_pkg::SampleIndexW-1];
+  assign armed_gap  = scan_armed_q - scan_entry.timing;
+  assign retry_gap  = scan_retry_q - scan_entry.timing;
+  assign scan_armed = (scan_entry.state == EntryArmed) && (op_q.flush || !armed_gap[TimingW-1]);
+  assign scan_retry = (scan_entry.state == EntryRetry) && !op_q.flush && !retry_gap[TimingW-1];
+  assign scan_due   = (scan_armed || scan_retry) && !done_i;
 
-  // engine
-  assign outcome_ready_o = state_q == EngIdle;
-  assign op_ready_o = (state_q == EngIdle) && !outcome_valid_i;
+  // engine, which takes new work in the last cycle of a peak update or an outcome
+  logic free;
+
+  assign free = (state_q == EngIdle) || (state_q == EngWrite) || (state_q == EngApply);
+  assign outcome_ready_o = free;
+  assign op_ready_o = free && !outcome_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= EngIdle;
-      op_q      <= '0;
-      outcome_q <= '0;
-      match_q   <= '0;
-      replace_q <= '0;
-      target_q  <= '0;
-      place_q   <= '0;
-      new_q     <= '0;
-      request_q <= 1'b0;
-      scan_q    <= '0;
-      found_q   <= '0;
+      state_q      <= EngIdle;
+      op_q         <= '0;
+      outcome_q    <= '0;
+      match_q      <= '0;
+      replace_q    <= '0;
+      target_q     <= '0;
+      merge_q      <= 1'b0;
+      room_q       <= 1'b0;
+      base_q       <= '0;
+      place_q      <= '0;
+      new_q        <= '0;
+      scan_q       <= '0;
+      scan_armed_q <= '0;
+      scan_retry_q <= '0;
+      found_q      <= '0;
     end else if (clear_i) begin
       state_q <= EngIdle;
     end else begin
       unique case (state_q)
-        EngIdle: begin
-          if (outcome_valid_i) begin
-            outcome_q <= outcome_i;
-            state_q   <= EngFind;
-          end else if (op_valid_i) begin
-            op_q    <= op_i;
-            scan_q  <= '0;
-            state_q <= state_e'(op_i.scan ? EngScan : EngMatch);
-          end
-        end
-
         EngMatch: begin
           match_q   <= match_next;
           replace_q <= replace_next;
@@ -297,29 +305,27 @@ module ff_cand_list #(
         end
 
         EngChoose: begin
-          target_q <= (match_q != '0) ? match_head : replace_tail;
-          new_q    <= chosen;
-          state_q  <= state_e'(chosen_valid ? EngPlace : EngIdle);
+          target_q <= choice;
+          base_q   <= view[choice];
+          merge_q  <= match_q != '0;
+          room_q   <= replace_q != '0;
+          state_q  <= EngMerge;
+        end
+
+        EngMerge: begin
+          new_q   <= chosen;
+          state_q <= state_e'(chosen_valid ? EngPlace : EngIdle);
         end
 
         EngPlace: begin
-          place_q   <= place_next;
-          new_q     <= placed;
-          request_q <= placed_request;
-          state_q   <= EngWrite;
-        end
-
-        EngWrite: begin
-          state_q <= EngIdle;
+          place_q <= place_next;
+          new_q   <= placed;
+          state_q <= EngWrite;
         end
 
         EngFind: begin
           found_q <= found_next;
           state_q <= EngApply;
-        end
-
-        EngApply: begin
-          state_q <= EngIdle;
         end
 
         EngScan: begin
@@ -331,6 +337,21 @@ module ff_cand_list #(
 
         default: state_q <= EngIdle;
       endcase
+
+      // next operation, outcomes first
+      if (free) begin
+        if (outcome_valid_i) begin
+          outcome_q <= outcome_i;
+          state_q   <= EngFind;
+        end else if (op_valid_i) begin
+          op_q <= op_i;
+          scan_q <= '0;
+          scan_armed_q <= op_i.timing - ff_pkg::ff_sidx_t'(2 * merge_i) -
+              ff_pkg::ff_sidx_t'(ArmedLead);
+          scan_retry_q <= op_i.timing + ff_pkg::ff_sidx_t'(RetryLead);
+          state_q <= state_e'(op_i.scan ? EngScan : EngMatch);
+        end
+      end
     end
   end
 
@@ -387,16 +408,11 @@ module ff_cand_list #(
   always_comb begin
     req_valid_o = 1'b0;
     req_o       = '0;
-    if (state_q == EngWrite && request_q) begin
-      req_valid_o  = 1'b1;
-      req_o.tag    = {list_sel, new_q.id};
-      req_o.metric = new_q.metric;
-      req_o.retry  = 1'b0;
-    end else if (state_q == EngScan && scan_due) begin
+    if (state_q == EngScan && scan_due) begin
       req_valid_o  = 1'b1;
       req_o.tag    = {scan_q[EntryIndexW-1-:Nid2W], scan_entry.id};
       req_o.metric = scan_entry.metric;
-      req_o.retry  = 1'b1;
+      req_o.retry  = scan_retry;
     end
   end
 
@@ -441,9 +457,77 @@ module ff_cand_list #(
     end
   end
 
+  // metric codes are normalized, and an armed peak is part of its entry's metric
+  logic [TotalEntries-1:0] normal;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TotalEntries; i++) begin
+      normal[i] = (list_q[i].state == EntryEmpty) || (((list_q[i].metric.exponent == '0) ||
+          list_q[i].metric.mantissa[MantissaW-1]) && ((list_q[i].state != EntryArmed) ||
+          (list_q[i].peak <= list_q[i].metric)));
+    end
+  end
+
+  // replacement of an entry that must be kept
+  logic base_kept;
+  logic replace_kept;
+
+  assign base_kept    = !replaceable(base_q.state);
+  assign replace_kept = (state_q == EngMerge) && !merge_q && chosen_valid && base_kept;
+
+  // entries by tag, now and in the cycle before
+  ff_cand_entry_t [TotalEntries-1:0] by_tag;
+  ff_cand_entry_t [TotalEntries-1:0] by_tag_q;
+  logic [TotalEntries-1:0] history_ok;
+
+  always_comb begin
+    by_tag = '0;
+    for (int unsigned n = 0; n < NumNid2; n++) begin
+      for (int unsigned k = 0; k < ListLen; k++) begin
+        by_tag[{Nid2W'(n), list_q[n*ListLen+k].id}] = list_q[n*ListLen+k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      by_tag_q <= '0;
+    end else if (clear_i) begin
+      by_tag_q <= '0;
+    end else begin
+      by_tag_q <= by_tag;
+    end
+  end
+
+  // an armed entry is never replaced and leaves only by its request, and a busy
+  // entry keeps the fields that its request reads until its outcome
+  always_comb begin
+    for (int unsigned t = 0; t < TotalEntries; t++) begin
+      ff_cand_state_e previous;
+      ff_cand_state_e current;
+      logic request_changed;
+      previous = by_tag_q[t].state;
+      current = by_tag[t].state;
+      request_changed =
+          {by_tag[t].timing, by_tag[t].hyp, by_tag[t].exclude, by_tag[t].exclude_nid1} !=
+          {by_tag_q[t].timing, by_tag_q[t].hyp, by_tag_q[t].exclude, by_tag_q[t].exclude_nid1};
+      history_ok[t] = 1'b1;
+      if ((previous == EntryArmed) && (current != EntryArmed) && (current != EntryBusy)) begin
+        history_ok[t] = 1'b0;
+      end
+      if (((previous == EntryArmed) || (previous == EntryBusy) || (previous == EntryRetry)) &&
+          (by_tag[t].phase != by_tag_q[t].phase)) begin
+        history_ok[t] = 1'b0;
+      end
+      if ((previous == EntryBusy) && (current == EntryBusy) && request_changed) begin
+        history_ok[t] = 1'b0;
+      end
+    end
+  end
+
   logic unused;
 
-  assign unused = ^{op_q.scan, outcome_q.second_nid1, scan_entry.phase,
+  assign unused = ^{op_q.scan, outcome_q.second_nid1, scan_entry.phase, scan_entry.peak,
       scan_entry.hyp, scan_entry.retries, scan_entry.exclude, scan_entry.exclude_nid1};
 
   // assertions
@@ -452,6 +536,18 @@ module ff_cand_list #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) &sorted)
   else $error("a list is out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &normal)
+  else $error("metric code not normalized or armed peak above the entry metric");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !replace_kept)
+  else $error("entry replaced that is not replaceable");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !req_valid_o || !done_i)
+  else $error("request queued while done");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) history_ok == '1)
+  else $error("entry replaced or changed while armed, busy or waiting for a retry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == EngFind) || ($countones(
       found_hits

@@ -40,11 +40,13 @@ module ff_cand_mask (
   localparam int unsigned MaximaBins = 2 * BinsPerBlock;
   localparam int unsigned PartCount = 4;
   localparam int unsigned MuW = LevelW + 2;
+  localparam int unsigned FractionW = 8;
+  localparam int unsigned StepW = MuW - 1 - FractionW;
+  localparam int unsigned ExactSteps = MantissaW - 1;
+  localparam int unsigned ExpandW = MantissaW + FractionW;
   localparam int unsigned RawPhaseW = PhaseW + 2;
-  localparam int unsigned ExpandW = 2 * MetricW;
   localparam int unsigned ShadowMargin = 3 * DbToLevel;
   localparam logic [BinW-1:0] LastBin = BinW'(BinsPerBlock - 1);
-  localparam ff_cand_metric_t MetricMax = '1;
 
   typedef enum logic [2:0] {
     MaskIdle,
@@ -253,20 +255,27 @@ module ff_cand_mask (
 
   // second stage: metric, phase wrap and the operation
   ff_cand_metric_t metric;
+  logic [StepW-1:0] mu_step;
+  logic [FractionW:0] mu_scale;
   logic [ExpandW-1:0] expanded;
   raw_phase_t phase_wrapped;
   raw_phase_t period_raw;
 
   assign period_raw = raw_phase_t'(period_i[PhaseW-1:0]);
-  assign expanded   = ExpandW'(MetricW'(256) + MetricW'(mu_q[7:0])) << mu_q[11:8];
+  assign mu_step    = mu_q[MuW-2:FractionW];
+  assign mu_scale   = {1'b1, mu_q[FractionW-1:0]};
+  assign expanded   = ExpandW'(mu_scale) << mu_step[MantissaShiftW-1:0];
 
+  // exact Q8.8 below 2^16, then the nine bits of 2^(mu / 256) at the top of the mantissa
   always_comb begin
+    metric = '0;
     if (mu_q < 0) begin
       metric = '0;
-    end else if (mu_q >= mu_t'(4096)) begin
-      metric = MetricMax;
+    end else if (mu_step < StepW'(ExactSteps)) begin
+      metric.mantissa = expanded[ExpandW-1:FractionW];
     end else begin
-      metric = expanded[MetricW+7:8];
+      metric.exponent = MetricExpW'(mu_step - StepW'(ExactSteps));
+      metric.mantissa = {mu_scale, (MantissaW - FractionW - 1)'(0)};
     end
     if (raw_phase_q < 0) begin
       phase_wrapped = raw_phase_q + period_raw;
@@ -281,6 +290,7 @@ module ff_cand_mask (
     op_in = '0;
     if (state_q == MaskScan) begin
       op_in.scan   = 1'b1;
+      op_in.flush  = flush_q;
       op_in.timing = 2 * (scan_index_q + ff_pkg::ff_sidx_t'(NumLags));
     end else begin
       op_in.nid2   = op_nid2_q;
@@ -292,10 +302,6 @@ module ff_cand_mask (
   end
 
   assign op_push = (state_q == MaskPush) || (state_q == MaskScan);
-
-  // after the last survivor or the last bin, a flush ends without a scan
-  state_e state_done;
-  assign state_done = state_e'(flush_q ? MaskIdle : MaskScan);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,7 +395,7 @@ module ff_cand_mask (
               survive_q[slot(next_nid2, next_bin)] <= 1'b0;
               state_q <= MaskPeak;
             end else begin
-              state_q <= state_done;
+              state_q <= MaskScan;
             end
           end
         end
@@ -413,7 +419,7 @@ module ff_cand_mask (
               survive_q[slot(next_nid2, next_bin)] <= 1'b0;
               state_q <= MaskPeak;
             end else begin
-              state_q <= state_done;
+              state_q <= MaskScan;
             end
           end
         end
@@ -450,8 +456,7 @@ module ff_cand_mask (
 
   logic unused;
 
-  assign unused = ^{period_i[ff_pkg::SampleIndexW-1:PhaseW], op_count, expanded[ExpandW-1:MetricW+8],
-      expanded[7:0], phase_wrapped[RawPhaseW-1:PhaseW], peak.raised};
+  assign unused = ^{period_i[ff_pkg::SampleIndexW-1:PhaseW], op_count, expanded[FractionW-1:0], phase_wrapped[RawPhaseW-1:PhaseW], peak.raised};
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) !event_valid_i || !event_flush_i ||

@@ -349,7 +349,7 @@ module ff_cand_mgr #(
 
   logic unused;
 
-  assign unused = ^{outcome_count, req_count, lookup.metric, lookup.phase, lookup.id,
+  assign unused = ^{outcome_count, req_count, lookup.metric, lookup.peak, lookup.phase, lookup.id,
       lookup.retries, lookup.state};
 
   // assertions

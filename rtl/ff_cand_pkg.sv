@@ -24,7 +24,10 @@ package ff_cand_pkg;
   localparam int unsigned SumW = PowerW + LagW;
   localparam int unsigned KeyW = 8 + PowerW;
   localparam int unsigned LevelW = 16;
-  localparam int unsigned MetricW = 16;
+  localparam int unsigned MetricW = ff_pkg::CandMetricW;
+  localparam int unsigned MetricExpW = 8;
+  localparam int unsigned MantissaW = MetricW - MetricExpW;
+  localparam int unsigned MantissaShiftW = $clog2(MantissaW);
   localparam int unsigned PhaseW = 24;
   localparam int unsigned HypW = 3;
   localparam int unsigned RetriesW = 4;
@@ -45,6 +48,8 @@ package ff_cand_pkg;
   localparam int unsigned WindowBefore = 17;
   localparam int unsigned WindowAfter = 4;
   localparam int unsigned RetryLead = 512;
+  // the peaks still waiting for their dominance test at a scan start at Q - 283
+  localparam int unsigned ArmedLead = 284;
   localparam int unsigned FloorShift = 4;
   localparam int unsigned PhaseStepBlocks = 64;
   localparam int unsigned PssDelay = 27;
@@ -58,7 +63,13 @@ package ff_cand_pkg;
   typedef logic [PowerW-1:0] ff_cand_power_t;
   typedef logic [PowerExpW-1:0] ff_cand_exp_t;
   typedef logic [LevelW-1:0] ff_cand_level_t;
-  typedef logic [MetricW-1:0] ff_cand_metric_t;
+
+  // metric code, mantissa x 2^exponent, ordered as an unsigned integer
+  typedef struct packed {
+    logic [MetricExpW-1:0] exponent;
+    logic [MantissaW-1:0]  mantissa;
+  } ff_cand_metric_t;
+
   typedef logic [PhaseW-1:0] ff_cand_phase_t;
   typedef logic [KeyW-1:0] ff_cand_key_t;
   typedef logic [ClipLossW-1:0] ff_cand_clip_loss_t;
@@ -71,7 +82,8 @@ package ff_cand_pkg;
     EntryBusy      = 3'd2,
     EntryRetry     = 3'd3,
     EntryConfirmed = 3'd4,
-    EntryRetired   = 3'd5
+    EntryRetired   = 3'd5,
+    EntryArmed     = 3'd6
   } ff_cand_state_e;
 
   typedef struct packed {
@@ -79,6 +91,7 @@ package ff_cand_pkg;
     logic [IdW-1:0] id;
     ff_cand_metric_t metric;
     ff_cand_phase_t phase;
+    ff_cand_metric_t peak;
     ff_pkg::ff_sidx_t timing;
     logic [HypW-1:0] hyp;
     logic [RetriesW-1:0] retries;
@@ -95,9 +108,11 @@ package ff_cand_pkg;
     ff_cand_level_t raised;
   } ff_cand_peak_t;
 
-  // work for the list engine, a surviving peak or the retry scan
+  // work for the list engine, a surviving peak or a scan; the scan that ends a
+  // flush carries the flush flag
   typedef struct packed {
     logic scan;
+    logic flush;
     logic [Nid2W-1:0] nid2;
     ff_cand_metric_t metric;
     ff_cand_phase_t phase;
@@ -181,6 +196,37 @@ package ff_cand_pkg;
     logic [LevelW:0] sum;
     sum = (LevelW + 1)'(level) + (LevelW + 1)'(raise);
     return sum[LevelW] ? '1 : sum[LevelW-1:0];
+  endfunction
+
+  // exact sum truncated to the metric format, held at the largest code
+  function automatic ff_cand_metric_t metric_add(ff_cand_metric_t a, ff_cand_metric_t b);
+    ff_cand_metric_t larger;
+    ff_cand_metric_t smaller;
+    logic [MetricExpW-1:0] gap;
+    logic [MantissaW-1:0] aligned;
+    logic [MantissaW:0] sum;
+    ff_cand_metric_t result;
+    if (a.exponent >= b.exponent) begin
+      larger  = a;
+      smaller = b;
+    end else begin
+      larger  = b;
+      smaller = a;
+    end
+    gap = larger.exponent - smaller.exponent;
+    aligned = (gap >= MetricExpW'(MantissaW)) ? '0 : smaller.mantissa >> gap[MantissaShiftW-1:0];
+    sum = (MantissaW + 1)'(larger.mantissa) + (MantissaW + 1)'(aligned);
+    result.exponent = larger.exponent;
+    result.mantissa = sum[MantissaW-1:0];
+    if (sum[MantissaW]) begin
+      if (larger.exponent == '1) begin
+        result = '1;
+      end else begin
+        result.exponent = larger.exponent + 1'b1;
+        result.mantissa = sum[MantissaW:1];
+      end
+    end
+    return result;
   endfunction
 
   // leading zeros of a 32-bit word, 32 for zero

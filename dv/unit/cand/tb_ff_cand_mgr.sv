@@ -99,7 +99,7 @@ module tb_ff_cand_mgr;
   integer exp_nid2[MaxDispatches];
   logic [31:0] exp_timing[MaxDispatches];
   logic [19:0] exp_cfo[MaxDispatches];
-  integer exp_metric[MaxDispatches];
+  logic [CandMetricW-1:0] exp_metric[MaxDispatches];
   integer exp_retry[MaxDispatches];
   integer exp_exclude[MaxDispatches];
   integer exp_exclude_nid1[MaxDispatches];

@@ -225,7 +225,7 @@ task automatic present_entry(input int e);
   dispatch.nid2 <= 2'(e_nid[e] % 3);
   dispatch.coarse_timing <= 32'(c);
   dispatch.coarse_cfo <= ff_cfo_t'(17 * e - 200);
-  dispatch.metric <= 16'(1000 + e);
+  dispatch.metric <= CandMetricW'(1000 + e);
   dispatch.retry <= 1'b0;
   dispatch.exclude_valid <= (e % 4 == 1);
   dispatch.exclude_nid1 <= 9'(e);
