@@ -378,14 +378,35 @@ Dominance and peak buffers
 
 ``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level, raised level), the floor level of each region, the block index and phase, the bin maxima B of the block under test and the next block (eight bins), and the survivor maxima S of the 17 bins before the block under test. At the end of a block the four new bin maxima are shifted in. The window of each bin of the block under test is formed from B and the stored S in two cycles: the 14 stored S common to the four windows in four groups together with each bin's own edge values, then the largest of the groups and the edge. The same groups and the stored S of the edge give the stored part of S_before(q) in the second cycle. Both still lack S of the block's own earlier bins.
 
-The bins are then judged one after another, two cycles each. In the first cycle the raised levels of the three peaks of the bin, plus the dominance margin, are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the same cycle each raised level plus 255 is compared with the stored part of S_before(q) and with the same three registers. A survivor that passes this comparison offers its raised level, and one that fails offers level 0. The metric is formed from the level without the raise. In the second cycle the largest offered level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token carrying Q. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
+The bins are then judged one after another, two cycles each. In the first cycle the raised levels of the three peaks of the bin, plus the dominance margin, are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the same cycle each raised level plus 255 is compared with the stored part of S_before(q) and with the same three registers. A survivor that passes this comparison offers its raised level, and one that fails offers level 0. The metric is formed from the level without the raise. In the second cycle the largest offered level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token. The token carries Q, and a flag when it ends a flush. μ is registered in the first of the two cycles, and the metric code is formed in the second: (256 + f) shifted left by k and right by 8 for k < 15, and otherwise the exponent k − 15 with (256 + f) in the top nine bits of the mantissa. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
 
 List engine
 ~~~~~~~~~~~
 
-``ff_cand_list`` holds the three lists in flops and applies one operation at a time: an outcome from the outcome queue (first), a peak or a scan token from the operation queue. A peak update takes four cycles: the 16 phase comparisons of its list, the choice of the entry and its new metric, the 16 metric comparisons that give the new position, and the shift of the entries in between. An outcome takes two cycles (the tag comparison, then the state change), and the scan one cycle per entry. With at most 12 peaks per block this is at most 100 cycles per block.
+``ff_cand_list`` holds the three lists in flops and applies one operation at a time: an outcome from the outcome queue (first), a peak or a scan token from the operation queue. A peak update takes five cycles:
 
-The dispatch output register in ``ff_cand_mgr`` is loaded from the request queue. It looks the entry up by tag in its list, which is safe while the engine runs because a busy entry's timing, hypothesis and exclusion never change.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - 1
+     - the 16 phase comparisons of the list and the replaceable flags
+   * - 2
+     - the first matching or the last replaceable entry, registered with its fields
+   * - 3
+     - the new metric: the sum with the entry's metric (exponent comparison, alignment shift of up to 16 bits, 17-bit add and renormalization of the carry), or the replacement test, and for an armed entry the comparison of r with its peak
+   * - 4
+     - the 16 metric code comparisons that give the new position, and the dispatch threshold that arms a waiting entry
+   * - 5
+     - the write of the entry and the shift of the entries in between
+
+The sum has its own cycle after the register of the chosen entry, so that it does not follow the priority choice and the 16-way entry multiplexer in the same cycle. An outcome takes two cycles (the tag comparison, then the state change). The engine takes its next operation or outcome in the last cycle of a peak update or an outcome.
+
+The scan takes one cycle per entry, in list order. When the engine takes a scan token it registers Q + 512 and Q − 2 × MERGE − 284, so that each entry needs only the two 32-bit differences with its timing. An entry that is due becomes busy, and its request is written into the request queue in the same cycle. The token that ends a flush requests every armed entry and no retry. Requests are queued by the scan alone. With at most 12 peaks per block the engine spends at most 60 cycles on peak updates and 48 cycles on the scan per block.
+
+The dispatch output register in ``ff_cand_mgr`` is loaded from the request queue. It looks the entry up by tag in its list, which is safe while the engine runs because a busy entry's timing, hypothesis and exclusion never change. The timing and hypothesis of an armed entry do change, but an armed entry has no request.
 
 Budget
 ~~~~~~
@@ -405,8 +426,8 @@ Budget
    * - operations of the surviving peaks, two cycles each
      - at most 24
    * - list engine taking 12 peaks, before the next block starts
-     - at most 48
-   * - retry scan, overlapped with the next block
+     - at most 60
+   * - scan, overlapped with the next block
      - 48
 
 With beats back to back and noise only, a block takes 430 cycles in the unit test (``make test-cand``, case budget), and the worst case with 12 surviving peaks is below 500, against 1,536 cycles per block at 240 kHz.
@@ -422,7 +443,7 @@ Storage
      - Shape
      - Realization
    * - lists
-     - 48 entries of 96 bits
+     - 48 entries of 128 bits
      - flops with parallel compare
    * - block buffers
      - 2 × 12 × 43 bits
@@ -434,19 +455,36 @@ Storage
      - (17 + 3) × 16 bits
      - flops
    * - request queue
-     - 48 × 23 bits
+     - 48 × 31 bits
      - ``ff_fifo``
    * - outcome queue
      - 16 × 30 bits
      - ``ff_fifo``
    * - operation queue
-     - 13 × 78 bits
+     - 13 × 87 bits
      - ``ff_fifo``
 
 Assertions
 ----------
 
-The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; that the survivor maximum of a bin is 0 until its peaks are judged; that a bin's survivor maximum takes the raised level of a surviving peak when that level is not below S_before(q) and never when it lies more than 3 dB under it; that no ``clip_loss`` of a beat exceeds 16,256 and no raise 3,584; and that every raised level, in the lag pipeline and in the peaks written into the block buffers, lies 0 to 3,584 over its level.
+The RTL asserts that:
+
+- every outcome finds a busy entry and arrives while a dispatch is outstanding
+- the outcome, operation and request queues never overflow
+- ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index
+- the tags of each list stay a permutation
+- every list stays sorted by metric code with its empty entries last
+- every metric code in the lists is normalized, and the peak of an armed entry is not above its metric
+- only a replaceable entry is replaced
+- followed by its tag, an armed entry leaves that state only to become busy, no entry changes its phase while armed, busy or waiting for a retry, and a busy entry keeps its timing, hypothesis and exclusion until its outcome
+- no request is queued and no dispatch is taken while ``done_o`` is high
+- ``start_i`` and ``clear_i`` come only with no outcome outstanding
+- the offered dispatch is held until taken
+- every survivor flag belongs to a valid peak and is cleared when its operation leaves
+- the survivor maximum of a bin is 0 until its peaks are judged
+- a bin's survivor maximum takes the raised level of a surviving peak when that level is not below S_before(q), and never when it lies more than 3 dB under it
+- no ``clip_loss`` of a beat exceeds 16,256 and no raise 3,584
+- every raised level, in the lag pipeline and in the peaks written into the block buffers, lies 0 to 3,584 over its level
 
 Limitations
 -----------
