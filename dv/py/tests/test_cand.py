@@ -270,7 +270,288 @@ class FloatTest(unittest.TestCase):
         key = [(d["tag"], d["coarse_timing"], d["coarse_cfo"]) for d in fixed.dispatched]
         self.assertEqual(key, [(d["tag"], d["coarse_timing"], d["coarse_cfo"]) for d in floating.dispatched])
         for a, b in zip(fixed.dispatched, floating.dispatched):
-            self.assertLess(abs(np.log2(a["metric"] / b["metric"])), 0.05)
+            self.assertLess(abs(np.log2(cand.metric_value(a["metric"]) / b["metric"])), 0.05)
+
+
+def code(exponent, mantissa):
+    return (exponent << 16) | mantissa
+
+
+def split(value):
+    return value >> 16, value & 0xFFFF
+
+
+def peak_code(mu):
+    """the code of a peak metric as the metric format gives it"""
+    k, f = mu >> 8, mu % 256
+    if k >= 15:
+        return code(k - 15, (256 + f) * 128)
+    return code(0, (256 + f) << (k - 8) if k >= 8 else (256 + f) >> (8 - k))
+
+
+def aligned_sum(a, b):
+    """a (+) b by alignment of the smaller code to the larger and one carry"""
+    (large_exp, large), (small_exp, small) = split(max(a, b)), split(min(a, b))
+    total = large + (small >> (large_exp - small_exp))
+    if total >= 1 << 16:
+        large_exp, total = large_exp + 1, total >> 1
+    if large_exp > 255:
+        return code(255, 0xFFFF)
+    return code(large_exp, total)
+
+
+class MetricFormatTest(unittest.TestCase):
+    def test_peak_codes(self):
+        for mu in range(0, 42496):
+            self.assertEqual(cand.metric_of(mu, 2048), peak_code(mu), mu)
+        # either side of k = 15
+        self.assertEqual(cand.metric_of(15 * 256 - 1, 2048), code(0, 511 << 6))
+        self.assertEqual(cand.metric_of(15 * 256, 2048), code(0, 256 << 7))
+        self.assertEqual(cand.metric_of(15 * 256 + 255, 2048), code(0, 511 << 7))
+        self.assertEqual(cand.metric_of(16 * 256, 2048), code(1, 256 << 7))
+        # the largest level without the raise over an empty floor
+        self.assertEqual(cand.metric_of(40447, 0), code(150, 511 << 7))
+
+    def test_exact_below_65536(self):
+        for value in range(1 << 16):
+            self.assertEqual(cand.metric_code(value), value)
+            self.assertEqual(cand.metric_value(value), value)
+        rng = np.random.default_rng(11)
+        for a in rng.integers(0, 1 << 16, 2000):
+            b = int(rng.integers(0, (1 << 16) - a))
+            self.assertEqual(cand.metric_add(int(a), b), int(a) + b)
+        self.assertEqual(cand.metric_add(65535, 0), 65535)
+        self.assertEqual(cand.metric_add(65535, 1), code(1, 32768))
+        self.assertEqual(cand.metric_add(32768, 32768), code(1, 32768))
+
+    def test_sums_truncated(self):
+        rng = np.random.default_rng(12)
+        values = [int(v) << int(s) for v, s in zip(rng.integers(1, 1 << 20, 3000), rng.integers(0, 40, 3000))]
+        for x, y in zip(values[::2], values[1::2]):
+            a, b = cand.metric_code(x), cand.metric_code(y)
+            total = cand.metric_add(a, b)
+            self.assertEqual(total, aligned_sum(a, b))
+            exact = cand.metric_value(a) + cand.metric_value(b)
+            exponent, mantissa = split(total)
+            self.assertEqual(mantissa, exact >> exponent)
+            self.assertTrue(exponent == 0 or mantissa >> 15)
+        # the addend loses its low bits, then vanishes, and the carry drops one bit
+        self.assertEqual(cand.metric_add(code(3, 40000), code(0, 7)), code(3, 40000))
+        self.assertEqual(cand.metric_add(code(3, 40000), code(0, 15)), code(3, 40001))
+        self.assertEqual(cand.metric_add(code(20, 40000), code(2, 65535)), code(20, 40000))
+        self.assertEqual(cand.metric_add(code(5, 65535), code(5, 3)), code(6, 32769))
+        self.assertEqual(cand.metric_add(code(5, 65535), code(4, 3)), code(6, 32768))
+
+    def test_code_order(self):
+        rng = np.random.default_rng(13)
+        values = sorted(int(v) << int(s) for v, s in zip(rng.integers(0, 1 << 24, 5000), rng.integers(0, 60, 5000)))
+        codes = [cand.metric_code(v) for v in values]
+        self.assertEqual(codes, sorted(codes))
+        for v, c in zip(values, codes):
+            exponent, mantissa = split(c)
+            self.assertTrue(exponent == 0 or 32768 <= mantissa < 65536)
+            self.assertLessEqual(cand.metric_value(c), v)
+            self.assertLess(v, cand.metric_value(c) + (1 << exponent))
+        # codes compare as their values across an exponent step
+        self.assertLess(cand.metric_code(65535), cand.metric_code(65536))
+        self.assertLess(code(1, 65535), code(2, 32768))
+
+    def test_largest_code(self):
+        top = code(255, 0xFFFF)
+        self.assertEqual(cand.METRIC_CODE_MAX, top)
+        self.assertEqual(cand.metric_code(0xFFFF << 255), top)
+        self.assertEqual(cand.metric_code(1 << 272), top)
+        self.assertEqual(cand.metric_add(top, top), top)
+        self.assertEqual(cand.metric_add(top, 1), top)
+        self.assertEqual(cand.metric_add(code(255, 40000), code(255, 40000)), top)
+        self.assertEqual(cand.metric_add(code(254, 40000), code(254, 40000)), code(255, 40000))
+
+
+FLAT = 1024
+FLAT_LEVEL = 2560
+
+
+def flat(peaks=()):
+    """three regions of one noise power with exact peaks as (nid2, lag, power, hyp)"""
+    out = []
+    for nid2 in range(3):
+        power = np.full(128, FLAT, dtype=np.int64)
+        hyp = np.full(128, 2)
+        for n, lag, value, h in peaks:
+            if n == nid2:
+                power[lag] = value
+                hyp[lag] = h
+        out.append((0, power, hyp))
+    return out
+
+
+def over(db):
+    return int(FLAT * 10.0 ** (db / 10.0))
+
+
+def occurrence(block, lag):
+    return 2 * (128 * block + lag) - 27
+
+
+class ArmedTest(unittest.TestCase):
+    def feed(self, model, blocks, peaks=None):
+        for block in blocks:
+            model.block(128 * block, flat((peaks or {}).get(block, ())))
+
+    def model(self, merge=15, wanted=0):
+        return cand.CandModel(0x0C00, 0x1000, 10, merge, PERIOD, 1, wanted)
+
+    def test_armed_then_requested(self):
+        model = self.model()
+        self.feed(model, range(6), {4: [(0, 120, over(30.0), 3)]})
+        entry = model.lists[0][0]
+        self.assertEqual((entry.state, entry.timing, entry.hyp), (cand.ARMED, occurrence(4, 120), 3))
+        self.assertEqual(entry.peak, entry.metric)
+        self.assertGreater(entry.metric, 0xFFFF)
+        self.assertEqual(len(model.queue), 0)
+        self.feed(model, [6])
+        self.assertEqual(entry.state, cand.BUSY)
+        self.assertEqual(list(model.queue), [{"nid2": 0, "id": entry.id, "metric": entry.metric, "retry": 0}])
+        model.take(8)
+        self.assertEqual((model.dispatched[0]["coarse_timing"], model.dispatched[0]["coarse_cfo"]),
+                         (occurrence(4, 120), 2048))
+
+    def test_first_block_end_that_meets_the_scan(self):
+        # the block end after that of the armed peak's block for lag 0 to 112 with MERGE 15,
+        # and two or three block ends after it with MERGE 200, split at lag 55
+        for merge, lags in ((15, {0: 5, 112: 5, 113: 6, 127: 6}), (200, {0: 6, 55: 6, 56: 7, 127: 7})):
+            for lag, due in lags.items():
+                with self.subTest(merge=merge, lag=lag):
+                    model = self.model(merge)
+                    self.feed(model, range(due), {4: [(1, lag, over(30.0), 2)]})
+                    listed = [e.state for e in model.lists[1] if e.state != cand.EMPTY]
+                    self.assertEqual(listed, [cand.ARMED] if due > 5 else [])
+                    self.assertEqual(len(model.queue), 0)
+                    self.feed(model, [due])
+                    self.assertEqual(model.lists[1][0].state, cand.BUSY)
+                    self.assertEqual(len(model.queue), 1)
+
+    def dispatch_of(self, first, second):
+        """one entry from two peaks of list 2 in adjacent bins, 8 samples apart"""
+        model = self.model()
+        self.feed(model, range(7), {4: [(2, 61, first[0], first[1]), (2, 65, second[0], second[1])]})
+        model.take(8)
+        self.assertEqual(len(model.dispatched), 1)
+        entry = model.lists[2][0]
+        expected = cand.metric_add(cand.metric_of(cand.level(first[0], 0), FLAT_LEVEL),
+                                   cand.metric_of(cand.level(second[0], 0), FLAT_LEVEL))
+        self.assertEqual(entry.metric, expected)
+        self.assertEqual(model.dispatched[0]["metric"], expected)
+        return model.dispatched[0]["coarse_timing"], model.dispatched[0]["coarse_cfo"] >> 11
+
+    def test_armed_peak_replaced_only_by_a_larger_one(self):
+        weak, strong = over(36.0), over(44.0)
+        # a wrong hypothesis ahead of the cell's own stronger peak
+        self.assertEqual(self.dispatch_of((weak, 4), (strong, 2)), (occurrence(4, 65), 0))
+        # the stronger peak first
+        self.assertEqual(self.dispatch_of((strong, 2), (weak, 4)), (occurrence(4, 61), 0))
+        # a tie keeps the earlier
+        self.assertEqual(self.dispatch_of((strong, 4), (strong, 2)), (occurrence(4, 61), 2))
+
+    def test_stronger_peak_in_the_next_block(self):
+        model = self.model()
+        self.feed(model, range(6), {4: [(0, 126, over(36.0), 4)], 5: [(0, 2, over(44.0), 2)]})
+        entry = model.lists[0][0]
+        self.assertEqual((entry.state, entry.timing), (cand.ARMED, occurrence(4, 126)))
+        self.feed(model, [6])
+        model.take(8)
+        self.assertEqual([(d["coarse_timing"], d["coarse_cfo"]) for d in model.dispatched], [(occurrence(5, 2), 0)])
+
+    def test_flush_requests_armed_entries(self):
+        for how in ("stop", "jump"):
+            with self.subTest(how=how):
+                model = self.model()
+                self.feed(model, range(6), {4: [(0, 120, over(30.0), 2)]})
+                # a retry long due is left to the next block end
+                late = model.lists[1][0]
+                late.state, late.metric, late.timing = cand.RETRY, 5000, occurrence(1, 0)
+                self.assertEqual(model.lists[0][0].state, cand.ARMED)
+                if how == "stop":
+                    model.stop()
+                else:
+                    self.feed(model, [12])
+                self.assertEqual(model.lists[0][0].state, cand.BUSY)
+                self.assertEqual([(q["nid2"], q["retry"]) for q in model.queue][:1], [(0, 0)])
+                if how == "stop":
+                    self.assertEqual(late.state, cand.RETRY)
+                    self.assertEqual(len(model.queue), 1)
+                    self.feed(model, [12])
+                self.assertEqual(late.state, cand.BUSY)
+                self.assertEqual([(q["nid2"], q["retry"]) for q in model.queue], [(0, 0), (1, 1)])
+
+    def test_no_scan_while_done(self):
+        model = self.model(wanted=1)
+        self.feed(model, range(6), {4: [(0, 10, over(30.0), 2), (1, 120, over(30.0), 2)]})
+        model.take(8)
+        self.assertEqual(len(model.dispatched), 1)
+        armed = model.lists[1][0]
+        self.assertEqual(armed.state, cand.ARMED)
+        model.outcome(model.dispatched[0]["tag"], 1, cand.END_REPORTED)
+        self.assertTrue(model.done)
+        self.feed(model, range(6, 9))
+        model.stop()
+        self.assertEqual((armed.state, len(model.queue), model.retired_count), (cand.ARMED, 0, 0))
+        # and a later peak leaves its entry waiting
+        self.feed(model, range(20, 24), {21: [(2, 10, over(30.0), 2)]})
+        self.assertEqual(model.lists[2][0].state, cand.WAITING)
+        model.take(8)
+        self.assertEqual(len(model.dispatched), 1)
+
+    def test_armed_entries_not_pending(self):
+        model = self.model()
+        self.feed(model, range(6), {4: [(0, 10, over(30.0), 2), (1, 120, over(30.0), 2)]})
+        model.take(8)
+        model.outcome(model.dispatched[0]["tag"], 1, cand.END_IDENTITY)
+        self.assertEqual([model.lists[0][0].state, model.lists[1][0].state], [cand.RETRY, cand.ARMED])
+        self.assertEqual(model.retired_count, 1)
+        model.clear()
+        self.assertEqual(model.retired_count, 1)
+
+
+class RankingTest(unittest.TestCase):
+    def test_replaced_above_the_old_ceiling(self):
+        # list 0 holds 15 entries busy or in retry and one waiting with the metric of a peak
+        # 24.2 dB over the floor; a peak 36 dB over it at a new phase replaces that entry
+        model = cand.CandModel(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
+        held = cand.metric_of(FLAT_LEVEL + 2058, FLAT_LEVEL)
+        new = cand.metric_of(FLAT_LEVEL + 3060, FLAT_LEVEL)
+        self.assertTrue(0xFFFF < cand.metric_value(held) < cand.metric_value(new))
+        for position, entry in enumerate(model.lists[0]):
+            entry.state = (cand.BUSY, cand.RETRY)[position % 2] if position < 15 else cand.WAITING
+            entry.metric = cand.metric_of(FLAT_LEVEL + 3400 - 20 * position, FLAT_LEVEL) if position < 15 else held
+            entry.phase = 1000 * position
+        tag = model.lists[0][15].id
+        peak = cand.Peak(0, 20, 4 * FLAT, 0, 2, FLAT_LEVEL)
+        model._update({"index": 0, "phase": 500, "bins": None}, peak, FLAT_LEVEL + 3060)
+        entry = model.find(tag)[1]
+        self.assertEqual((entry.state, entry.metric, entry.phase), (cand.ARMED, new, 500 + 40 - 27))
+        self.assertEqual([e.metric for e in model.lists[0]], sorted((e.metric for e in model.lists[0]), reverse=True))
+        # a peak at 24.1 dB, under the entry, is dropped
+        model.lists[0][-1].state = cand.WAITING
+        low = cand.metric_of(FLAT_LEVEL + 2047, FLAT_LEVEL)
+        model._update({"index": 0, "phase": 9000, "bins": None}, peak, FLAT_LEVEL + 2047)
+        self.assertTrue(all(e.metric != low for e in model.lists[0]))
+
+    def test_lists_sorted_above_the_old_ceiling(self):
+        # peaks 30 to 60 dB over the floor, weakest first, sorted strongest first
+        model = cand.CandModel(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
+        peaks = {4 + i // 2: [] for i in range(16)}
+        for i in range(16):
+            peaks[4 + i // 2].append((0, 20 + 60 * (i % 2), over(30.0 + 2.0 * i), 2))
+        for block in range(14):
+            model.block(128 * block, flat(peaks.get(block, ())))
+        model.take(16)
+        entries = model.lists[0]
+        self.assertEqual([e.timing for e in entries],
+                         [occurrence(4 + i // 2, 20 + 60 * (i % 2)) for i in reversed(range(16))])
+        self.assertTrue(all(cand.metric_value(e.metric) > 0xFFFF for e in entries))
+        # requests of one block end leave in list order, the later and stronger first
+        self.assertEqual([d["coarse_timing"] for d in model.dispatched[:2]], [occurrence(4, 80), occurrence(4, 20)])
 
 
 if __name__ == "__main__":
