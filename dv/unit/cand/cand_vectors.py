@@ -4,6 +4,7 @@
 usage: cand_vectors.py OUT full|short
 """
 
+import copy
 import pathlib
 import sys
 
@@ -21,6 +22,25 @@ LAGS = 128
 
 DEFAULT = {"cfar": 0x0C00, "dispatch": 0x1000, "dominance": 10, "merge": 15,
            "period": 19200, "budget": 2, "wanted": 0, "slots": 8, "gaps": 0}
+
+
+class Recorder(cm.CandModel):
+    """the reference model, keeping the list before and after every peak update"""
+
+    def __init__(self, *args):
+        self.updates = []
+        super().__init__(*args)
+
+    def _update(self, block, peak, peak_level):
+        entries = self.lists[peak.nid2]
+        before = {e.id: copy.copy(e) for e in entries}
+        super()._update(block, peak, peak_level)
+        self.updates.append({
+            "nid2": peak.nid2, "hyp": peak.hyp,
+            "occurrence": (2 * (block["index"] + peak.lag) - cm.SEARCH_DELAY) & MASK32,
+            "metric": self.metric_of(peak_level, peak.floor_level),
+            "before": before, "after": {e.id: copy.copy(e) for e in entries},
+            "order": [e.id for e in entries]})
 
 
 class Cell:
@@ -41,8 +61,8 @@ class Case:
         self.cfg = dict(DEFAULT)
         self.cfg.update(cfg)
         c = self.cfg
-        self.model = cm.CandModel(c["cfar"], c["dispatch"], c["dominance"], c["merge"],
-                                  c["period"], c["budget"], c["wanted"])
+        self.model = Recorder(c["cfar"], c["dispatch"], c["dominance"], c["merge"],
+                              c["period"], c["budget"], c["wanted"])
         self.slots = c["slots"]
         self.lines = []
         self.answered = set()
@@ -248,8 +268,8 @@ class Case:
         self.lines.append("reset %d" % int(restart))
         c = self.cfg
         dispatched = self.model.dispatched
-        self.model = cm.CandModel(c["cfar"], c["dispatch"], c["dominance"], c["merge"],
-                                  c["period"], c["budget"], c["wanted"])
+        self.model = Recorder(c["cfar"], c["dispatch"], c["dominance"], c["merge"],
+                              c["period"], c["budget"], c["wanted"])
         self.model.dispatched = dispatched
         self.answered = set(range(len(dispatched)))
 
@@ -289,6 +309,10 @@ def case_two_cells(rng):
     apart = [Cell(2, 4001, 40.0), Cell(2, 4041, 20.0)]
     cells = close + apart
     case.burst(0, cells)
+    # the second N_ID2 2 cell is armed in the last lags of the burst's last block but one,
+    # so it is requested at the flush
+    case.stop()
+    case.run()
     first = len(case.model.dispatched)
     require(len(tags_of(case, 1)) == 1, "two close cells must form one entry")
     require(len(tags_of(case, 2)) == 2, "two cells 40 samples apart must form two entries")
@@ -824,7 +848,7 @@ def case_clipped_pair(rng):
     dominance = 4
     case = Case("clipped_pair", rng, dominance=dominance)
     case.run()
-    # about 22 dB over the floor, so that the metric of the two strong cells is not held at its top
+    # about 22 dB over the floor, so that the metric of the two strong cells is held exactly
     strong = Cell(0, at_lag(STRONG_BLOCK, 24), 150.0, sidelobes=1 / 16)
     second = Cell(1, at_lag(STRONG_BLOCK, 40), 150.0)
     own = own_symbols(strong, 2.5)
@@ -848,7 +872,8 @@ def case_clipped_pair(rng):
             "the shaded cell lies in the second cell's shadow only")
     require(bin_of(weak) - bin_of(second) > cm.WINDOW_BEFORE, "the weak cell lies past both shadows")
     timings = [d["coarse_timing"] for d in case.model.dispatched]
-    require(all(d["metric"] < 65535 for d in case.model.dispatched), "no metric is held at its top")
+    require(all(d["metric"] >> 16 == 0 for d in case.model.dispatched),
+            "every metric lies in the exact range of the metric format")
     require(sorted(timings) == sorted([strong.position, second.position, weak.position]),
             "the two strong cells and the weak cell past their shadows are dispatched (%d)" %
             len(timings))
@@ -1065,6 +1090,380 @@ def case_random(rng, name, bursts, seed=None):
     return case
 
 
+# metric format and armed entries
+
+def updates_of(case, nid2, ident):
+    """the list updates that changed one entry, with the entry before and after"""
+    return [(u, u["before"][ident], u["after"][ident]) for u in case.model.updates
+            if u["nid2"] == nid2 and u["before"][ident] != u["after"][ident]]
+
+
+def entry_of(case, tag):
+    return case.model.find(tag)[1]
+
+
+def dispatches_at(case, position):
+    return [k for k, d in enumerate(case.model.dispatched) if d["coarse_timing"] == position & MASK32]
+
+
+def exponent_of(metric):
+    return metric >> 16
+
+
+def db(value):
+    return 10.0 ** (value / 10.0)
+
+
+# the floor of exponential noise settles near 0.8 of its mean
+FLOOR_SHARE = 0.8
+
+
+def case_ceiling(rng):
+    """a list ranked, merged and replaced by metrics 24 to 60 dB over the floor"""
+    case = Case("ceiling", rng, cfar=0x1400, dominance=60, budget=1, slots=16)
+    case.run()
+    period = case.cfg["period"]
+
+    # list 0: a cell 24.2 dB over the floor, then 15 cells from 30 to 60 dB, two per block with
+    # the later one stronger
+    held = Cell(0, at_lag(10, 40), FLOOR_SHARE * db(24.2))
+    newcomer = Cell(0, at_lag(19, 114), FLOOR_SHARE * db(36.0), hyp=3)
+    over = {lag_of(held): 2058, lag_of(newcomer) + period // 2: 3060}
+
+    # the held cell and the newcomer are placed at an exact level over the floor of their region
+    def edit(block, regions, losses):
+        for lag, rise in over.items():
+            if lag // LAGS == block:
+                place_level(regions, 0, lag % LAGS, case.model.floor[0].level() + rise)
+    case.edit = edit
+    fillers = []
+    for i in range(15):
+        slot = i + 1
+        fillers.append(Cell(0, at_lag(10 + slot // 2, (40, 100)[slot % 2]),
+                            FLOOR_SHARE * db(30.0 + 30.0 * i / 14)))
+    # list 1: a cell 40 dB over the floor in bin 0 and one 50 dB over it in bin 1, 20 samples apart
+    low = Cell(1, at_lag(18, 26), FLOOR_SHARE * db(40.0))
+    high = Cell(1, at_lag(18, 36), FLOOR_SHARE * db(50.0))
+    case.burst(0, [held] + fillers + [low, high], before=3, length=14)
+    require(len(case.model.dispatched) == 16, "the 16 cells of list 0 are dispatched")
+    order = [d["coarse_timing"] for d in case.model.dispatched]
+    for block in range(10, 18):
+        first, second = at_lag(block, 40), at_lag(block, 100)
+        require(order.index(second) < order.index(first),
+                "the later and stronger cell of block %d is requested first" % block)
+    require(all(cm.metric_value(d["metric"]) > 0xFFFF for d in case.model.dispatched),
+            "every metric of list 0 lies above 65,535")
+    held_tag = case.model.dispatched[order.index(held.position)]["tag"]
+
+    # the held cell waits, the fillers are left in flight or wait for their retry
+    retried = {c.position for c in fillers[1::2]}
+
+    def first_answers(k, d):
+        if d["coarse_timing"] in (held.position, low.position):
+            return {"code": cm.END_FREQ}
+        if d["coarse_timing"] in retried:
+            return {"code": cm.END_IDENTITY}
+        if d["coarse_timing"] == high.position:
+            return {}
+        return None
+    while case.answer(first_answers):
+        pass
+    case.check()
+    list_one = [d for d in case.model.dispatched if d["nid2"] == 1]
+    require([d["coarse_timing"] for d in list_one] == [high.position, low.position],
+            "the stronger cell of list 1 is requested first")
+    high_id, low_id = [d["tag"] % 16 for d in list_one]
+    states = {e.id: e.state for e in case.model.lists[0]}
+    require([i for i, state in states.items() if state in cm.REPLACEABLE] == [held_tag % 16] and
+            all(state in (cm.BUSY, cm.RETRY) for i, state in states.items() if i != held_tag % 16),
+            "the held cell's entry is the only replaceable one of list 0")
+    held_metric = entry_of(case, held_tag).metric
+    require(held_metric == cm.metric_of(2058, 0) and exponent_of(held_metric) == 1,
+            "the held entry has the metric of a peak 24.2 dB over the floor")
+
+    # the next burst: a peak 36 dB over the floor at a new phase, a stronger one at another phase
+    # while the first one's entry is armed, and a peak of list 1 10 samples from both entries
+    # of that list
+    stronger = Cell(0, at_lag(20, 10), FLOOR_SHARE * db(40.0))
+    between = Cell(1, at_lag(18, 31), FLOOR_SHARE * db(40.0))
+    first = len(case.model.dispatched)
+    mark = len(case.model.updates)
+    case.burst(1, [between, newcomer, stronger], before=4, length=8)
+    new = case.model.dispatched[first:]
+    require(sum(d["retry"] for d in new) == len(retried), "the retries are requested")
+    fresh = [d for d in new if not d["retry"]]
+    require([(d["tag"], d["coarse_timing"], d["coarse_cfo"]) for d in fresh] ==
+            [(held_tag, (newcomer.position + period) & MASK32, 2048)],
+            "the 36 dB peak replaces the held entry and is dispatched, and nothing else is")
+    require(fresh[0]["metric"] == cm.metric_of(3060, 0) and exponent_of(fresh[0]["metric"]) == 4,
+            "the newcomer has the metric of a peak 36 dB over the floor")
+    dropped = [u for u in case.model.updates[mark:] if u["occurrence"] == (stronger.position + period) & MASK32]
+    require(len(dropped) == 1 and dropped[0]["before"] == dropped[0]["after"] and
+            dropped[0]["metric"] > fresh[0]["metric"] and
+            dropped[0]["before"][held_tag % 16].state == cm.ARMED,
+            "a stronger peak of a new phase is dropped while the newcomer's entry is armed")
+    merged = [u for u in case.model.updates[mark:]
+              if u["occurrence"] == (between.position + period) & MASK32]
+    require(len(merged) == 1 and merged[0]["before"][high_id] != merged[0]["after"][high_id] and
+            merged[0]["before"][low_id] == merged[0]["after"][low_id] and
+            merged[0]["after"][low_id].state == cm.WAITING,
+            "the peak between the entries of list 1 merges into the stronger, confirmed one")
+    case.stop()
+    case.answer_all(reported)
+    case.check()
+    return case
+
+
+def case_strongest(rng, name, layout):
+    """two surviving peaks of one cell 8 samples apart in adjacent bins, one at a wrong
+    hypothesis; the request carries the stronger one, or the earlier one on a tie"""
+    case = Case(name, rng)
+    case.run()
+    strong_power, weak_power = 30000.0, 30000.0 * db(-8.5)
+    if layout == "bins":
+        wrong = Cell(2, at_lag(12, 61), weak_power, hyp=4)
+        own = Cell(2, at_lag(12, 65), strong_power, hyp=2)
+    elif layout == "blocks":
+        wrong = Cell(2, at_lag(12, 126), weak_power, hyp=4)
+        own = Cell(2, at_lag(13, 2), strong_power, hyp=2)
+    elif layout == "first":
+        own = Cell(2, at_lag(12, 61), strong_power, hyp=2)
+        wrong = Cell(2, at_lag(12, 65), weak_power, hyp=4)
+    else:
+        wrong = Cell(2, at_lag(12, 61), strong_power, hyp=4)
+        own = Cell(2, at_lag(12, 65), strong_power, hyp=2)
+
+        # the later peak takes the exact power of the earlier one
+        def edit(block, regions, losses):
+            if block == 12:
+                power = regions[2][1]
+                power[lag_of(own) % LAGS] = power[lag_of(wrong) % LAGS]
+        case.edit = edit
+    case.burst(0, [wrong, own], before=6, length=12)
+    case.stop()
+    case.answer_all(reported)
+    case.check()
+
+    require(len(case.model.dispatched) == 1, "the cell is dispatched once (%d)" % len(case.model.dispatched))
+    d = case.model.dispatched[0]
+    history = updates_of(case, 2, d["tag"] % 16)
+    require([u["occurrence"] for u, _, _ in history[:2]] == sorted([wrong.position, own.position]),
+            "both peaks survive and update the entry, in order of their timing")
+    (early, _, armed), (late, _, kept) = history[:2]
+    require(armed.state == cm.ARMED and early["metric"] > case.cfg["dispatch"],
+            "the earlier peak arms the entry on its own")
+    require(kept.state == cm.ARMED and kept.metric == cm.metric_add(early["metric"], late["metric"]),
+            "the later peak merges into the armed entry")
+    if layout == "tie":
+        require(early["metric"] == late["metric"], "the two peaks have equal metrics")
+        expected = wrong
+    else:
+        require((early["metric"] < late["metric"]) == (early["occurrence"] == wrong.position),
+                "the cell's own peak is the stronger")
+        expected = own
+    require((d["coarse_timing"], d["coarse_cfo"]) == (expected.position, ((expected.hyp - 2) * 2048) & 0xFFFFF),
+            "the request carries the timing and hypothesis of the %s peak" %
+            ("earlier" if layout == "tie" else "stronger"))
+    require(d["metric"] == kept.metric, "the request carries the metric of both peaks")
+    return case
+
+
+def entry_at(case, nid2, position):
+    """the entry of a list whose timing is a cell's position"""
+    found = [e for e in case.model.lists[nid2] if e.state != cm.EMPTY and e.timing == position & MASK32]
+    require(len(found) == 1, "one entry of list %d at timing %d" % (nid2, position))
+    return found[0]
+
+
+def burst_to(case, k, cells, before, last, after_block=None):
+    """a burst that ends with the given block of burst 0"""
+    first = min(c.position for c in cells) // 256 - before
+    case.burst(k, cells, before=before, length=last - first + 1, after_block=after_block)
+
+
+def case_armed_late(rng, name, merge, edge, ends):
+    """armed peaks at the last lag that the first block end after its block requests and one
+    lag later, and an entry armed up to 2 x SEARCH_MERGE before the peak that replaces its
+    armed peak"""
+    case = Case(name, rng, merge=merge, dispatch=0x4000)
+    case.run()
+    period = case.cfg["period"]
+    early = Cell(1, at_lag(12, edge), 100.0)
+    late = Cell(2, at_lag(12, edge + 1), 100.0)
+    marker = Cell(0, at_lag(13, 10), 100.0)
+
+    # an entry created at phase p under the threshold, then armed at p - merge and its armed
+    # peak replaced at p + merge, at the block end at which the armed peak falls due
+    reach = merge // 2
+    replaced = Cell(0, at_lag(20 + ends[1] - 1, 0), 200.0, hyp=1)
+    created = Cell(0, replaced.position - 2 * reach, 24.0)
+    armed = Cell(0, created.position - 2 * reach, 100.0, hyp=4)
+    require(lag_of(armed) % LAGS > edge, "the entry is armed past the edge lag")
+
+    case.burst(0, [created], before=4, length=8)
+    require(case.model.dispatched == [], "the first peak leaves its entry under the threshold")
+    case.burst(1, [early, late, marker, armed, replaced], before=4, length=18)
+    case.stop()
+    case.answer_all(reported)
+    case.check()
+
+    block = lag_of(early) // LAGS + period // 256
+    at = {c: dispatches_at(case, c.position + period) for c in (early, late, marker, replaced)}
+    require(all(len(k) == 1 for k in at.values()), "each cell is dispatched once")
+    require(case.taken_at[at[early][0]] == 256 * (block + ends[0]) and
+            case.taken_at[at[late][0]] == 256 * (block + ends[1]) and
+            case.taken_at[at[marker][0]] == 256 * (block + ends[1]),
+            "lag %d is requested %d block ends after its block and lag %d one later" %
+            (edge, ends[0], edge + 1))
+    require(at[early][0] < at[marker][0] < at[late][0],
+            "the later lag leaves after the marker of list 0 that the same scan requests")
+    d = case.model.dispatched[at[replaced][0]]
+    history = updates_of(case, 0, d["tag"] % 16)
+    require([u["occurrence"] for u, _, _ in history] ==
+            [created.position, armed.position + period, replaced.position + period] and
+            [after.state for _, _, after in history] == [cm.WAITING, cm.ARMED, cm.ARMED],
+            "the entry is created, armed and its armed peak replaced")
+    require(d["coarse_cfo"] == (-2048) & 0xFFFFF, "the request carries the replacing peak's hypothesis")
+    require(case.taken_at[at[replaced][0]] == 256 * (lag_of(replaced) // LAGS + period // 256 + ends[0]),
+            "the entry is requested by the replacing peak's timing, %d block ends after its block" % ends[0])
+    return case
+
+
+def case_armed_flush(rng):
+    """armed entries requested at the flush of run_i low and of a jump, and lost at a clear"""
+    case = Case("armed_flush", rng)
+    case.run()
+    period = case.cfg["period"]
+    retried = Cell(0, at_lag(10, 10), 100.0)
+    stopped = Cell(1, at_lag(12, 120), 100.0)
+    jumped = Cell(2, at_lag(30, 120), 100.0)
+    cleared = Cell(1, at_lag(50, 120), 100.0)
+
+    # run_i low after the block end that arms the entry
+    burst_to(case, 0, [retried, stopped], 3, 13)
+    case.answer(lambda k, d: {"code": cm.END_IDENTITY})
+    require(entry_at(case, 1, stopped.position).state == cm.ARMED, "the entry is armed at the last block end")
+    case.check()
+    require(case.model.retired_count == 1, "the armed entry is not counted as pending")
+    case.stop()
+    require(dispatches_at(case, stopped.position) == [1], "the flush requests the armed entry")
+    case.answer_all(reported)
+    case.run()
+
+    # a jump after the block end that arms the entry
+    burst_to(case, 0, [jumped], 3, 31)
+    require(entry_at(case, 2, jumped.position).state == cm.ARMED, "the entry is armed again")
+    case.check()
+    case.noise_blocks(40, 3)
+    require(dispatches_at(case, jumped.position) == [2], "the flush before the jump requests it")
+    case.answer_all(reported)
+
+    # a clear after the block end that arms the entry
+    burst_to(case, 0, [cleared], 3, 51)
+    require(entry_at(case, 1, cleared.position).state == cm.ARMED, "a third entry is armed")
+    case.check()
+    case.clear()
+    case.noise_blocks(60, 3)
+    case.stop()
+    require(dispatches_at(case, cleared.position) == [], "a clear drops the armed entry")
+    case.check()
+    require(case.model.retired_count == 1, "the pending retry is retired at the clear")
+
+    # the cleared cell one burst later
+    case.run()
+    case.burst(1, [cleared], before=4, length=8)
+    case.stop()
+    require(dispatches_at(case, cleared.position + period) != [], "the cleared cell is found again")
+    case.answer_all(reported)
+    case.check()
+    return case
+
+
+def case_armed_done(rng):
+    """done_o rises while an entry is armed: no request at the block ends or the flush"""
+    case = Case("armed_done", rng, wanted=1)
+    case.run()
+    found = Cell(0, at_lag(12, 10), 100.0)
+    failed = Cell(2, at_lag(12, 30), 100.0)
+    waiting = Cell(1, at_lag(12, 120), 100.0)
+
+    def answers(k, d):
+        if d["coarse_timing"] == failed.position:
+            return {"code": cm.END_IDENTITY}
+        return {}
+
+    def after_block():
+        if case.last_block == 13:
+            case.answer(answers)
+            case.check()
+    burst_to(case, 0, [found, failed, waiting], 3, 16, after_block)
+    case.stop()
+    case.check()
+    require(case.model.done and len(case.model.dispatched) == 2, "done after the first cell")
+    require(entry_at(case, 1, waiting.position).state == cm.ARMED, "the entry armed before done stays armed")
+    require(case.model.retired_count == 1, "RETIRED counts the pending retry alone")
+    case.run()
+    later = Cell(2, at_lag(13, 60), 100.0)
+    case.burst(1, [found, failed, waiting, later], before=4, length=10)
+    case.stop()
+    case.check()
+    require(len(case.model.dispatched) == 2, "no request while done")
+    require(entry_at(case, 1, waiting.position).state == cm.ARMED, "the armed entry is kept")
+    created = [u for u in case.model.updates if u["occurrence"] == later.position + case.cfg["period"]]
+    require(len(created) == 1 and
+            [e.state for i, e in created[0]["after"].items() if e != created[0]["before"][i]] == [cm.WAITING],
+            "a new entry is not armed while done")
+    return case
+
+
+def case_accumulate(rng):
+    """an entry whose metric grows from above 65,536 over eight bursts, two peaks a burst"""
+    case = Case("accumulate", rng)
+    case.run()
+    levels = [24.5, 30.0, 45.0, 27.0, 52.0, 14.0, 60.0, 33.0]
+    codes = [{"code": cm.END_FREQ}, {"code": cm.END_DUPLICATE}, {"code": cm.END_DROPPED}, {"created": 0}]
+    for k, level in enumerate(levels):
+        own = Cell(0, at_lag(12, 65), FLOOR_SHARE * db(level))
+        wrong = Cell(0, at_lag(12, 61), FLOOR_SHARE * db(level - 8.0), hyp=3)
+        case.burst(k, [wrong, own], before=4, length=10)
+        if k == len(levels) - 1:
+            case.answer_all(reported)
+        else:
+            case.answer_all(lambda j, d: codes[k % len(codes)])
+    case.stop()
+    case.check()
+
+    tag = case.model.dispatched[0]["tag"]
+    require(all(d["tag"] == tag for d in case.model.dispatched), "one entry")
+    metrics = [d["metric"] for d in case.model.dispatched]
+    require(len(metrics) == len(levels), "the entry is dispatched on every burst (%d)" % len(metrics))
+    history = updates_of(case, 0, tag % 16)
+    exact = 0
+    truncated = 0
+    for update, before, after in history:
+        base = 0 if before.state == cm.EMPTY else cm.metric_value(before.metric)
+        total = base + cm.metric_value(update["metric"])
+        exponent = max(0, total.bit_length() - 16)
+        require(after.metric == (exponent << 16 | total >> exponent), "a sum is the exact sum truncated")
+        exact += cm.metric_value(update["metric"])
+        truncated += cm.metric_value(after.metric) != total
+    require(exponent_of(metrics[0]) == 1 and exponent_of(metrics[-1]) >= 10,
+            "the metric grows from exponent 1 to %d" % exponent_of(metrics[-1]))
+    require(truncated >= 4 and cm.metric_value(metrics[-1]) < exact,
+            "sums lose bits to the format (%d)" % truncated)
+
+    # the own peak replaces the armed peak of the wrong hypothesis even where the entry's
+    # metric before the burst lies above it
+    period = case.cfg["period"]
+    require([(d["coarse_timing"], d["coarse_cfo"]) for d in case.model.dispatched] ==
+            [((at_lag(12, 65) + k * period) & MASK32, 0) for k in range(len(levels))],
+            "every request carries the own peak")
+    require(any(u["hyp"] == 2 and u["metric"] < before.metric and before.state == cm.ARMED
+                for u, before, _ in history),
+            "an own peak under the entry's metric replaces the armed peak")
+    return case
+
+
 def main():
     out = sys.argv[1]
     mode = sys.argv[2]
@@ -1094,6 +1493,14 @@ def main():
         cases.append(case_floor_far(rng))
         for seed in range(3):
             cases.append(case_random(rng, "random_clipped%d" % seed, 5, seed))
+        cases.append(case_ceiling(rng))
+        for layout in ("bins", "blocks", "first", "tie"):
+            cases.append(case_strongest(rng, "strongest_" + layout, layout))
+        cases.append(case_armed_late(rng, "armed_late", 15, 112, (1, 2)))
+        cases.append(case_armed_late(rng, "armed_merge200", 200, 55, (2, 3)))
+        cases.append(case_armed_flush(rng))
+        cases.append(case_armed_done(rng))
+        cases.append(case_accumulate(rng))
     for case in cases:
         case.finish()
     with open(out, "w") as f:
