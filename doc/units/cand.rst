@@ -472,7 +472,7 @@ Verification
    * - Case
      - Content and extra checks
    * - two_cells
-     - two N_ID2 1 cells 3 dB apart 3 lags apart (one entry) and two N_ID2 2 cells 20 lags apart (two entries); the first is reported with a dominant second N_ID1 and retried once with that N_ID1 excluded, then absorbs later peaks
+     - two N_ID2 1 cells 3 dB apart 3 lags apart (one entry) and two N_ID2 2 cells 20 lags apart (two entries); the first is reported with a dominant second N_ID1 and retried once with that N_ID1 excluded, then absorbs later peaks. The second N_ID2 2 cell lies in lag 114 of the first burst's last block but one, so it is armed at the last block end and requested at the flush of ``run_i`` low that follows
    * - dominance
      - a cell 45 dB above the floor, weak cells 30 dB below it two symbols after and half a symbol before it (masked) and eight symbols after it (dispatched)
    * - sidelobes
@@ -521,8 +521,20 @@ Verification
      - a cell 2^36 times the noise power at lag 24 of its block, with its own symbols at −7 to −8 dB in all three N_ID2, and a cell 30 dB above the floor of the same N_ID2 1,500 SSB-rate samples after it. The regions of the strong cell and its own symbols lie 13 or 14 exponents above the floor, so the floor aligns to 0 there and is kept unchanged. Both cells are dispatched. A model whose floor becomes invalid in that case takes its next floor from the region of the first own symbol and loses the weak cell, which the script checks
    * - random_clipped0 to random_clipped2
      - as random0 to random5, with a run of clipped samples in about 30% of the blocks, from a random first sample or the first to a random last sample or the last. Every sample of a run has a random depth from 1 to the largest depth of the run, which is drawn from 1 to 7
+   * - ceiling
+     - SEARCH_CFAR 0x1400, SEARCH_DOMINANCE 60, 16 slots and a budget of 1. List 0 receives a cell placed exactly 24.2 dB over the floor (level difference 2,058) and 15 cells from 30 to 60 dB over it, two per block with the later one stronger, and list 1 a cell 40 dB and one 50 dB over the floor 20 SSB-rate samples apart. In every block the later, stronger cell is dispatched first, and every metric lies above 65,535. The 24.2 dB cell ends with a frequency failure and is the only replaceable entry of list 0, whose other entries are in flight or wait for their retry. In the next burst a peak placed 36 dB over the floor (level difference 3,060) at a new phase replaces it and is dispatched with its tag, and a stronger peak at another phase is dropped while that entry is armed. A peak of list 1 10 samples from both of its entries merges into the stronger, confirmed one and is not dispatched
+   * - strongest_bins, strongest_blocks, strongest_first, strongest_tie
+     - a cell about 45 dB above the floor with a peak at hypothesis 4, 8.5 dB under its own peak at hypothesis 2 and 8 SSB-rate samples from it, both surviving the dominance test. In strongest_bins the weaker peak comes first in adjacent bins of one block, and in strongest_blocks it lies in lag 126 of one block and the own peak in lag 2 of the next. The weaker peak arms the entry on its own, and the one dispatch carries the timing and hypothesis of the own peak and the sum of both metrics. In strongest_first the own peak comes first and is kept. In strongest_tie the two peaks have the same power, and the earlier one, at hypothesis 4, is kept
+   * - armed_late, armed_merge200
+     - SEARCH_DISPATCH 0x4000, with SEARCH_MERGE 15 or 200. Peaks of lists 1 and 2 lie in lags 112 and 113 of one block (55 and 56 with SEARCH_MERGE 200), and a peak of list 0 in lag 10 of the next. The first is requested at the first block end after its block (the second with SEARCH_MERGE 200), and the second one block end later, behind the peak of list 0. An entry of list 0 created under the threshold in one burst is armed in the next by a peak 14 samples before its phase (200 with SEARCH_MERGE 200), and its armed peak is replaced by a stronger one as far after its phase, which is applied at the block end at which the armed peak falls due. The request carries the later peak's timing and hypothesis and is made when that timing meets the scan
+   * - armed_flush
+     - a peak in lag 120 of the last block but one before ``run_i`` falls, before a jump of the search index and before a clear. Each entry is armed at the last block end. The flushes of ``run_i`` low and of the jump request it, and the clear drops it, after which the cell is dispatched in the next burst. RETIRED is 1 while the first entry is armed, from a pending retry of another cell
+   * - armed_done
+     - CELLS_WANTED 1: one cell reported, one answered with an identity failure and one armed at the block end before ``done_o`` rises. The armed entry is not requested at the later block ends, at the flush or in the next burst, RETIRED is 1 from the pending retry, and a new peak in the next burst leaves its entry waiting
+   * - accumulate
+     - one cell over eight bursts 14 to 60 dB above the floor, each burst with the cell's own peak and a peak at hypothesis 3 8 dB under it 8 SSB-rate samples earlier. The entry ends every burst but the last as waiting (frequency failure, duplicate, dropped or stale), so it is dispatched on every burst with its accumulated metric, whose exponent grows from 1 to 13. The script checks every sum against the exact sum truncated to the metric format, at least four sums that lose bits, and an own peak that replaces the armed peak while the entry's metric lies above it
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.7 million cycles, 53 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset, clipped_pair and clipped_deep in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped0, because the directed cases put their clipped peaks in lane 0). So were a raise without the doubling (clipped_window), a fraction of the kept amplitude read one bit too low (clipped_16255), and a floor made invalid where F' = 0 (floor_far). The raised level is never held at 65,535 through the beat, because a level with an exponent of at most 63 is at most 40,447 and the raise at most 3,584, so no case tests that limit. clipped_16256 reaches the largest raised level, 44,031. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.7 million cycles, 53 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset, clipped_pair, clipped_deep, ceiling and strongest_bins in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped0, because the directed cases put their clipped peaks in lane 0). So were a raise without the doubling (clipped_window), a fraction of the kept amplitude read one bit too low (clipped_16255), and a floor made invalid where F' = 0 (floor_far). The raised level is never held at 65,535 through the beat, because a level with an exponent of at most 63 is at most 40,447 and the raise at most 3,584, so no case tests that limit. clipped_16256 reaches the largest raised level, 44,031. For the purpose checks the script keeps the model's list before and after every peak update. Each of these changes to a copy of the reference model makes the vector script fail: peak metrics or sums held at 65,535, a sum rounded instead of truncated, a request made as soon as an entry is armed, an armed peak kept on a larger peak or replaced on an equal one, an armed peak taken as the entry's metric, a scan lead of 283 instead of 284 or of one MERGE instead of two, no armed scan at a flush or a flush scan that also requests retries, a scan or arming while ``done_o`` is high, and armed entries counted as pending or taken as replaceable. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------
