@@ -135,8 +135,7 @@ module ff_cand_list #(
 
   assign choice = (match_q != '0) ? match_head : replace_tail;
 
-  // merge into the first match, or replace the last replaceable entry; an armed
-  // entry takes the timing and hypothesis of a stronger peak
+  // merge into the first match or replace the last replaceable entry
   ff_cand_entry_t chosen;
   logic chosen_valid;
 
@@ -254,8 +253,7 @@ module ff_cand_list #(
     end
   end
 
-  // scan: armed entries whose occurrence can take no more peaks, and retries
-  // that fall due; the scan that ends a flush requests every armed entry
+  // armed entries past their merge span and retries that fall due
   ff_cand_entry_t scan_entry;
   ff_pkg::ff_sidx_t armed_gap;
   ff_pkg::ff_sidx_t retry_gap;

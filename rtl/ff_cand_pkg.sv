@@ -108,8 +108,7 @@ package ff_cand_pkg;
     ff_cand_level_t raised;
   } ff_cand_peak_t;
 
-  // work for the list engine, a surviving peak or a scan; the scan that ends a
-  // flush carries the flush flag
+  // work for the list engine, a surviving peak or a scan token
   typedef struct packed {
     logic scan;
     logic flush;
