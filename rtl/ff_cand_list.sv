@@ -473,52 +473,68 @@ module ff_cand_list #(
   assign base_kept    = !replaceable(base_q.state);
   assign replace_kept = (state_q == EngMerge) && !merge_q && chosen_valid && base_kept;
 
-  // entries by tag, now and in the cycle before
-  ff_cand_entry_t [TotalEntries-1:0] by_tag;
-  ff_cand_entry_t [TotalEntries-1:0] by_tag_q;
-  logic [TotalEntries-1:0] history_ok;
-
-  always_comb begin
-    by_tag = '0;
+  // entries by tag
+  function automatic ff_cand_entry_t [TotalEntries-1:0] tag_order(
+      ff_cand_entry_t [TotalEntries-1:0] list);
+    ff_cand_entry_t [TotalEntries-1:0] ordered;
+    ordered = '0;
     for (int unsigned n = 0; n < NumNid2; n++) begin
       for (int unsigned k = 0; k < ListLen; k++) begin
-        by_tag[{Nid2W'(n), list_q[n*ListLen+k].id}] = list_q[n*ListLen+k];
+        ordered[{Nid2W'(n), list[n*ListLen+k].id}] = list[n*ListLen+k];
       end
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      by_tag_q <= '0;
-    end else if (clear_i) begin
-      by_tag_q <= '0;
-    end else begin
-      by_tag_q <= by_tag;
-    end
-  end
+    return ordered;
+  endfunction
 
   // an armed entry is never replaced and leaves only by its request, and a busy
   // entry keeps the fields that its request reads until its outcome
-  always_comb begin
+  function automatic logic history_kept(ff_cand_entry_t [TotalEntries-1:0] before_write,
+                                        ff_cand_entry_t [TotalEntries-1:0] after_write);
+    logic kept;
+    kept = 1'b1;
     for (int unsigned t = 0; t < TotalEntries; t++) begin
       ff_cand_state_e previous;
       ff_cand_state_e current;
       logic request_changed;
-      previous = by_tag_q[t].state;
-      current = by_tag[t].state;
-      request_changed =
-          {by_tag[t].timing, by_tag[t].hyp, by_tag[t].exclude, by_tag[t].exclude_nid1} !=
-          {by_tag_q[t].timing, by_tag_q[t].hyp, by_tag_q[t].exclude, by_tag_q[t].exclude_nid1};
-      history_ok[t] = 1'b1;
+      previous = before_write[t].state;
+      current = after_write[t].state;
+      request_changed = {after_write[t].timing, after_write[t].hyp, after_write[t].exclude,
+          after_write[t].exclude_nid1} != {before_write[t].timing, before_write[t].hyp,
+          before_write[t].exclude, before_write[t].exclude_nid1};
       if ((previous == EntryArmed) && (current != EntryArmed) && (current != EntryBusy)) begin
-        history_ok[t] = 1'b0;
+        kept = 1'b0;
       end
       if (((previous == EntryArmed) || (previous == EntryBusy) || (previous == EntryRetry)) &&
-          (by_tag[t].phase != by_tag_q[t].phase)) begin
-        history_ok[t] = 1'b0;
+          (after_write[t].phase != before_write[t].phase)) begin
+        kept = 1'b0;
       end
       if ((previous == EntryBusy) && (current == EntryBusy) && request_changed) begin
-        history_ok[t] = 1'b0;
+        kept = 1'b0;
+      end
+    end
+    return kept;
+  endfunction
+
+  // The lists are compared by tag only after the cycles that can write them,
+  // to keep the check out of the simulation of every other cycle.
+  logic written_q;
+  ff_cand_entry_t [TotalEntries-1:0] by_tag_q;
+  logic history_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q    <= 1'b0;
+      by_tag_q     <= '0;
+      history_ok_q <= 1'b1;
+    end else if (clear_i) begin
+      written_q    <= 1'b0;
+      by_tag_q     <= '0;
+      history_ok_q <= 1'b1;
+    end else begin
+      written_q <= (state_q == EngWrite) || (state_q == EngApply) || (state_q == EngScan);
+      if (written_q) begin
+        by_tag_q     <= tag_order(list_q);
+        history_ok_q <= history_kept(by_tag_q, tag_order(list_q));
       end
     end
   end
@@ -544,7 +560,7 @@ module ff_cand_list #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !req_valid_o || !done_i)
   else $error("request queued while done");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) history_ok == '1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) history_ok_q)
   else $error("entry replaced or changed while armed, busy or waiting for a retry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == EngFind) || ($countones(
