@@ -1400,7 +1400,8 @@ def case_armed_done(rng):
     case.stop()
     case.check()
     require(case.model.done and len(case.model.dispatched) == 2, "done after the first cell")
-    require(entry_at(case, 1, waiting.position).state == cm.ARMED, "the entry armed before done stays armed")
+    armed = entry_at(case, 1, waiting.position)
+    require(armed.state == cm.ARMED, "the entry armed before done stays armed")
     require(case.model.retired_count == 1, "RETIRED counts the pending retry alone")
     case.run()
     later = Cell(2, at_lag(13, 60), 100.0)
@@ -1408,7 +1409,7 @@ def case_armed_done(rng):
     case.stop()
     case.check()
     require(len(case.model.dispatched) == 2, "no request while done")
-    require(entry_at(case, 1, waiting.position).state == cm.ARMED, "the armed entry is kept")
+    require(case.model.find(16 + armed.id)[1].state == cm.ARMED, "the armed entry is kept")
     created = [u for u in case.model.updates if u["occurrence"] == later.position + case.cfg["period"]]
     require(len(created) == 1 and
             [e.state for i, e in created[0]["after"].items() if e != created[0]["before"][i]] == [cm.WAITING],
@@ -1420,7 +1421,7 @@ def case_accumulate(rng):
     """an entry whose metric grows from above 65,536 over eight bursts, two peaks a burst"""
     case = Case("accumulate", rng)
     case.run()
-    levels = [24.5, 30.0, 45.0, 27.0, 52.0, 14.0, 60.0, 33.0]
+    levels = [26.0, 30.0, 45.0, 27.0, 52.0, 14.0, 60.0, 33.0]
     codes = [{"code": cm.END_FREQ}, {"code": cm.END_DUPLICATE}, {"code": cm.END_DROPPED}, {"created": 0}]
     for k, level in enumerate(levels):
         own = Cell(0, at_lag(12, 65), FLOOR_SHARE * db(level))
@@ -1464,6 +1465,52 @@ def case_accumulate(rng):
     return case
 
 
+def case_align(rng):
+    """sums whose smaller code is shifted by 15, by 16 to 31 and by 32 or more exponents"""
+    case = Case("align", rng)
+    case.run()
+    period = case.cfg["period"]
+
+    # burst 0 creates the entries, burst 1 merges a peak into each while it waits
+    small = Cell(1, at_lag(10, 40), 100.0)
+    large = Cell(1, small.position, float(1 << 28))
+    edge_small = Cell(2, at_lag(16, 40), 200.0)
+    edge_large = Cell(2, edge_small.position, float(1 << 23), hyp=4)
+    giant = Cell(0, at_lag(22, 40), float(1 << 44))
+    weak = Cell(0, giant.position, 100.0, hyp=3)
+    rises = {lag_of(edge_small): 1950, lag_of(edge_large) + period // 2: 5632}
+
+    # the two peaks of list 2 are placed at an exact level over the floor of their region
+    def edit(block, regions, losses):
+        for lag, rise in rises.items():
+            if lag // LAGS == block:
+                place_level(regions, 2, lag % LAGS, case.model.floor[2].level() + rise)
+    case.edit = edit
+    case.burst(0, [small, edge_small, giant], before=4, length=20)
+    require(len(case.model.dispatched) == 3, "three entries dispatched")
+    first = {d["nid2"]: d["metric"] for d in case.model.dispatched}
+    case.answer_all(lambda k, d: {"code": cm.END_FREQ})
+    case.burst(1, [large, edge_large, weak], before=4, length=20)
+    case.stop()
+    case.answer_all(reported)
+    case.check()
+
+    second = {d["nid2"]: d for d in case.model.dispatched[3:]}
+    require(sorted(second) == [0, 1, 2], "each entry dispatched again")
+    merged = {u["nid2"]: u["metric"] for u in case.model.updates
+              if u["occurrence"] in [(c.position + period) & MASK32 for c in (large, edge_large, weak)]}
+    require(exponent_of(first[0]) - exponent_of(merged[0]) >= 32 and second[0]["metric"] == first[0],
+            "a peak 32 or more exponents under the entry leaves it unchanged")
+    require((second[0]["coarse_timing"], second[0]["coarse_cfo"]) == ((weak.position + period) & MASK32, 2048),
+            "the request carries the weak peak")
+    require(16 <= exponent_of(merged[1]) - exponent_of(first[1]) < 32 and second[1]["metric"] == merged[1],
+            "an entry 16 to 31 exponents under the peak adds nothing")
+    require(first[2] == cm.metric_of(1950, 0) and first[2] >> 15 == 1 and merged[2] == (15 << 16 | 32768) and
+            second[2]["metric"] == 15 << 16 | 32769,
+            "an entry with its top bit set, 15 exponents under the peak, adds 1")
+    return case
+
+
 def main():
     out = sys.argv[1]
     mode = sys.argv[2]
@@ -1501,6 +1548,7 @@ def main():
         cases.append(case_armed_flush(rng))
         cases.append(case_armed_done(rng))
         cases.append(case_accumulate(rng))
+        cases.append(case_align(rng))
     for case in cases:
         case.finish()
     with open(out, "w") as f:
