@@ -571,8 +571,10 @@ Verification
      - CELLS_WANTED 1: one cell reported, one answered with an identity failure and one armed at the block end before ``done_o`` rises. The armed entry is not requested at the later block ends, at the flush or in the next burst, RETIRED is 1 from the pending retry, and a new peak in the next burst leaves its entry waiting
    * - accumulate
      - one cell over eight bursts 14 to 60 dB above the floor, each burst with the cell's own peak and a peak at hypothesis 3 8 dB under it 8 SSB-rate samples earlier. The entry ends every burst but the last as waiting (frequency failure, duplicate, dropped or stale), so it is dispatched on every burst with its accumulated metric, whose exponent grows from 1 to 13. The script checks every sum against the exact sum truncated to the metric format, at least four sums that lose bits, and an own peak that replaces the armed peak while the entry's metric lies above it
+   * - align
+     - three entries created in one burst, answered with a frequency failure, and merged with one peak each in the next burst. A peak 20 dB above the floor merges into an entry 37 exponents above it and leaves the entry's metric unchanged, and a peak 21 exponents above an entry of 20 dB gives its own metric. A peak placed at exponent 15 and mantissa 32,768 (level difference 5,632) merges into an entry placed at mantissa 52,992 (level difference 1,950) and gives the code {15, 32,769}
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.7 million cycles, 53 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset, clipped_pair, clipped_deep, ceiling and strongest_bins in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped0, because the directed cases put their clipped peaks in lane 0). So were a raise without the doubling (clipped_window), a fraction of the kept amplitude read one bit too low (clipped_16255), and a floor made invalid where F' = 0 (floor_far). The raised level is never held at 65,535 through the beat, because a level with an exponent of at most 63 is at most 40,447 and the raise at most 3,584, so no case tests that limit. clipped_16256 reaches the largest raised level, 44,031. For the purpose checks the script keeps the model's list before and after every peak update. Each of these changes to a copy of the reference model makes the vector script fail: peak metrics or sums held at 65,535, a sum rounded instead of truncated, a request made as soon as an entry is armed, an armed peak kept on a larger peak or replaced on an equal one, an armed peak taken as the entry's metric, a scan lead of 283 instead of 284 or of one MERGE instead of two, no armed scan at a flush or a flush scan that also requests retries, a scan or arming while ``done_o`` is high, and armed entries counted as pending or taken as replaceable. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.8 million cycles, 75 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset, clipped_pair, clipped_deep, ceiling and strongest_bins in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped0, because the directed cases put their clipped peaks in lane 0). So were a raise without the doubling (clipped_window), a fraction of the kept amplitude read one bit too low (clipped_16255), and a floor made invalid where F' = 0 (floor_far). The raised level is never held at 65,535 through the beat, because a level with an exponent of at most 63 is at most 40,447 and the raise at most 3,584, so no case tests that limit. clipped_16256 reaches the largest raised level, 44,031. No metric is held at the largest code {255, 65,535}, because a peak metric has an exponent of at most 150 and a job merges far fewer than 2^105 peaks into an entry, so no case tests that limit either. The largest exponent in the cases is 129, in clipped_16256. For the purpose checks the script keeps the model's list before and after every peak update. Each of these changes to a copy of the reference model makes the vector script fail: peak metrics or sums held at 65,535, a sum rounded instead of truncated, a request made as soon as an entry is armed, an armed peak kept on a larger peak or replaced on an equal one, an armed peak taken as the entry's metric, a scan lead of 283 instead of 284 or of one MERGE instead of two, no armed scan at a flush or a flush scan that also requests retries, a scan or arming while ``done_o`` is high, armed entries counted as pending or taken as replaceable, and a sum that shifts the smaller code by its exponent difference modulo 32 or modulo 16 or drops it at a difference of 15. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------
