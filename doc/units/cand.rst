@@ -378,14 +378,35 @@ Dominance and peak buffers
 
 ``ff_cand_mask`` holds two block buffers of 12 bin peaks (valid, lag, hypothesis, level, raised level), the floor level of each region, the block index and phase, the bin maxima B of the block under test and the next block (eight bins), and the survivor maxima S of the 17 bins before the block under test. At the end of a block the four new bin maxima are shifted in. The window of each bin of the block under test is formed from B and the stored S in two cycles: the 14 stored S common to the four windows in four groups together with each bin's own edge values, then the largest of the groups and the edge. The same groups and the stored S of the edge give the stored part of S_before(q) in the second cycle. Both still lack S of the block's own earlier bins.
 
-The bins are then judged one after another, two cycles each. In the first cycle the raised levels of the three peaks of the bin, plus the dominance margin, are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the same cycle each raised level plus 255 is compared with the stored part of S_before(q) and with the same three registers. A survivor that passes this comparison offers its raised level, and one that fails offers level 0. The metric is formed from the level without the raise. In the second cycle the largest offered level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token carrying Q. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
+The bins are then judged one after another, two cycles each. In the first cycle the raised levels of the three peaks of the bin, plus the dominance margin, are compared with the bin's window and with the survivor maxima of the block's earlier bins, which are held in three registers that read 0 until their bin is judged, and the result is kept as one survivor flag per peak. In the same cycle each raised level plus 255 is compared with the stored part of S_before(q) and with the same three registers. A survivor that passes this comparison offers its raised level, and one that fails offers level 0. The metric is formed from the level without the raise. In the second cycle the largest offered level of the bin is written into its register. After the last bin the four survivor maxima of the block are shifted into the stored S, or B and S are cleared after a flush. The survivors then leave in the order of N_ID2 and bin, two cycles each, with their metric, occurrence and phase, into an operation queue of 13 entries, followed by a scan token. The token carries Q, and a flag when it ends a flush. μ is registered in the first of the two cycles, and the metric code is formed in the second: (256 + f) shifted left by k and right by 8 for k < 15, and otherwise the exponent k − 15 with (256 + f) in the top nine bits of the mantissa. With no survivor the evaluation takes 11 cycles from the block end. The lag pipeline waits at every block end until the mask has evaluated the previous block and the list engine has taken its operations, because the next block reuses that buffer.
 
 List engine
 ~~~~~~~~~~~
 
-``ff_cand_list`` holds the three lists in flops and applies one operation at a time: an outcome from the outcome queue (first), a peak or a scan token from the operation queue. A peak update takes four cycles: the 16 phase comparisons of its list, the choice of the entry and its new metric, the 16 metric comparisons that give the new position, and the shift of the entries in between. An outcome takes two cycles (the tag comparison, then the state change), and the scan one cycle per entry. With at most 12 peaks per block this is at most 100 cycles per block.
+``ff_cand_list`` holds the three lists in flops and applies one operation at a time: an outcome from the outcome queue (first), a peak or a scan token from the operation queue. A peak update takes five cycles:
 
-The dispatch output register in ``ff_cand_mgr`` is loaded from the request queue. It looks the entry up by tag in its list, which is safe while the engine runs because a busy entry's timing, hypothesis and exclusion never change.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - 1
+     - the 16 phase comparisons of the list and the replaceable flags
+   * - 2
+     - the first matching or the last replaceable entry, registered with its fields
+   * - 3
+     - the new metric: the sum with the entry's metric (exponent comparison, alignment shift of up to 16 bits, 17-bit add and renormalization of the carry), or the replacement test, and for an armed entry the comparison of r with its peak
+   * - 4
+     - the 16 metric code comparisons that give the new position, and the dispatch threshold that arms a waiting entry
+   * - 5
+     - the write of the entry and the shift of the entries in between
+
+The sum has its own cycle after the register of the chosen entry, so that it does not follow the priority choice and the 16-way entry multiplexer in the same cycle. An outcome takes two cycles (the tag comparison, then the state change). The engine takes its next operation or outcome in the last cycle of a peak update or an outcome.
+
+The scan takes one cycle per entry, in list order. When the engine takes a scan token it registers Q + 512 and Q − 2 × MERGE − 284, so that each entry needs only the two 32-bit differences with its timing. An entry that is due becomes busy, and its request is written into the request queue in the same cycle. The token that ends a flush requests every armed entry and no retry. Requests are queued by the scan alone. With at most 12 peaks per block the engine spends at most 60 cycles on peak updates and 48 cycles on the scan per block.
+
+The dispatch output register in ``ff_cand_mgr`` is loaded from the request queue. It looks the entry up by tag in its list, which is safe while the engine runs because a busy entry's timing, hypothesis and exclusion never change. The timing and hypothesis of an armed entry do change, but an armed entry has no request.
 
 Budget
 ~~~~~~
@@ -405,8 +426,8 @@ Budget
    * - operations of the surviving peaks, two cycles each
      - at most 24
    * - list engine taking 12 peaks, before the next block starts
-     - at most 48
-   * - retry scan, overlapped with the next block
+     - at most 60
+   * - scan, overlapped with the next block
      - 48
 
 With beats back to back and noise only, a block takes 430 cycles in the unit test (``make test-cand``, case budget), and the worst case with 12 surviving peaks is below 500, against 1,536 cycles per block at 240 kHz.
@@ -422,7 +443,7 @@ Storage
      - Shape
      - Realization
    * - lists
-     - 48 entries of 96 bits
+     - 48 entries of 128 bits
      - flops with parallel compare
    * - block buffers
      - 2 × 12 × 43 bits
@@ -434,19 +455,36 @@ Storage
      - (17 + 3) × 16 bits
      - flops
    * - request queue
-     - 48 × 23 bits
+     - 48 × 31 bits
      - ``ff_fifo``
    * - outcome queue
      - 16 × 30 bits
      - ``ff_fifo``
    * - operation queue
-     - 13 × 78 bits
+     - 13 × 87 bits
      - ``ff_fifo``
 
 Assertions
 ----------
 
-The RTL asserts that every outcome finds a busy entry and arrives while one is outstanding; that the outcome, operation and request queues never overflow; that ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index; that the tags of each list stay a permutation; that every list stays sorted with its empty entries last; that ``start_i`` and ``clear_i`` come only with no outcome outstanding; that no dispatch is taken while ``done_o`` is high; that the offered dispatch is held until taken; that every survivor flag belongs to a valid peak and is cleared when its operation leaves; that the survivor maximum of a bin is 0 until its peaks are judged; that a bin's survivor maximum takes the raised level of a surviving peak when that level is not below S_before(q) and never when it lies more than 3 dB under it; that no ``clip_loss`` of a beat exceeds 16,256 and no raise 3,584; and that every raised level, in the lag pipeline and in the peaks written into the block buffers, lies 0 to 3,584 over its level.
+The RTL asserts that:
+
+- every outcome finds a busy entry and arrives while a dispatch is outstanding
+- the outcome, operation and request queues never overflow
+- ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index
+- the tags of each list stay a permutation
+- every list stays sorted by metric code with its empty entries last
+- every metric code in the lists is normalized, and the peak of an armed entry is not above its metric
+- only a replaceable entry is replaced
+- followed by its tag, an armed entry leaves that state only to become busy, no entry changes its phase while armed, busy or waiting for a retry, and a busy entry keeps its timing, hypothesis and exclusion until its outcome
+- no request is queued and no dispatch is taken while ``done_o`` is high
+- ``start_i`` and ``clear_i`` come only with no outcome outstanding
+- the offered dispatch is held until taken
+- every survivor flag belongs to a valid peak and is cleared when its operation leaves
+- the survivor maximum of a bin is 0 until its peaks are judged
+- a bin's survivor maximum takes the raised level of a surviving peak when that level is not below S_before(q), and never when it lies more than 3 dB under it
+- no ``clip_loss`` of a beat exceeds 16,256 and no raise 3,584
+- every raised level, in the lag pipeline and in the peaks written into the block buffers, lies 0 to 3,584 over its level
 
 Limitations
 -----------
@@ -473,7 +511,7 @@ Verification
    * - Case
      - Content and extra checks
    * - two_cells
-     - two N_ID2 1 cells 3 dB apart 3 lags apart (one entry) and two N_ID2 2 cells 20 lags apart (two entries); the first is reported with a dominant second N_ID1 and retried once with that N_ID1 excluded, then absorbs later peaks
+     - two N_ID2 1 cells 3 dB apart 3 lags apart (one entry) and two N_ID2 2 cells 20 lags apart (two entries); the first is reported with a dominant second N_ID1 and retried once with that N_ID1 excluded, then absorbs later peaks. The second N_ID2 2 cell lies in lag 114 of the first burst's last block but one, so it is armed at the last block end and requested at the flush of ``run_i`` low that follows
    * - dominance
      - a cell 45 dB above the floor, weak cells 30 dB below it two symbols after and half a symbol before it (masked) and eight symbols after it (dispatched)
    * - sidelobes
@@ -522,8 +560,22 @@ Verification
      - a cell 2^36 times the noise power at lag 24 of its block, with its own symbols at −7 to −8 dB in all three N_ID2, and a cell 30 dB above the floor of the same N_ID2 1,500 SSB-rate samples after it. The regions of the strong cell and its own symbols lie 13 or 14 exponents above the floor, so the floor aligns to 0 there and is kept unchanged. Both cells are dispatched. A model whose floor becomes invalid in that case takes its next floor from the region of the first own symbol and loses the weak cell, which the script checks
    * - random_clipped0 to random_clipped2
      - as random0 to random5, with a run of clipped samples in about 30% of the blocks, from a random first sample or the first to a random last sample or the last. Every sample of a run has a random depth from 1 to the largest depth of the run, which is drawn from 1 to 7
+   * - ceiling
+     - SEARCH_CFAR 0x1400, SEARCH_DOMINANCE 60, 16 slots and a budget of 1. List 0 receives a cell placed exactly 24.2 dB over the floor (level difference 2,058) and 15 cells from 30 to 60 dB over it, two per block with the later one stronger, and list 1 a cell 40 dB and one 50 dB over the floor 20 SSB-rate samples apart. In every block the later, stronger cell is dispatched first, and every metric lies above 65,535. The 24.2 dB cell ends with a frequency failure and is the only replaceable entry of list 0, whose other entries are in flight or wait for their retry. In the next burst a peak placed 36 dB over the floor (level difference 3,060) at a new phase replaces it and is dispatched with its tag, and a stronger peak at another phase is dropped while that entry is armed. A peak of list 1 10 samples from both of its entries merges into the stronger, confirmed one and is not dispatched
+   * - strongest_bins, strongest_blocks, strongest_first, strongest_tie
+     - a cell about 45 dB above the floor with a peak at hypothesis 4, 8.5 dB under its own peak at hypothesis 2 and 8 SSB-rate samples from it, both surviving the dominance test. In strongest_bins the weaker peak comes first in adjacent bins of one block, and in strongest_blocks it lies in lag 126 of one block and the own peak in lag 2 of the next. The weaker peak arms the entry on its own, and the one dispatch carries the timing and hypothesis of the own peak and the sum of both metrics. In strongest_first the own peak comes first and is kept. In strongest_tie the two peaks have the same power, and the earlier one, at hypothesis 4, is kept
+   * - armed_late, armed_merge200
+     - SEARCH_DISPATCH 0x4000, with SEARCH_MERGE 15 or 200. Peaks of lists 1 and 2 lie in lags 112 and 113 of one block (55 and 56 with SEARCH_MERGE 200), and a peak of list 0 in lag 10 of the next. The first is requested at the first block end after its block (the second with SEARCH_MERGE 200), and the second one block end later, behind the peak of list 0. An entry of list 0 created under the threshold in one burst is armed in the next by a peak 14 samples before its phase (200 with SEARCH_MERGE 200), and its armed peak is replaced by a stronger one as far after its phase, which is applied at the block end at which the armed peak falls due. The request carries the later peak's timing and hypothesis and is made when that timing meets the scan
+   * - armed_flush
+     - a peak in lag 120 of the last block but one before ``run_i`` falls, before a jump of the search index and before a clear. Each entry is armed at the last block end. The flushes of ``run_i`` low and of the jump request it, and the clear drops it, after which the cell is dispatched in the next burst. RETIRED is 1 while the first entry is armed, from a pending retry of another cell
+   * - armed_done
+     - CELLS_WANTED 1: one cell reported, one answered with an identity failure and one armed at the block end before ``done_o`` rises. The armed entry is not requested at the later block ends, at the flush or in the next burst, RETIRED is 1 from the pending retry, and a new peak in the next burst leaves its entry waiting
+   * - accumulate
+     - one cell over eight bursts 14 to 60 dB above the floor, each burst with the cell's own peak and a peak at hypothesis 3 8 dB under it 8 SSB-rate samples earlier. The entry ends every burst but the last as waiting (frequency failure, duplicate, dropped or stale), so it is dispatched on every burst with its accumulated metric, whose exponent grows from 1 to 13. The script checks every sum against the exact sum truncated to the metric format, at least four sums that lose bits, and an own peak that replaces the armed peak while the entry's metric lies above it
+   * - align
+     - three entries created in one burst, answered with a frequency failure, and merged with one peak each in the next burst. A peak 20 dB above the floor merges into an entry 37 exponents above it and leaves the entry's metric unchanged, and a peak 21 exponents above an entry of 20 dB gives its own metric. A peak placed at exponent 15 and mantissa 32,768 (level difference 5,632) merges into an entry placed at mantissa 52,992 (level difference 1,950) and gives the code {15, 32,769}
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.7 million cycles, 53 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset, clipped_pair and clipped_deep in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped0, because the directed cases put their clipped peaks in lane 0). So were a raise without the doubling (clipped_window), a fraction of the kept amplitude read one bit too low (clipped_16255), and a floor made invalid where F' = 0 (floor_far). The raised level is never held at 65,535 through the beat, because a level with an exponent of at most 63 is at most 40,447 and the raise at most 3,584, so no case tests that limit. clipped_16256 reaches the largest raised level, 44,031. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.8 million cycles, 75 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset, clipped_pair, clipped_deep, ceiling and strongest_bins in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped0, because the directed cases put their clipped peaks in lane 0). So were a raise without the doubling (clipped_window), a fraction of the kept amplitude read one bit too low (clipped_16255), and a floor made invalid where F' = 0 (floor_far). The raised level is never held at 65,535 through the beat, because a level with an exponent of at most 63 is at most 40,447 and the raise at most 3,584, so no case tests that limit. clipped_16256 reaches the largest raised level, 44,031. No metric is held at the largest code {255, 65,535}, because a peak metric has an exponent of at most 150 and a job merges far fewer than 2^105 peaks into an entry, so no case tests that limit either. The largest exponent in the cases is 129, in clipped_16256. For the purpose checks the script keeps the model's list before and after every peak update. Each of these changes to a copy of the reference model makes the vector script fail: peak metrics or sums held at 65,535, a sum rounded instead of truncated, a request made as soon as an entry is armed, an armed peak kept on a larger peak or replaced on an equal one, an armed peak taken as the entry's metric, a scan lead of 283 instead of 284 or of one MERGE instead of two, no armed scan at a flush or a flush scan that also requests retries, a scan or arming while ``done_o`` is high, armed entries counted as pending or taken as replaceable, and a sum that shifts the smaller code by its exponent difference modulo 32 or modulo 16 or drops it at a difference of 15. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------
