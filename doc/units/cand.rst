@@ -20,7 +20,7 @@ The unit runs on its own gated clock. The lags are processed one per cycle, so a
    * - ``ff_cand_mask``
      - block peak buffers, bin and survivor maxima, dominance test, peak metric and phase
    * - ``ff_cand_list``
-     - the three lists, peak updates, outcomes, retry scan and requests
+     - the three lists, peak updates, outcomes, scans and requests
    * - ``ff_cand_pkg``
      - entry, peak and request types, states and constants
 
@@ -115,9 +115,9 @@ The PSS search sends, for every block, the 16 beats of N_ID2 0, then of N_ID2 1 
 
 For each region (one block and one N_ID2) the unit computes the CFAR and clip thresholds from the floor, passes the 128 lags through the CFAR test and the local-maximum test, keeps the strongest peak of each bin of 32 lags, and updates the floor from the region's clipped mean. The largest raised level of each bin, over all three N_ID2, is kept as the bin maximum.
 
-A block's peaks are judged one block later, when the bins that may contain a stronger lag up to one symbol after them are known. At the end of every processed block the unit takes the peaks of the previous block through the dominance test in bin order, applies the survivors to the lists (N_ID2 0 to 2, bins 0 to 3), and then scans the lists for retries that have become due. The list updates and the scan are applied in this order, and an entry that qualifies queues a request. Requests leave in queue order, one dispatch at a time.
+A block's peaks are judged one block later, when the bins that may contain a stronger lag up to one symbol after them are known. At the end of every processed block the unit takes the peaks of the previous block through the dominance test in bin order, applies the survivors to the lists (N_ID2 0 to 2, bins 0 to 3), and then scans the lists for armed entries and retries that have become due. The list updates and the scan are applied in this order, and an entry that qualifies queues a request. Requests leave in queue order, one dispatch at a time.
 
-When a block is not contiguous, or ``run_i`` is low between blocks, the last processed block is *flushed*: its peaks are judged with every later bin taken as empty and applied to the lists, and the bin history, the local-maximum state and the open bins are cleared. No retry scan follows a flush. The floors and the block phase are kept.
+When a block is not contiguous, or ``run_i`` is low between blocks, the last processed block is *flushed*: its peaks are judged with every later bin taken as empty and applied to the lists, and the bin history, the local-maximum state and the open bins are cleared. The flush ends with a scan that requests every armed entry and no retry. The floors and the block phase are kept.
 
 Arithmetic
 ----------
