@@ -98,6 +98,8 @@ $(eval $(call TB_TEST,top_search_weak_beside_strong_240k,default,search_weak_bes
 # the pair of the test above 40 and 46 dB above the noise, with the strong PSS 22 to 66 input samples into its
 # block, and the weak cell alone once at each level
 $(eval $(call TB_TEST,top_search_clipped_strong_240k,default,search_clipped_strong_240k,top_program,model,+max_cycles=1300000))
+# a strong clipped cell whose first surviving peak lies at a wrong frequency hypothesis 8 samples before its own
+$(eval $(call TB_TEST,top_search_clipped_wrong_hyp_240k,default,search_clipped_wrong_hyp_240k,top_program,model,+max_cycles=80000))
 # a cell and its echo 3 dB weaker under slow memory writes, then the cell alone, which must average two SSBs
 $(eval $(call TB_TEST,top_search_duplicate_meas_240k,default,search_duplicate_meas_240k,top_program,model,+max_cycles=300000))
 $(eval $(call TB_TEST,top_search_stale,default,search_stale_120k,top_stale_window,model))
