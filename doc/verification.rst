@@ -386,6 +386,10 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - reduced
      - top-long
      - the case of ``top_search_clipped_strong_240k`` at 30 kHz with one antenna. A 5 ms period holds only five of the jobs at this rate, so each segment has the job of the weak cell alone and four jobs with both cells, the strong PSS 22, 38, 54 and 66 input samples into its ingress block. The model creates 7, 8, 10, 9 and 8 candidates in the jobs of the first segment and 4, 12, 6, 7 and 11 in those of the second. The jobs end about 3.4 million cycles into the stream, so the test runs in ``make top-long``. The cycle limit is 4 million
+   * - ``top_search_clipped_wrong_hyp_240k``
+     - default
+     - test
+     - the case of ``top_search_clipped_strong_240k`` on a noise draw in which a peak of the strong cell's PSS at a wrong frequency hypothesis survives the mask ahead of the cell's own peak. One neighbour job at 240 kHz with LMAX 8, RETRY 1, WINDOW_OFFSET 100 and WINDOW_LENGTH 3,200 (descriptor word 1 given in the case) runs at the reset values of the search, threshold and ingress registers, on a flat channel with white noise at 0.0015 of full scale per input sample (seed 482637353). N_ID 608 lies 46 dB above the noise with no frequency offset and its PSS at phase 500, 40 input samples into an ingress block that follows blocks of noise, and N_ID 898 lies at 16 dB SNR 1,500 SSB-rate samples later. In the block of the strong PSS, list 2 receives two surviving peaks of N_ID 608 that merge into one entry: one at hypothesis 4 (+1 subcarrier) 7 samples before the PSS, and one at hypothesis 2 a sample after it and 8.4 dB stronger before the raise of clipped lags. Both cells must be reported, and every record and completion must match the model, which requests the entry at the timing and hypothesis of the second peak. A candidate issued at +1 subcarrier fails the SSS test, and the retry would fall after the job's one period, so a manager that requests the entry from its first peak does not report N_ID 608. The model creates 6 candidates. The job completes about 43,500 cycles into the stream, and the test ends after about 45,600 cycles. The cycle limit is 80,000
    * - ``top_search_duplicate_meas_240k``
      - default
      - test
