@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work, independently of its design and from the requirements and the architecture alone. The review worked concrete cases through the architecture and reported only faults that it could show. A second review of the architecture later added the cases R1 to R6. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. A test that does not pass yet is listed with the known issues.
+The architecture was reviewed before design work, independently of its design and from the requirements and the architecture alone. The review worked concrete cases through the architecture and reported only faults that it could show. A second review of the architecture later added the cases R1 to R6. Two faults of release 1.0 seen at the ports added R7 and R8, and the review of their fix added R9 and R10. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. A test that does not pass yet is listed with the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -97,3 +97,23 @@ The architecture was reviewed before design work, independently of its design an
      - moderate
      - The duplicate rule applies to search jobs only, and every reported tracking candidate writes a record with the running average of its cell and SSB index.
      - ``top_track_15k`` to ``top_track_240k`` (one record per reported candidate), ``test-seq`` (one cell over 11 periods), and ``top_drift_240k`` (a record with the running average in every period, in ``make top-long``)
+   * - R7
+     - A clean cell's PSS peak lies more than 24 dB over the floor, where the entry metric saturated at 65,535. In an initial job whose second raster point sees the SSB of the first point's cell 12 subcarriers off, that SSB fills the N_ID2 list of the second cell with saturated entries in flight or awaiting a retry, and the second cell's peak, 11 dB stronger, is dropped because it is not greater than the saturated metric of the one replaceable entry.
+     - serious
+     - Metrics are floating-point codes that rank every level a cell can have over the floor, and an entry that awaits a retry can be replaced by a stronger peak, its retry counting as retired.
+     - ``test-cand`` (cases ceiling and retry_replaced), ``test-model-cand``, and ``top_search_raster_behind_240k`` (the initial job over two raster points, checked by rule because the model finds its candidate counts dependent on cycle timing, in ``make top-long``)
+   * - R8
+     - The ingress clips a strong cell's PSS, and a peak of its N_ID2 at a wrong frequency hypothesis 8 samples ahead of the cell's own peak passes the dominance margin. The entry is dispatched at once from that peak, the cell's own stronger peak merges into the busy entry, the candidate fails the SSS test and the cell is not reported in that period.
+     - serious
+     - An entry whose metric passes the dispatch threshold is armed and requested only when every peak that can merge into it in the same occurrence has been applied, at the timing and hypothesis of the strongest of them.
+     - ``test-cand`` (cases strongest_bins, strongest_blocks, strongest_first, strongest_tie, armed_late, armed_merge200, armed_flush and armed_done), and ``top_search_clipped_wrong_hyp_240k`` (the strong cell 46 dB above the noise with its PSS 40 samples into an ingress block)
+   * - R9
+     - In the fix of R8 the entry kept only the peaks from the one that armed it. A cell's own peak that came first while the entry was still under the threshold was forgotten, and a weaker peak at another hypothesis that lifted the metric over the threshold took the request.
+     - moderate
+     - A waiting entry keeps the strongest peak of its current occurrence as well, and the request takes it whichever peak armed the entry.
+     - ``test-cand`` (cases strongest_before_arming, later_occurrence and peak_reset) and ``test-model-cand``
+   * - R10
+     - A scan queues its requests in the order of the lists and of the entries within each list, not in the order of their windows, so a request whose window is older by up to two blocks can be offered after a younger one and find its window stale where slots are scarce.
+     - minor
+     - None. The order is kept and given as a limitation of the candidate manager, because the window is lost only where every slot is busy for most of the ring's 16 blocks.
+     - the Limitations of the candidate manager in the microarchitecture specification

@@ -34,8 +34,8 @@ Missing checks
 - ``make gate-top`` and ``make top_track_240k_gate`` do not simulate the platform cell models as module instances, because neither simulator has the memory for 2.0 million of them. ``make gate-top`` inlines the function part of each platform model and leaves out its timing checks, and ``make top_track_240k_gate`` runs two-state models written from the Liberty functions.
 - Tracking with one antenna is tested only at unit level. The reduced build removes TRACK together with RX2, and no shipped build removes RX2 alone.
 - The AXI4 manager needs the memory system to be reset with the block, or the block to be reset only while STATUS.IDLE reads 1 (interface specification, Abort, enable and reset). The block does not check that rule. A hard reset of the block alone while responses are in flight leaves stray responses, which only the manager's assertions flag, in simulation.
-- The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window.
-- In a neighbour window at 240 kHz with about 30 candidates, run outside the make targets, the RTL ended a candidate as dropped about 25,000 cycles after the SSB, one lap of the capture ring, where the model ends none at any of its timing bounds. Either a candidate waits longer in the RTL than the model's bounds allow, or the slots are served in another order than the model assumes. It has not been traced, so the bounds are not known to hold in windows that crowded.
+- The reference model brackets outcomes that depend on cycle timing at three points (five with an abort or a failed cell-record write) and refuses a case where they differ. That is not a proof that a case is independent of timing. It refuses an abort close to the completion decision of a tracking job, so ``top_track_abort_decision`` checks those aborts by rule. It also refuses an abort in a job that meets a failed write, and an aborted tracking job that skips a window. It refuses the initial job of ``top_search_raster_behind_240k``, where the SSB of the first point's cell, seen 12 subcarriers off at the second point, makes 41 to 69 candidates depending on the bound, so that test checks its records by rule and not against the model.
+- In a neighbour window at 240 kHz with about 30 candidates, run outside the make targets, the RTL ended a candidate as dropped about 25,000 cycles after the SSB, one lap of the capture ring, where the model ends none at any of its timing bounds. Either a candidate waits longer in the RTL than the model's bounds allow, or the slots are served in another order than the model assumes. It has not been traced, so the bounds are not known to hold in windows that crowded. In ``top_search_raster_behind_240k`` the RTL likewise ends about 40 candidates as dropped whose windows the model answers stale.
 - The model times the candidates of an aborted tracking job with the bounds it uses for search candidates (Reference model, Block model), which are its own estimates and not figures of the specification.
 - Where a killed candidate may have updated the measurement table before the kill, the model masks RSRP, RSSI, SINR and MEAS_COUNT of later records that the update would change, so those fields go unchecked there.
 
@@ -50,13 +50,13 @@ Weaknesses of figure
 - In one of those model runs (seed 7 of ``dv/py/tests/sweep_same_nid2.py`` with ``--power-db 4 --delay 12``) a candidate of N_ID2 2, 150 samples after the SSB of the pair, passed with an SSS metric of 2,139 and a DMRS metric of 1,856 and was reported as N_ID 959, a cell that the stream does not hold. That is the same with both rules of the cell timing. The case was not run on the RTL, where the testbench's check of every record against an SSB of the stream would fail it.
 - CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores, by default as many jobs as the machine has cores. On a clean clone with an empty HOME, ``.ci/run`` took 16.8 minutes with ``CI_JOBS=6`` on an otherwise idle eight-core machine. It has not been timed on two cores with the current tests, against the half hour aimed at.
 - ``make test`` took 22.8 minutes with two jobs on two cores of an otherwise idle eight-core machine (pinned with ``taskset``, with an empty compiler cache), with 146 tests passed. That is above the ten minutes aimed at.
-- A strong cell whose PSS the ingress clips deeply can be dispatched from a peak of its own N_ID2 a few samples before the PSS, which passes the mask because the clipped correlation is flat near its top. That candidate fails the SSS or DMRS test, the true peak merges into the busy entry, and the cell is not reported in that period. This was seen in 1 of about 60 model draws of the geometry of ``top_search_clipped_strong_min_30k`` (the strong cell 40 dB above the noise, its PSS 38 samples into its block), run outside the make targets.
 - The PSS search carries the 256 3-bit ``clip`` fields of a frame with the block through its queue, its issuer and the clip queue and region registers of ``ff_pss_window_loss``, about 8,600 flops, where a store of four blocks in the collector and two copies on the result side would do.
 - The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.
 - The synthesis report takes each unit's macro area from the flow's cell statistics, which print some areas with three significant digits, so the macro area of a unit can be a few µm² off (4,617.7 µm² reported for the PSS search against 4,622.3 µm² from the Liberty areas).
 - The ports of a layout are timed against a virtual neighbour clock of one latency (150 ps) at both corners, while the units' own trees are about half as deep at the fast corner (152/78 ps in the stream interface, 235/154 ps in the result DMA, 352/247 ps in the RE buffer). No single figure fits every unit, so the layouts carry hold buffers for a skew the block's own tree would not have: on the inputs of units deeper than the figure, and on the outputs of units shallower than it. A latency per corner would remove most of them, which only the architecture owner can change.
 - Search latency with four candidates queued is measured by ``top_search_queue_15k`` to ``top_search_queue_240k`` (``make top-long``). At 15, 30 and 120 kHz the overlapping SSBs of the four cells leave 3, 2 and 2 of them reported, so there the queue is shown by the candidates created and by the four windows being complete before the first record.
 - No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (2 of 4 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. With the second metric measured on the products with the stronger cell's SSS cancelled, the weaker cell's second metric lies 3.1, 3.3 and 4.6 dB below the best metric in ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near``, against 7.4 to 9.6 dB on the shared products, and its retries reach DMRS metrics of 4,616, 3,583 and 5,938. In model runs of these three cases at 5 dB, outside the make targets, both cells were reported.
+- A strong cell's own symbols can be reported as a cell that the stream does not hold. In one model draw of the geometry of ``top_search_clipped_wrong_hyp_240k`` with another noise seed and a longer stream, run outside the make targets, a peak of N_ID2 0 inside the SSB of the cell 46 dB above the noise was dispatched at −0.5 subcarrier, passed THR_SSS with 2,675 and THR_DMRS, and was reported as N_ID 240. The reset thresholds are set against noise alone and do not exclude such a candidate.
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
 - With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
