@@ -350,7 +350,7 @@ The register file follows these rules, besides the PSLVERR cases of APB4 (an add
 Search settings
 ~~~~~~~~~~~~~~~
 
-The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search. They serve isolated cells, and the weaker of two cells of one N_ID2 3 dB apart wherever the detectors can tell it apart on the shared PSS channel estimate. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 7 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. At 8 dB the strongest of them pass now and then and fail, but they do not extend the mask beyond the cell's SSB (microarchitecture specification, Candidate manager, Dominance). That holds also where the ingress saturates the cell's PSS, at every level of the cell above the noise, because the mask raises the level of every lag by the amplitude that the clamp took from its window. The test of the second N_ID1 (Fallback) compares the best metric with the second one, which is formed after the stronger cell's SSS is cancelled. For a cell 3 dB weaker than a cell of the same N_ID2 the second metric lies about 3 to 5 dB below the best, inside the ratio. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting in Performance, Thresholds (PSS quality 1,803, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380, ``make perf-quant``), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
+The reset values of THR_PSS_QUALITY, THR_SSS, THR_DMRS and the four search registers are the setting from which firmware starts a search. They serve isolated cells, and the weaker of two cells of one N_ID2 3 dB apart wherever the detectors can tell it apart on the shared PSS channel estimate. SEARCH_DOMINANCE sets two rules with one ratio, and its reset value of 8 dB lies between their needs. The dominance mask of the candidate manager must stay below the 7 to 10 dB by which a strong cell's own SSS and PBCH symbols correlate under its PSS peak, or those symbols are dispatched as candidates that fail. At 8 dB the strongest of them pass now and then and fail, but they do not extend the mask beyond the cell's SSB (microarchitecture specification, Candidate manager, Dominance). That holds also where the ingress saturates the cell's PSS, at every level of the cell above the noise, because the mask raises the level of every lag by the amplitude that the clamp took from its window. The test of the second N_ID1 (Fallback) compares the best metric with the second one, which is formed after the stronger cell's SSS is cancelled. For a cell 3 dB weaker than a cell of the same N_ID2 the second metric lies about 3 to 5 dB below the best, inside the ratio. THR_SSS (0x0800) and THR_DMRS (0x0700) let the weaker cell of such a pair and cells whose SSBs overlap pass. They lie above the thresholds that give a false alarm of 1% per window on noise alone with two antennas at the lowest search setting in Performance, Thresholds (PSS quality 1,804, SSS 1,735 and DMRS 829 at SEARCH_CFAR and SEARCH_DISPATCH of 0x0380, ``make perf-quant``), and at the reset SEARCH_CFAR and SEARCH_DISPATCH noise alone dispatches no candidate.
 
 Where several strong cells, or the beams of one cell, have SSBs that overlap or follow each other within about one SSB, the SSS and PBCH symbols of all of them pass a mask of 8 dB and their candidates fill the eight slots and the lists (28 to 34 candidates for the four cells of ``top_search_queue_240k`` in one neighbour window at 240 kHz, in model runs outside the make targets). Firmware should then lower SEARCH_DOMINANCE to 5 dB, which still holds the second metric of a cell 3 dB weaker than a cell of the same N_ID2.
 

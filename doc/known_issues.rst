@@ -58,7 +58,7 @@ Weaknesses of figure
 - No single setting serves every search case. At the reset SEARCH_DOMINANCE of 8 dB the SSS and PBCH symbols of clean strong cells still pass the dominance mask now and then, and their candidates fail (2 of 4 in ``top_search_dominance``, 100 of 102 in ``top_search_min_30k`` in the model). Where several strong cells have SSBs that overlap within about one SSB, the model finds the outcome dependent on cycle timing at 8 dB, so ``top_search_queue_120k``, ``top_search_queue_240k``, ``top_search_stale``, ``top_search_hold`` and ``top_search_hold_restart`` (16 beams of one cell back to back) take firmware's setting for overlapping SSBs, SEARCH_DOMINANCE 5 dB (interface specification, Search settings), and ``top_search_err_younger`` takes 3 dB so that only its cells' own candidates meet the failed write. With the second metric measured on the products with the stronger cell's SSS cancelled, the weaker cell's second metric lies 3.1, 3.3 and 4.6 dB below the best metric in ``top_search_two_cells``, ``top_search_same_nid2_far`` and ``top_search_same_nid2_near``, against 7.4 to 9.6 dB on the shared products, and its retries reach DMRS metrics of 4,616, 3,583 and 5,938. In model runs of these three cases at 5 dB, outside the make targets, both cells were reported.
 - A strong cell's own symbols can be reported as a cell that the stream does not hold. In one model draw of the geometry of ``top_search_clipped_wrong_hyp_240k`` with another noise seed and a longer stream, run outside the make targets, a peak of N_ID2 0 inside the SSB of the cell 46 dB above the noise was dispatched at −0.5 subcarrier, passed THR_SSS with 2,675 and THR_DMRS, and was reported as N_ID 240. The reset thresholds are set against noise alone and do not exclude such a candidate.
 - The FFT engine raises a small frame only as far as its input exponent allows, so samples within ±8 at exponent 0 leave it at 30.4 dB SNR.
-- With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.640% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
+- With a weak PSS and one antenna, a span of noise ahead of the first path can reach fine sync's threshold, and the fine timing then lies up to H samples early (22 of 1,000 windows more than 6 samples ahead of the first path at 0 dB with one antenna, 4 with two, in both model modes, ``make perf-earliest``). The floor E >> 4 is only twice the mean span energy of noise alone, which the noise of one antenna reaches more often than that of two, and a higher floor leaves faded first paths late. Such a timing used to carry the CP term with it. In the one report at 0 dB that was 46.96% of the subcarrier spacing off (trial 1553), the CP windows held noise, fine sync was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped it further. Two wrong N_ID at −3 dB came from such timings as well. The CP term is now taken at the peak lag, which gives 0.641% RMS and at most 2.21% with one antenna (``make perf-detect``). The FFT window of such a report still starts early, by up to 22 samples in ``make perf-earliest``, past the cyclic prefix of 18.
 - With one antenna, 6 of 893 reports at −3 dB carry a wrong N_ID (99.33% in ``make perf-detect``, trials 202, 1173, 1539, 1631, 1926 and 1949). Their fine timing lies within one sample of the first path and their fine-sync CFO within 0.08 subcarrier, so the errors are those of the SSS detector at that SNR and not of fine sync.
 - The SSS detector chooses the second N_ID1 on the products weighted by the shared PSS channel estimate and forms only its metric after the cancellation, so the weaker of two cells of one N_ID2 is retried only when it ranks second there. In trials of the rules outside the make targets, with random three-path channels, 20 dB SNR and a 3 dB pair, it ranked second in about half to 90% of the trials, depending on the offsets in timing and frequency between the cells, while a full search after the cancellation would have found it in 97 to 100%. That search would take another 21 passes of the correlator and does not fit the budget of 1,500 cycles.
 - Fine sync's span rule gives a fine timing one sample early on some clean single paths in the bit-accurate mode (35 of 200 noiseless streams with two antennas and 41 of 200 with one in ``make perf-earliest``, none in the floating-point mode). These streams are silent before the SSB, so the ingress gives the first SSB block the exponent of a silent block, and on average about 100 of the 256 PSS samples clip at the 10-bit mantissa (about 145 in the early streams). The clipping raises the span energy one lag ahead of the path above half the peak, where a lone path leaves it at about 0.47 of the peak in the floating-point mode. With noise at 30 dB per RE the same one-antenna streams gave 1 early timing of 200 in a model run outside the make targets. The FFT window stays inside the cyclic prefix.

@@ -16,7 +16,7 @@ Results
      - Make target
    * - Quantization loss at 90% detection and 1% false alarm per window, two antennas
      - at most 0.5 dB
-     - 0.01 dB (90% points at −4.81 dB and −4.82 dB, false alarm 0.99% and 1.00%)
+     - 0.01 dB (90% points at −4.92 dB and −4.93 dB, false alarm 1.00% in both modes)
      - ``make perf-quant``
    * - Correct N_ID among reports at −3 dB, two antennas
      - at least 99%
@@ -24,15 +24,15 @@ Results
      - ``make perf-detect``
    * - Correct N_ID among reports at −3 dB, one antenna
      - at least 99%
-     - 99.10% (885 of 893)
+     - 99.33% (887 of 893)
      - ``make perf-detect``
    * - Residual CFO RMS at 0 dB, two antennas
      - at most 2% of the subcarrier spacing
-     - 0.469%
+     - 0.468%
      - ``make perf-detect``
    * - Residual CFO RMS at 0 dB, one antenna
      - at most 2% of the subcarrier spacing
-     - 1.329%
+     - 0.641%
      - ``make perf-detect``
    * - FFT window never after the first path at 0 dB, two antennas
      - no late window in 1,000 streams
@@ -141,7 +141,7 @@ The rule is applied at two settings of the search registers. At the reset values
      - bit-accurate
      - 2
      - 3,793 of 10,000
-     - 1,803, 1,735, 829
+     - 1,804, 1,735, 829
      - 1.00%
    * - 0x0380, 0x0380
      - floating-point
@@ -150,7 +150,7 @@ The rule is applied at two settings of the search registers. At the reset values
      - 1,799.9, 1,729.1, 828.0
      - 1.00%
 
-The noise-only streams at 0x0380 gave 5,188 dispatches in the bit-accurate mode and 5,179 in the floating-point mode. The thresholds at 0x0380 are those of the calibration run by ``make perf-detect`` after fine sync moved its CP term to the peak lag. The quantization loss below was measured with these thresholds.
+The noise-only streams at 0x0380 gave 5,188 dispatches in the bit-accurate mode and 5,179 in the floating-point mode. The quantization loss below was measured with these thresholds.
 
 The thresholds are written once per model version into the perf build folder and reused by ``make perf-quant``, ``make perf-detect`` and ``make perf-rtl-exact``.
 
@@ -159,9 +159,7 @@ Quantization loss
 
 A trial is detected when one of its reports carries the N_ID that was sent. Both models run the same 2,000 streams with two antennas at each of five per-RE SNR points, from −6 dB to −3 dB in steps of 0.75 dB, with SEARCH_CFAR and SEARCH_DISPATCH at 0x0380 and the thresholds that each mode calibrated at that setting. For each model a probit curve (the normal distribution function of a straight line in SNR dB) is fitted to the 10,000 outcomes by maximum likelihood, and the 90% point is read from the fit. The loss is the bit-accurate 90% point minus the floating-point one. ``make perf-quant`` fails when the loss exceeds 0.5 dB or when a 90% point lies outside the measured points.
 
-The points lie below those of the earlier measurement at the reset search registers (−3 dB to 0 dB), because the search now dispatches weaker peaks and the candidate thresholds decide.
-
-The last run of ``make perf-quant`` took 41 minutes on two workers, after a calibration of 33 minutes, on a shared machine.
+The points lie below −3 dB because at 0x0380 the search dispatches weak peaks and the candidate thresholds decide. ``make perf-quant`` took 24 minutes on three workers, after a calibration of 14 minutes, on the current sources.
 
 .. list-table:: Detection at 1% false alarm per window, two antennas, 2,000 streams per point (``make perf-quant``)
    :header-rows: 1
@@ -172,27 +170,27 @@ The last run of ``make perf-quant`` took 41 minutes on two workers, after a cali
      - Floating-point
      - Difference
    * - −6.00 dB
-     - 68.60%
-     - 68.60%
+     - 68.80%
+     - 68.80%
      - 0.00%
    * - −5.25 dB
-     - 84.55%
-     - 84.90%
+     - 84.65%
+     - 85.00%
      - −0.35%
    * - −4.50 dB
-     - 94.40%
-     - 94.40%
+     - 94.45%
+     - 94.45%
      - 0.00%
    * - −3.75 dB
-     - 98.20%
-     - 98.25%
+     - 98.30%
+     - 98.35%
      - −0.05%
    * - −3.00 dB
-     - 99.70%
-     - 99.70%
+     - 99.80%
+     - 99.80%
      - 0.00%
 
-The fitted 90% points are −4.90 dB in the bit-accurate mode and −4.91 dB in the floating-point mode, a loss of 0.01 dB. The bit-accurate thresholds (PSS quality, SSS, DMRS) are 1803, 1735 and 829, with a false alarm of 1.00% per window, and noise alone dispatches in 37.93% of the windows.
+The fitted 90% points are −4.92 dB in the bit-accurate mode and −4.93 dB in the floating-point mode, a loss of 0.01 dB. The bit-accurate thresholds (PSS quality, SSS, DMRS) are 1,804, 1,735 and 829, with a false alarm of 1.00% per window, and noise alone dispatches in 37.93% of the windows.
 
 Detection accuracy and residual CFO
 -----------------------------------
@@ -219,12 +217,10 @@ Detection accuracy and residual CFO
      - 887 of 893 (99.33%)
      - 1,107 without a dispatch, 6 wrong N_ID
      - 44.35%
-     - 0.640% (1,631 reports)
+     - 0.641% (1,631 reports)
      - 2.21%
 
-These figures are from the last run of ``make perf-detect``, after fine sync moved its CP term to the peak lag. A later run with the reset SEARCH_DOMINANCE of 8 dB, which was 10 dB before, gave the same figures in every row, and its calibration the same thresholds. It took 82 minutes for the calibration and 32 minutes for the measurement on one worker of a shared machine. With one antenna, 6 reports carry a wrong N_ID (trials 202, 1173, 1539, 1631, 1926 and 1949 at −3 dB). Each of them has its fine timing within one sample of the first path and its fine-sync CFO within 0.08 subcarrier, so these are errors of the SSS detector.
-
-With the CP term at the earliest-path lag, the run before gave 885 of 893 (99.10%) with one antenna, and at 0 dB an RMS of 1.329% with a largest error of 46.96%. The report with that error (trial 1553) had its fine timing 11 samples ahead of the first path, where a span of noise reached the threshold, so the CP windows held mostly noise. Its fine-sync CFO was 0.33 subcarrier off, and the DMRS detector's residual CFO, whose range is about ±0.23 subcarrier, wrapped to −0.14 and left it 0.47 off. Two of the wrong N_ID of that run (trials 1213 and 1548) had their fine timing 15 and 9 samples early and a fine-sync CFO 0.26 and 0.19 subcarrier off. With the CP term at the peak lag all three reports are within 0.05 subcarrier and carry the right N_ID, and the two-antenna figures are unchanged but for the RMS, 0.469% before.
+``make perf-detect`` took 14 minutes for the calibration and 15 minutes for the measurement on three workers, on the current sources. With one antenna, 6 reports carry a wrong N_ID (trials 202, 1173, 1539, 1631, 1926 and 1949 at −3 dB). Each of them has its fine timing within one sample of the first path and its fine-sync CFO within 0.08 subcarrier, so these are errors of the SSS detector. Every other printed stream has no dispatch at all.
 
 FFT window placement
 --------------------

@@ -563,10 +563,10 @@ The runs below were made on clones of the current sources, on an eight-core mach
      - no late FFT window in 1,000 streams at 0 dB with two antennas or with one. 4 and 22 windows more than 6 samples ahead of the first path, 35 and 41 of 200 noiseless streams one sample ahead in the bit-accurate mode
    * - ``make perf-quant``
      - passed
-     - 90% detection at −4.90 dB in the bit-accurate mode and −4.91 dB in the floating-point mode, a loss of 0.01 dB, with thresholds of 1,803, 1,735 and 829 and noise dispatching in 37.93% of the windows
+     - 90% detection at −4.92 dB in the bit-accurate mode and −4.93 dB in the floating-point mode, a loss of 0.01 dB, with thresholds of 1,804, 1,735 and 829 and noise dispatching in 37.93% of the windows
    * - ``make perf-detect``
      - passed
-     - correct N_ID in 1,078 of 1,078 reports (100.00%) with two antennas and 887 of 893 (99.33%) with one at −3 dB. Residual CFO 0.468% RMS (largest 1.72%) and 0.640% (largest 2.21%) at 0 dB
+     - correct N_ID in 1,078 of 1,078 reports (100.00%) with two antennas and 887 of 893 (99.33%) with one at −3 dB. Residual CFO 0.468% RMS (largest 1.72%) and 0.641% (largest 2.21%) at 0 dB
    * - ``make perf-rtl-exact``
      - passed
      - the chain testbench matched 88,652 fields of 74 candidates with no mismatch, and the top-level runs of 100 input streams matched 174 records and 63,936 soft bits with no mismatch

@@ -82,7 +82,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | correct N_ID among reports at −3 dB, three-path channel, offsets across ±1.25 subcarriers, two antennas | 99% | 100.00% | `make perf-detect` |
 | the same with one antenna | 99% | 99.33% | `make perf-detect` |
 | residual CFO RMS at 0 dB, two antennas | 2% of the subcarrier spacing | 0.468% | `make perf-detect` |
-| the same with one antenna | 2% of the subcarrier spacing | 0.640%, largest error 2.21% | `make perf-detect` |
+| the same with one antenna | 2% of the subcarrier spacing | 0.641%, largest error 2.21% | `make perf-detect` |
 | FFT window never after the first path, 1,000 streams at 0 dB, two antennas | no late window | 0 late | `make perf-earliest` |
 | the same with one antenna | no late window | 0 late | `make perf-earliest` |
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
