@@ -393,13 +393,20 @@ def occurrence(block, lag):
     return 2 * (128 * block + lag) - 27
 
 
-class ArmedTest(unittest.TestCase):
-    def feed(self, model, blocks, peaks=None):
-        for block in blocks:
-            model.block(128 * block, flat((peaks or {}).get(block, ())))
+def feed(model, blocks, peaks=None):
+    for block in blocks:
+        model.block(128 * block, flat((peaks or {}).get(block, ())))
 
-    def model(self, merge=15, wanted=0):
-        return cand.CandModel(0x0C00, 0x1000, 10, merge, PERIOD, 1, wanted)
+
+def peak_metric(power):
+    return cand.metric_of(cand.level(power, 0), FLAT_LEVEL)
+
+
+class ArmedTest(unittest.TestCase):
+    feed = staticmethod(feed)
+
+    def model(self, merge=15, wanted=0, dispatch=0x1000):
+        return cand.CandModel(0x0C00, dispatch, 10, merge, PERIOD, 1, wanted)
 
     def test_armed_then_requested(self):
         model = self.model()
@@ -444,7 +451,7 @@ class ArmedTest(unittest.TestCase):
         self.assertEqual(model.dispatched[0]["metric"], expected)
         return model.dispatched[0]["coarse_timing"], model.dispatched[0]["coarse_cfo"] >> 11
 
-    def test_armed_peak_replaced_only_by_a_larger_one(self):
+    def test_strongest_peak_of_one_occurrence(self):
         weak, strong = over(36.0), over(44.0)
         # a wrong hypothesis ahead of the cell's own stronger peak
         self.assertEqual(self.dispatch_of((weak, 4), (strong, 2)), (occurrence(4, 65), 0))
@@ -513,10 +520,161 @@ class ArmedTest(unittest.TestCase):
         self.assertEqual(model.retired_count, 1)
 
 
+class HeldPeakTest(unittest.TestCase):
+    def model(self, merge=15, dispatch=0x4000):
+        return cand.CandModel(0x0C00, dispatch, 10, merge, PERIOD, 1, 0)
+
+    def test_strongest_peak_before_arming(self):
+        # the cell's own peak first and under the threshold, then a weaker one at another
+        # hypothesis that lifts the metric over it
+        model = self.model()
+        strong, weak = over(17.0), over(14.0)
+        total = cand.metric_add(peak_metric(strong), peak_metric(weak))
+        self.assertTrue(peak_metric(weak) < peak_metric(strong) < 0x4000 < total)
+        feed(model, range(6), {4: [(2, 61, strong, 2), (2, 65, weak, 4)]})
+        entry = model.lists[2][0]
+        self.assertEqual((entry.state, entry.timing, entry.hyp, entry.peak),
+                         (cand.BUSY, occurrence(4, 61), 2, peak_metric(strong)))
+        model.take(8)
+        self.assertEqual([(d["coarse_timing"], d["coarse_cfo"], d["metric"]) for d in model.dispatched],
+                         [(occurrence(4, 61), 0, total)])
+
+    def test_waiting_entry_holds_its_peak(self):
+        model = self.model()
+        feed(model, range(6), {4: [(0, 40, over(14.0), 3), (0, 44, over(17.0), 1), (0, 36 + 64, over(15.0), 4)]})
+        listed = [e for e in model.lists[0] if e.state != cand.EMPTY]
+        self.assertEqual([(e.state, e.timing, e.hyp, e.peak) for e in listed],
+                         [(cand.WAITING, occurrence(4, 44), 1, peak_metric(over(17.0))),
+                          (cand.WAITING, occurrence(4, 100), 4, peak_metric(over(15.0)))])
+        self.assertEqual(model.dispatched + list(model.queue), [])
+
+    def test_later_occurrence_replaces_a_stronger_held_peak(self):
+        model = self.model()
+        held, later = over(17.0), over(14.0)
+        feed(model, range(6), {4: [(0, 40, held, 2)]})
+        entry = model.lists[0][0]
+        self.assertEqual((entry.state, entry.timing, entry.hyp, entry.peak),
+                         (cand.WAITING, occurrence(4, 40), 2, peak_metric(held)))
+        # one burst period later, 4 samples after it, weaker and at another hypothesis
+        feed(model, range(75, 82), {79: [(0, 42, later, 4)]})
+        model.take(8)
+        self.assertEqual([(d["coarse_timing"], d["coarse_cfo"]) for d in model.dispatched],
+                         [(occurrence(79, 42), 4096)])
+        self.assertEqual(entry.peak, peak_metric(later))
+
+    def test_occurrence_bound(self):
+        # with MERGE 16 the peaks 16 samples either side of the entry's phase lie 32 samples
+        # apart and belong to one occurrence
+        model = self.model(merge=16)
+        feed(model, range(6), {4: [(1, 36, over(14.0), 2)]})
+        feed(model, range(75, 82), {79: [(1, 28, over(17.0), 3), (1, 44, over(14.0), 4)]})
+        model.take(8)
+        self.assertEqual([(d["coarse_timing"], d["coarse_cfo"]) for d in model.dispatched],
+                         [(occurrence(79, 28), 2048)])
+        self.assertEqual(occurrence(79, 44) - occurrence(79, 28), 2 * 16)
+
+    def test_replacement_takes_the_peak(self):
+        model = self.model(dispatch=0xFFFF)
+        for position, entry in enumerate(model.lists[1]):
+            entry.state = cand.WAITING
+            entry.metric = 5000 - 100 * position
+            entry.phase = 1000 * position
+            entry.timing, entry.hyp, entry.peak = 123456, 1, 4000
+            entry.retries, entry.exclude = 2, 1
+        tag = model.lists[1][15].id
+        peak = cand.Peak(1, 20, 4 * FLAT, 0, 3, FLAT_LEVEL)
+        model._update({"index": 256, "phase": 500, "bins": None}, peak, FLAT_LEVEL + 1200)
+        entry = model.find(16 + tag)[1]
+        metric = cand.metric_of(FLAT_LEVEL + 1200, FLAT_LEVEL)
+        self.assertEqual((entry.state, entry.metric, entry.phase, entry.timing, entry.hyp, entry.peak,
+                          entry.retries, entry.exclude),
+                         (cand.WAITING, metric, 500 + 40 - 27, 2 * (256 + 20) - 27, 3, metric, 0, 0))
+
+    def test_outcomes_to_waiting_clear_the_peak(self):
+        # a cell armed at a flush, answered, and its next peak of the same occurrence in the
+        # block after the flush, weaker and at another hypothesis
+        endings = {"stale": {"created": 0, "code": cand.END_REPORTED},
+                   "frequency": {"created": 1, "code": cand.END_FREQ},
+                   "duplicate": {"created": 1, "code": cand.END_DUPLICATE},
+                   "dropped": {"created": 1, "code": cand.END_DROPPED},
+                   "aborted": {"created": 1, "code": cand.END_ABORTED}}
+        for name, ending in endings.items():
+            with self.subTest(ending=name):
+                model = self.model(dispatch=0x1000)
+                feed(model, range(5), {4: [(1, 126, over(30.0), 2)]})
+                model.stop()
+                model.take(8)
+                self.assertEqual([d["coarse_timing"] for d in model.dispatched], [occurrence(4, 126)])
+                model.outcome(model.dispatched[0]["tag"], **ending)
+                entry = model.lists[1][0]
+                self.assertEqual((entry.state, entry.peak, entry.timing), (cand.WAITING, 0, occurrence(4, 126)))
+                feed(model, range(5, 8), {5: [(1, 2, over(25.0), 3)]})
+                model.take(8)
+                self.assertEqual([(d["coarse_timing"], d["coarse_cfo"]) for d in model.dispatched[1:]],
+                                 [(occurrence(5, 2), 2048)])
+
+    def test_retry_entry_replaced(self):
+        # list 2: 13 entries busy, five of them with queued requests, and 3 awaiting a retry,
+        # 23 to 26 dB over the floor
+        model = self.model(dispatch=0x1000)
+        retrying = (4, 9, 14)
+        for position, entry in enumerate(model.lists[2]):
+            entry.state = cand.RETRY if position in retrying else cand.BUSY
+            entry.metric = cand.metric_of(FLAT_LEVEL + 2210 - 17 * position, FLAT_LEVEL)
+            entry.phase = 1000 * position
+            entry.timing = 5000 + 1000 * position
+            if entry.state == cand.RETRY:
+                entry.retries = 1
+        for entry in model.lists[2][:6]:
+            if entry.state == cand.BUSY:
+                model.queue.append({"nid2": 2, "id": entry.id, "metric": entry.metric, "retry": 0})
+        model.outstanding = 8
+        self.assertEqual((model.retired, model.retired_count), (0, 3))
+        weakest = model.lists[2][14].id
+        peak = cand.Peak(2, 20, 4 * FLAT, 0, 2, FLAT_LEVEL)
+
+        # a peak not above the weakest retry entry is dropped
+        model._update({"index": 0, "phase": 17500, "bins": None}, peak, FLAT_LEVEL + 2210 - 17 * 14)
+        self.assertEqual([e.state for e in model.lists[2]].count(cand.RETRY), 3)
+        self.assertEqual((model.retired, model.retired_count), (0, 3))
+
+        # a peak 37 dB over the floor at a new phase takes its place
+        model._update({"index": 0, "phase": 17500, "bins": None}, peak, FLAT_LEVEL + 37 * 85)
+        entry = model.find(32 + weakest)[1]
+        self.assertEqual((entry.state, entry.metric, entry.retries, entry.phase),
+                         (cand.ARMED, cand.metric_of(FLAT_LEVEL + 37 * 85, FLAT_LEVEL), 0, 17500 + 40 - 27))
+        self.assertEqual(model.lists[2][0].id, weakest)
+        self.assertEqual([e.id for e in model.lists[2] if e.state == cand.RETRY],
+                         [model.lists[2][p].id for p in (5, 10)])
+        self.assertEqual((model.retired, model.pending, model.retired_count), (1, 2, 3))
+
+        # requested behind the queued requests, and a clear retires the two retries left
+        feed(model, [0, 1])
+        self.assertEqual([(q["id"], q["retry"]) for q in model.queue][-1], (weakest, 0))
+        self.assertEqual(len(model.queue), 6)
+        model.clear()
+        self.assertEqual(model.retired_count, 3)
+
+    def test_retry_entry_kept_for_a_weaker_entry(self):
+        # the last replaceable entry is a waiting one after the retry entries
+        model = self.model(dispatch=0x1000)
+        for position, entry in enumerate(model.lists[0]):
+            entry.state = (cand.BUSY, cand.RETRY)[position % 2] if position < 15 else cand.WAITING
+            entry.metric = cand.metric_of(FLAT_LEVEL + 2210 - 17 * position, FLAT_LEVEL)
+            entry.phase = 1000 * position
+        waiting = model.lists[0][15].id
+        peak = cand.Peak(0, 20, 4 * FLAT, 0, 2, FLAT_LEVEL)
+        model._update({"index": 0, "phase": 17500, "bins": None}, peak, FLAT_LEVEL + 37 * 85)
+        self.assertEqual(model.lists[0][0].id, waiting)
+        self.assertEqual([e.state for e in model.lists[0]].count(cand.RETRY), 7)
+        self.assertEqual((model.retired, model.retired_count), (0, 7))
+
+
 class RankingTest(unittest.TestCase):
     def test_replaced_above_the_old_ceiling(self):
-        # list 0 holds 15 entries busy or in retry and one waiting with the metric of a peak
-        # 24.2 dB over the floor; a peak 36 dB over it at a new phase replaces that entry
+        # list 0 holds 15 entries busy or in retry and, last, one waiting with the metric of a
+        # peak 24.2 dB over the floor; a peak 36 dB over it at a new phase replaces the waiting
+        # entry and leaves the retries
         model = cand.CandModel(0x0C00, 0x1000, 10, 15, PERIOD, 1, 0)
         held = cand.metric_of(FLAT_LEVEL + 2058, FLAT_LEVEL)
         new = cand.metric_of(FLAT_LEVEL + 3060, FLAT_LEVEL)
@@ -531,7 +689,9 @@ class RankingTest(unittest.TestCase):
         entry = model.find(tag)[1]
         self.assertEqual((entry.state, entry.metric, entry.phase), (cand.ARMED, new, 500 + 40 - 27))
         self.assertEqual([e.metric for e in model.lists[0]], sorted((e.metric for e in model.lists[0]), reverse=True))
-        # a peak at 24.1 dB, under the entry, is dropped
+        self.assertEqual([e.state for e in model.lists[0]].count(cand.RETRY), 7)
+        self.assertEqual((model.retired, model.retired_count), (0, 7))
+        # a peak at 24.1 dB, under the last entry, is dropped
         model.lists[0][-1].state = cand.WAITING
         low = cand.metric_of(FLAT_LEVEL + 2047, FLAT_LEVEL)
         model._update({"index": 0, "phase": 9000, "bins": None}, peak, FLAT_LEVEL + 2047)
