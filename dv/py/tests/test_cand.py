@@ -691,6 +691,11 @@ class RankingTest(unittest.TestCase):
         self.assertEqual([e.metric for e in model.lists[0]], sorted((e.metric for e in model.lists[0]), reverse=True))
         self.assertEqual([e.state for e in model.lists[0]].count(cand.RETRY), 7)
         self.assertEqual((model.retired, model.retired_count), (0, 7))
+        # a stronger peak at another phase is dropped while the entry is armed, because the
+        # retries before it are stronger still
+        model._update({"index": 0, "phase": 7500, "bins": None}, peak, FLAT_LEVEL + 3080)
+        self.assertEqual(model.find(tag)[1].phase, 500 + 40 - 27)
+        self.assertEqual([e.state for e in model.lists[0]].count(cand.RETRY), 7)
         # a peak at 24.1 dB, under the last entry, is dropped
         model.lists[0][-1].state = cand.WAITING
         low = cand.metric_of(FLAT_LEVEL + 2047, FLAT_LEVEL)

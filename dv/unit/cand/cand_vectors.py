@@ -429,6 +429,7 @@ def case_r4(rng):
     require(any(d["coarse_timing"] == newcomer.position + case.cfg["period"] for d in new),
             "the stronger newcomer is listed and dispatched")
     require(all(d["tag"] != held for d in new), "the tag in flight is not reused")
+    require(case.model.retired == 0, "the confirmed entry replaced by the newcomer is not counted as retired")
     case.settle()
     case.answered.add(weakest)
     case.outcome(weakest)
@@ -1173,10 +1174,10 @@ def case_ceiling(rng):
     require([d["coarse_timing"] for d in list_one] == [high.position, low.position],
             "the stronger cell of list 1 is requested first")
     high_id, low_id = [d["tag"] % 16 for d in list_one]
-    states = {e.id: e.state for e in case.model.lists[0]}
-    require([i for i, state in states.items() if state in cm.REPLACEABLE] == [held_tag % 16] and
-            all(state in (cm.BUSY, cm.RETRY) for i, state in states.items() if i != held_tag % 16),
-            "the held cell's entry is the only replaceable one of list 0")
+    states = [(e.id, e.state) for e in case.model.lists[0]]
+    require(states[-1] == (held_tag % 16, cm.WAITING) and
+            all(state in (cm.BUSY, cm.RETRY) for _, state in states[:-1]),
+            "the held cell's entry is the last of list 0, and every other entry is in flight or awaits its retry")
     held_metric = entry_of(case, held_tag).metric
     require(held_metric == cm.metric_of(2058, 0) and exponent_of(held_metric) == 1,
             "the held entry has the metric of a peak 24.2 dB over the floor")
@@ -1200,8 +1201,10 @@ def case_ceiling(rng):
     dropped = [u for u in case.model.updates[mark:] if u["occurrence"] == (stronger.position + period) & MASK32]
     require(len(dropped) == 1 and dropped[0]["before"] == dropped[0]["after"] and
             dropped[0]["metric"] > fresh[0]["metric"] and
-            dropped[0]["before"][held_tag % 16].state == cm.ARMED,
-            "a stronger peak of a new phase is dropped while the newcomer's entry is armed")
+            dropped[0]["before"][held_tag % 16].state == cm.ARMED and
+            all(e.state == cm.BUSY for i, e in dropped[0]["before"].items() if i != held_tag % 16),
+            "a stronger peak of a new phase is dropped while the newcomer's entry is armed and the "
+            "retries are requested")
     merged = [u for u in case.model.updates[mark:]
               if u["occurrence"] == (between.position + period) & MASK32]
     require(len(merged) == 1 and merged[0]["before"][high_id] != merged[0]["after"][high_id] and
@@ -1252,6 +1255,8 @@ def case_strongest(rng, name, layout):
     (early, _, armed), (late, _, kept) = history[:2]
     require(armed.state == cm.ARMED and early["metric"] > case.cfg["dispatch"],
             "the earlier peak arms the entry on its own")
+    require((armed.timing, armed.hyp, armed.peak) == (early["occurrence"], early["hyp"], early["metric"]),
+            "the entry holds the timing, hypothesis and metric of the peak that created it")
     require(kept.state == cm.ARMED and kept.metric == cm.metric_add(early["metric"], late["metric"]),
             "the later peak merges into the armed entry")
     if layout == "tie":
@@ -1323,6 +1328,9 @@ def case_armed_late(rng, name, merge, edge, ends):
             [created.position, armed.position + period, replaced.position + period] and
             [after.state for _, _, after in history] == [cm.WAITING, cm.ARMED, cm.ARMED],
             "the entry is created, armed and its armed peak replaced")
+    require([(after.timing, after.hyp) for _, _, after in history] ==
+            [(created.position, 2), (armed.position + period, 4), (replaced.position + period, 1)],
+            "the waiting entry holds its own peak until the next burst's peak arms it")
     require(d["coarse_cfo"] == (-2048) & 0xFFFFF, "the request carries the replacing peak's hypothesis")
     require(case.taken_at[at[replaced][0]] == 256 * (lag_of(replaced) // LAGS + period // 256 + ends[0]),
             "the entry is requested by the replacing peak's timing, %d block ends after its block" % ends[0])
@@ -1409,7 +1417,10 @@ def case_armed_done(rng):
     case.stop()
     case.check()
     require(len(case.model.dispatched) == 2, "no request while done")
-    require(case.model.find(16 + armed.id)[1].state == cm.ARMED, "the armed entry is kept")
+    kept = case.model.find(16 + armed.id)[1]
+    require(kept.state == cm.ARMED, "the armed entry is kept")
+    require(kept.timing == (waiting.position + case.cfg["period"]) & MASK32,
+            "the armed entry takes the peak of the next occurrence")
     created = [u for u in case.model.updates if u["occurrence"] == later.position + case.cfg["period"]]
     require(len(created) == 1 and
             [e.state for i, e in created[0]["after"].items() if e != created[0]["before"][i]] == [cm.WAITING],
@@ -1462,6 +1473,11 @@ def case_accumulate(rng):
     require(any(u["hyp"] == 2 and u["metric"] < before.metric and before.state == cm.ARMED
                 for u, before, _ in history),
             "an own peak under the entry's metric replaces the armed peak")
+    firsts = [(u, before, after) for number, (u, before, after) in enumerate(history)
+              if number == 0 or before.state == cm.WAITING]
+    require(len(firsts) == len(levels) and
+            all(before.peak == 0 and after.timing == u["occurrence"] for u, before, after in firsts),
+            "every burst after the first finds the entry waiting with its peak cleared")
     return case
 
 
@@ -1511,6 +1527,214 @@ def case_align(rng):
     return case
 
 
+# held peaks and replaced retries
+
+def placed_levels(case, nid2, rises):
+    """set the lags of a dict to exact levels over the floor of their region"""
+    def edit(block, regions, losses):
+        for lag, rise in rises.items():
+            if lag // LAGS == block:
+                place_level(regions, nid2, lag % LAGS, case.model.floor[nid2].level() + rise)
+    return edit
+
+
+def over_floor(rise):
+    """the power of a cell whose peak lies rise levels over the floor"""
+    return FLOOR_SHARE * 2.0 ** (rise / 256)
+
+
+def case_strongest_before_arming(rng):
+    """the cell's own peak comes first and leaves its entry under the threshold, and a weaker
+    peak at a wrong hypothesis in the next bin lifts the metric over it"""
+    case = Case("strongest_before_arming", rng, dispatch=0x4000)
+    case.run()
+    own_rise, wrong_rise = 1400, 1200
+    own = Cell(2, at_lag(12, 61), over_floor(own_rise))
+    wrong = Cell(2, at_lag(12, 65), over_floor(wrong_rise), hyp=4)
+    case.edit = placed_levels(case, 2, {lag_of(own): own_rise, lag_of(wrong): wrong_rise})
+    case.burst(0, [own, wrong], before=6, length=12)
+    case.stop()
+    case.answer_all(reported)
+    case.check()
+
+    first, second = cm.metric_of(own_rise, 0), cm.metric_of(wrong_rise, 0)
+    total = cm.metric_add(first, second)
+    require(second < first <= case.cfg["dispatch"] < total,
+            "the own peak alone lies under the threshold, and the weaker peak lifts the sum over it")
+    require(len(case.model.dispatched) == 1, "the cell is dispatched once (%d)" % len(case.model.dispatched))
+    d = case.model.dispatched[0]
+    history = updates_of(case, 2, d["tag"] % 16)
+    require([(u["occurrence"], u["metric"]) for u, _, _ in history[:2]] ==
+            [(own.position, first), (wrong.position, second)], "both peaks update the entry, the own one first")
+    (_, _, created), (_, _, armed) = history[:2]
+    require(created.state == cm.WAITING and (created.timing, created.hyp, created.peak) == (own.position, 2, first),
+            "the waiting entry holds the own peak")
+    require(armed.state == cm.ARMED and (armed.timing, armed.hyp, armed.peak) == (own.position, 2, first),
+            "the entry armed by the weaker peak keeps the own peak")
+    require((d["coarse_timing"], d["coarse_cfo"], d["metric"]) == (own.position, 0, total),
+            "the request carries the own peak and the sum of both metrics")
+    return case
+
+
+def case_later_occurrence(rng):
+    """an entry left under the threshold by one burst is armed by a weaker peak at another
+    hypothesis in the next, which belongs to a later occurrence and takes the request, and an
+    even weaker peak 2 x SEARCH_MERGE after it belongs to the same occurrence"""
+    case = Case("later_occurrence", rng, dispatch=0x4000, merge=16)
+    case.run()
+    period = case.cfg["period"]
+    held_rise, later_rise, last_rise = 1400, 1200, 1100
+    held = Cell(1, at_lag(12, 36), over_floor(held_rise))
+    later = Cell(1, at_lag(12, 28), over_floor(later_rise), hyp=4)
+    last = Cell(1, at_lag(12, 44), over_floor(last_rise), hyp=0)
+    case.edit = placed_levels(case, 1, {lag_of(held): held_rise, lag_of(later) + period // 2: later_rise,
+                                        lag_of(last) + period // 2: last_rise})
+    case.burst(0, [held], before=4, length=8)
+    require(case.model.dispatched == [], "the first burst leaves the entry under the threshold")
+    entry = entry_at(case, 1, held.position)
+    first = cm.metric_of(held_rise, 0)
+    require(entry.state == cm.WAITING and (entry.hyp, entry.peak) == (2, first), "the waiting entry holds its peak")
+    case.burst(1, [later, last], before=4, length=8)
+    case.stop()
+    case.answer_all(reported)
+    case.check()
+
+    second, third = cm.metric_of(later_rise, 0), cm.metric_of(last_rise, 0)
+    total = cm.metric_add(cm.metric_add(first, second), third)
+    require(third < second < first <= case.cfg["dispatch"] < cm.metric_add(first, second),
+            "a weaker peak lifts the sum over the threshold")
+    require(last.position - later.position == 2 * case.cfg["merge"] and
+            abs(lag_of(last) - lag_of(held)) * 2 <= case.cfg["merge"] and lag_of(later) // 32 != lag_of(last) // 32,
+            "the last peak lies 2 x SEARCH_MERGE after the later one, both within SEARCH_MERGE of the entry")
+    require(len(case.model.dispatched) == 1, "the cell is dispatched once (%d)" % len(case.model.dispatched))
+    d = case.model.dispatched[0]
+    history = updates_of(case, 1, d["tag"] % 16)
+    require(len(history) == 3, "three updates of the entry (%d)" % len(history))
+    update, before, after = history[1]
+    require(before.state == cm.WAITING and before.peak == first and update["metric"] == second and
+            after.state == cm.ARMED and (after.timing, after.hyp, after.peak) == (update["occurrence"], 4, second),
+            "the weaker peak of the later occurrence replaces the held peak and arms the entry")
+    update, before, after = history[2]
+    require(update["metric"] == third and (after.timing, after.hyp, after.peak) == (before.timing, 4, second),
+            "the last peak belongs to the same occurrence and leaves the held peak")
+    require((d["coarse_timing"], d["coarse_cfo"], d["metric"]) == ((later.position + period) & MASK32, 4096, total),
+            "the request carries the later occurrence")
+    return case
+
+
+def case_retry_replaced(rng):
+    """list 2 full with entries in flight, queued and awaiting a retry, 23 to 26 dB over the
+    floor, and a peak 37 dB over it at a new phase that takes the weakest retry entry"""
+    case = Case("retry_replaced", rng, cfar=0x1400, dominance=60, budget=1, slots=8)
+    case.run()
+
+    # 16 cells two per block, the levels shuffled so that entries in flight lie on both sides
+    # of the retries
+    rises = [int(round(cm.LEVEL_PER_DB * (23.0 + 3.0 * k / 15))) for k in (7, 12, 2, 14, 9, 0, 11, 4,
+                                                                         15, 1, 6, 13, 3, 10, 5, 8)]
+    cells = [Cell(2, at_lag(10 + i // 2, (40, 100)[i % 2]), over_floor(rise)) for i, rise in enumerate(rises)]
+    newcomer_rise = 37 * cm.LEVEL_PER_DB
+    newcomer = Cell(2, at_lag(20, 60), over_floor(newcomer_rise), hyp=3)
+    placed = {lag_of(c): rise for c, rise in zip(cells, rises)}
+    placed[lag_of(newcomer)] = newcomer_rise
+    case.edit = placed_levels(case, 2, placed)
+    seen = {}
+
+    # the first three candidates fail their identity once the 16 entries are requested
+    def after_block():
+        if case.last_block == 19:
+            require(len(case.model.dispatched) == case.slots and len(case.model.queue) == 16 - case.slots,
+                    "eight candidates in flight and eight queued")
+            case.answer(lambda k, d: {"code": cm.END_IDENTITY} if k < 3 else None)
+            case.check()
+            seen["before"] = (case.model.retired, case.model.pending, case.model.retired_count,
+                              len(case.model.queue), case.model.outstanding)
+            seen["list"] = [copy.copy(e) for e in case.model.lists[2]]
+        if case.last_block == 21:
+            case.check()
+            seen["after"] = (case.model.retired, case.model.pending, case.model.retired_count)
+    burst_to(case, 0, cells + [newcomer], 3, 22, after_block)
+    case.stop()
+    case.answer_all(reported)
+    case.check()
+
+    listed = seen["list"]
+    states = [e.state for e in listed]
+    require(states.count(cm.BUSY) == 13 and states.count(cm.RETRY) == 3,
+            "13 entries busy and 3 awaiting a retry")
+    require(seen["before"] == (0, 3, 3, 5, 8), "RETIRED counts the three pending retries, "
+            "with five requests queued and eight candidates in flight (%s)" % (seen["before"],))
+    retrying = [e for e in listed if e.state == cm.RETRY]
+    weakest = retrying[-1]
+    require(any(e.state == cm.BUSY and e.metric < weakest.metric for e in listed) and
+            any(e.state == cm.BUSY and e.metric > retrying[0].metric for e in listed),
+            "entries in flight lie on both sides of the retries")
+    require(all(cm.metric_of(1955, 0) <= e.metric <= cm.metric_of(2210, 0) for e in listed),
+            "every entry holds a peak 23 to 26 dB over the floor")
+    replaced = [u for u in case.model.updates if u["occurrence"] == newcomer.position]
+    require(len(replaced) == 1, "the newcomer is applied once")
+    before, after = replaced[0]["before"], replaced[0]["after"]
+    require(before[weakest.id].state == cm.RETRY and after[weakest.id].state == cm.ARMED and
+            after[weakest.id].timing == newcomer.position and
+            all(after[e.id] == before[e.id] for e in retrying[:2]),
+            "the newcomer takes the weakest retry entry, and the other retries are kept")
+    require(seen["after"] == (1, 2, 3), "the abandoned retry counts as retired, so RETIRED is unchanged")
+    at = dispatches_at(case, newcomer.position)
+    require(len(at) == 1, "the newcomer is dispatched")
+    d = case.model.dispatched[at[0]]
+    require((d["tag"], d["coarse_cfo"], d["metric"], d["retry"]) ==
+            (32 + weakest.id, 2048, cm.metric_of(newcomer_rise, 0), 0),
+            "the newcomer leaves with the tag of the replaced entry and its own metric")
+    require(not any(d["retry"] for d in case.model.dispatched), "no retry falls due in the burst")
+    return case
+
+
+def case_peak_reset(rng):
+    """entries requested at a flush and answered stale or dropped, whose next peak of the same
+    occurrence, weaker and at another hypothesis, gives the next request its timing"""
+    case = Case("peak_reset", rng)
+    case.run()
+    stale = Cell(0, at_lag(12, 126), over_floor(2550))
+    dropped = Cell(1, at_lag(12, 125), over_floor(2550))
+    stale_next = Cell(0, at_lag(13, 2), over_floor(2125), hyp=3)
+    dropped_next = Cell(1, at_lag(13, 1), over_floor(2125), hyp=0)
+    burst_to(case, 0, [stale, dropped], 3, 12)
+    case.stop()
+    first = list(case.model.dispatched)
+    require(sorted(d["coarse_timing"] for d in first) == sorted([stale.position, dropped.position]),
+            "the flush requests both entries")
+    case.answer(lambda k, d: {"created": 0} if d["nid2"] == 0 else {"code": cm.END_DROPPED})
+    case.check()
+    waiting = [entry_at(case, c.nid2, c.position) for c in (stale, dropped)]
+    require(all(e.state == cm.WAITING and e.peak == 0 for e in waiting), "both entries wait with no peak held")
+
+    # the blocks after the flush carry the rest of the occurrence
+    case.run()
+    case.settle()
+    for block in range(13, 17):
+        case.last_block = block
+        case.send_block(block, [stale_next, dropped_next])
+    case.stop()
+    case.answer_all(reported)
+    case.check()
+
+    later = case.model.dispatched[2:]
+    require(len(later) == 2, "each entry is dispatched again (%d)" % len(later))
+    for old, new in ((stale, stale_next), (dropped, dropped_next)):
+        update = [u for u in case.model.updates if u["occurrence"] == new.position]
+        require(len(update) == 1, "the next peak is applied")
+        ident = [i for i, e in update[0]["before"].items() if e.state == cm.WAITING][0]
+        require(0 < new.position - old.position <= 2 * case.cfg["merge"] and
+                update[0]["metric"] < first[0]["metric"] and update[0]["metric"] < first[1]["metric"],
+                "the next peak is weaker and of the same occurrence")
+        require(update[0]["after"][ident].timing == new.position, "the next peak gives the entry its timing")
+        d = [d for d in later if d["nid2"] == new.nid2]
+        require(len(d) == 1 and (d[0]["coarse_timing"], d[0]["coarse_cfo"]) ==
+                (new.position, ((new.hyp - 2) * 2048) & 0xFFFFF),
+                "the next request carries the later peak of the same occurrence")
+    return case
+
+
 def main():
     out = sys.argv[1]
     mode = sys.argv[2]
@@ -1549,6 +1773,10 @@ def main():
         cases.append(case_armed_done(rng))
         cases.append(case_accumulate(rng))
         cases.append(case_align(rng))
+        cases.append(case_strongest_before_arming(rng))
+        cases.append(case_later_occurrence(rng))
+        cases.append(case_retry_replaced(rng))
+        cases.append(case_peak_reset(rng))
     for case in cases:
         case.finish()
     with open(out, "w") as f:
