@@ -23,6 +23,7 @@ module ff_cand_list #(
     output logic                                                    cell_o,
     output logic                                                    retired_o,
     output logic                                                    retry_o,
+    output logic                                                    abandoned_o,
     input  ff_pkg::ff_entry_tag_t                                   lookup_tag_i,
     output ff_cand_pkg::ff_cand_entry_t                             lookup_o,
     output logic                                                    busy_o
@@ -51,8 +52,8 @@ module ff_cand_list #(
   typedef logic signed [DiffW-1:0] diff_t;
 
   function automatic logic replaceable(ff_cand_state_e state);
-    return (state == EntryEmpty) || (state == EntryWaiting) || (state == EntryConfirmed) ||
-        (state == EntryRetired);
+    return (state == EntryEmpty) || (state == EntryWaiting) || (state == EntryRetry) ||
+        (state == EntryConfirmed) || (state == EntryRetired);
   endfunction
 
   ff_cand_entry_t [TotalEntries-1:0] list_q;
@@ -135,6 +136,18 @@ module ff_cand_list #(
 
   assign choice = (match_q != '0) ? match_head : replace_tail;
 
+  // held peak: a stronger one of this occurrence or any of a later one
+  ff_pkg::ff_sidx_t occurrence_gap;
+  logic later;
+  logic stronger;
+  logic take_peak;
+
+  assign occurrence_gap = op_q.timing - base_q.timing;
+  assign later = occurrence_gap > ff_pkg::ff_sidx_t'({merge_i, 1'b0});
+  assign stronger = op_q.metric > base_q.peak;
+  assign take_peak = ((base_q.state == EntryWaiting) || (base_q.state == EntryArmed)) &&
+      (stronger || later);
+
   // merge into the first match or replace the last replaceable entry
   ff_cand_entry_t chosen;
   logic chosen_valid;
@@ -144,24 +157,26 @@ module ff_cand_list #(
     chosen_valid = 1'b1;
     if (merge_q) begin
       chosen.metric = metric_add(base_q.metric, op_q.metric);
-      if ((base_q.state == EntryArmed) && (op_q.metric > base_q.peak)) begin
+      if (take_peak) begin
         chosen.timing = op_q.timing;
         chosen.hyp    = op_q.hyp;
         chosen.peak   = op_q.metric;
       end
     end else if (room_q && ((base_q.state == EntryEmpty) || (op_q.metric > base_q.metric))) begin
-      chosen.state        = EntryWaiting;
-      chosen.metric       = op_q.metric;
-      chosen.phase        = op_q.phase;
-      chosen.retries      = '0;
-      chosen.exclude      = 1'b0;
-      chosen.exclude_nid1 = '0;
+      chosen.state   = EntryWaiting;
+      chosen.metric  = op_q.metric;
+      chosen.phase   = op_q.phase;
+      chosen.timing  = op_q.timing;
+      chosen.hyp     = op_q.hyp;
+      chosen.peak    = op_q.metric;
+      chosen.retries = '0;
+      chosen.exclude = 1'b0;
     end else begin
       chosen_valid = 1'b0;
     end
   end
 
-  // a waiting entry above the threshold is armed by this peak
+  // a waiting entry above the threshold is armed with the peak it holds
   ff_cand_metric_t threshold;
   ff_cand_entry_t  placed;
 
@@ -170,10 +185,7 @@ module ff_cand_list #(
   always_comb begin
     placed = new_q;
     if ((new_q.state == EntryWaiting) && (new_q.metric > threshold) && !done_i) begin
-      placed.state  = EntryArmed;
-      placed.timing = op_q.timing;
-      placed.hyp    = op_q.hyp;
-      placed.peak   = op_q.metric;
+      placed.state = EntryArmed;
     end
   end
 
@@ -223,6 +235,7 @@ module ff_cand_list #(
       outcome_cell        = outcome_q.created && (outcome_q.code == ff_pkg::EndReported);
     end else if (!outcome_q.created) begin
       outcome_new.state = EntryWaiting;
+      outcome_new.peak  = '0;
     end else begin
       unique case (outcome_q.code)
         ff_pkg::EndReported: begin
@@ -248,7 +261,10 @@ module ff_cand_list #(
             outcome_retired   = 1'b1;
           end
         end
-        default: outcome_new.state = EntryWaiting;
+        default: begin
+          outcome_new.state = EntryWaiting;
+          outcome_new.peak  = '0;
+        end
       endcase
     end
   end
@@ -419,6 +435,9 @@ module ff_cand_list #(
   assign retry_o   = (state_q == EngApply) && outcome_retry;
   assign busy_o    = state_q != EngIdle;
 
+  // a replaced retry entry gives up its retry, which then counts as retired
+  assign abandoned_o = (state_q == EngWrite) && !merge_q && (base_q.state == EntryRetry);
+
   // dispatch lookup by tag
   always_comb begin
     lookup_o = list_q[{lookup_tag_i[EntryIndexW-1-:Nid2W], PosW'(0)}];
@@ -455,14 +474,13 @@ module ff_cand_list #(
     end
   end
 
-  // metric codes are normalized, and an armed peak is part of its entry's metric
+  // metric codes are normalized, and the held peak is part of its entry's metric
   logic [TotalEntries-1:0] normal;
 
   always_comb begin
     for (int unsigned i = 0; i < TotalEntries; i++) begin
       normal[i] = (list_q[i].state == EntryEmpty) || (((list_q[i].metric.exponent == '0) ||
-          list_q[i].metric.mantissa[MantissaW-1]) && ((list_q[i].state != EntryArmed) ||
-          (list_q[i].peak <= list_q[i].metric)));
+          list_q[i].metric.mantissa[MantissaW-1]) && (list_q[i].peak <= list_q[i].metric));
     end
   end
 
@@ -486,8 +504,9 @@ module ff_cand_list #(
     return ordered;
   endfunction
 
-  // an armed entry is never replaced and leaves only by its request, and a busy
-  // entry keeps the fields that its request reads until its outcome
+  // An armed entry leaves only by its request. A retry entry leaves by its
+  // request or by a replacement, which starts it afresh at a new phase. A busy
+  // entry, and a retry entry that stays, keep the fields that a request reads.
   function automatic logic history_kept(ff_cand_entry_t [TotalEntries-1:0] before_write,
                                         ff_cand_entry_t [TotalEntries-1:0] after_write);
     logic kept;
@@ -496,19 +515,32 @@ module ff_cand_list #(
       ff_cand_state_e previous;
       ff_cand_state_e current;
       logic request_changed;
+      logic phase_changed;
+      logic kept_state;
+      logic replaced;
       previous = before_write[t].state;
       current = after_write[t].state;
       request_changed = {after_write[t].timing, after_write[t].hyp, after_write[t].exclude,
           after_write[t].exclude_nid1} != {before_write[t].timing, before_write[t].hyp,
           before_write[t].exclude, before_write[t].exclude_nid1};
-      if ((previous == EntryArmed) && (current != EntryArmed) && (current != EntryBusy)) begin
+      phase_changed = after_write[t].phase != before_write[t].phase;
+      kept_state = (current == previous) || (current == EntryBusy);
+      replaced = ((current == EntryWaiting) || (current == EntryArmed)) && phase_changed &&
+          (after_write[t].retries == '0) && !after_write[t].exclude;
+      if ((previous == EntryArmed) && !kept_state) begin
         kept = 1'b0;
       end
-      if (((previous == EntryArmed) || (previous == EntryBusy) || (previous == EntryRetry)) &&
-          (after_write[t].phase != before_write[t].phase)) begin
+      if ((previous == EntryRetry) && !kept_state && !replaced) begin
         kept = 1'b0;
       end
-      if ((previous == EntryBusy) && (current == EntryBusy) && request_changed) begin
+      if (((previous == EntryArmed) || (previous == EntryBusy)) && phase_changed) begin
+        kept = 1'b0;
+      end
+      if ((previous == EntryRetry) && phase_changed && !replaced) begin
+        kept = 1'b0;
+      end
+      if (((previous == EntryBusy) || (previous == EntryRetry)) && kept_state &&
+          request_changed) begin
         kept = 1'b0;
       end
     end
@@ -552,7 +584,7 @@ module ff_cand_list #(
   else $error("a list is out of order");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) &normal)
-  else $error("metric code not normalized or armed peak above the entry metric");
+  else $error("metric code not normalized or held peak above the entry metric");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !replace_kept)
   else $error("entry replaced that is not replaceable");
@@ -561,7 +593,7 @@ module ff_cand_list #(
   else $error("request queued while done");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) history_ok_q)
-  else $error("entry replaced or changed while armed, busy or waiting for a retry");
+  else $error("armed, busy or retry entry left its state or changed its request");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == EngFind) || ($countones(
       found_hits

@@ -169,6 +169,7 @@ module ff_cand_mgr #(
   logic cell_event;
   logic retired_event;
   logic retry_event;
+  logic abandoned_event;
   ff_pkg::ff_entry_tag_t lookup_tag;
   ff_cand_entry_t lookup;
   logic list_busy;
@@ -195,6 +196,7 @@ module ff_cand_mgr #(
       .cell_o              (cell_event),
       .retired_o           (retired_event),
       .retry_o             (retry_event),
+      .abandoned_o         (abandoned_event),
       .lookup_tag_i        (lookup_tag),
       .lookup_o            (lookup),
       .busy_o              (list_busy)
@@ -274,9 +276,10 @@ module ff_cand_mgr #(
   logic [CountW-1:0] retired_count_q;
   logic [OutstandingW-1:0] outstanding_q;
 
-  assign cells_next   = (cell_event && cells_q != CellsMax) ? cells_q + 1'b1 : cells_q;
-  assign pending_next = pending_q + PendingW'(retry_event) - PendingW'(take && dispatch_q.retry);
-  assign retired_sum  = (CountW + 1)'(retired_q) + (CountW + 1)'(pending_q);
+  assign cells_next = (cell_event && cells_q != CellsMax) ? cells_q + 1'b1 : cells_q;
+  assign pending_next = pending_q + PendingW'(retry_event) - PendingW'(take && dispatch_q.retry) -
+      PendingW'(abandoned_event);
+  assign retired_sum = (CountW + 1)'(retired_q) + (CountW + 1)'(pending_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,7 +307,7 @@ module ff_cand_mgr #(
         done_q        <= (cells_wanted_i != '0) && (cells_next >= cells_wanted_i);
         pending_q     <= pending_next;
         outstanding_q <= outstanding_q + OutstandingW'(take) - OutstandingW'(outcome_valid_i);
-        if (retired_event && retired_q != CountMax) begin
+        if ((retired_event || abandoned_event) && retired_q != CountMax) begin
           retired_q <= retired_q + 1'b1;
         end
       end
@@ -377,6 +380,12 @@ module ff_cand_mgr #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q <= PendingW'(TotalEntries))
   else $error("more pending retries than entries");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !abandoned_event || (pending_q != '0))
+  else $error("retry abandoned with no retry pending");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(abandoned_event && retired_event))
+  else $error("retry abandoned and entry retired in one cycle");
 
   // Icarus 13 cannot parse an implication and checks no concurrent assertion
 `ifndef __ICARUS__
