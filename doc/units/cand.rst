@@ -396,17 +396,17 @@ List engine
    * - 2
      - the first matching or the last replaceable entry, registered with its fields
    * - 3
-     - the new metric: the sum with the entry's metric (exponent comparison, alignment shift of up to 16 bits, 17-bit add and renormalization of the carry), or the replacement test, and for an armed entry the comparison of r with its peak
+     - the new metric: the sum with the entry's metric (exponent comparison, alignment shift of up to 16 bits, 17-bit add and renormalization of the carry), or the replacement test, and for a waiting or armed entry the comparison of r with its peak and of the 32-bit difference n0 − timing with 2 × MERGE
    * - 4
-     - the 16 metric code comparisons that give the new position, and the dispatch threshold that arms a waiting entry
+     - the 16 metric code comparisons that give the new position, and the dispatch threshold that arms a waiting entry with the peak it holds
    * - 5
      - the write of the entry and the shift of the entries in between
 
-The sum has its own cycle after the register of the chosen entry, so that it does not follow the priority choice and the 16-way entry multiplexer in the same cycle. An outcome takes two cycles (the tag comparison, then the state change). The engine takes its next operation or outcome in the last cycle of a peak update or an outcome.
+The sum has its own cycle after the register of the chosen entry, so that it does not follow the priority choice and the 16-way entry multiplexer in the same cycle. The occurrence difference is formed in the same cycle from the registered entry, in parallel with the sum. When the replaced entry was in state retry, the engine flags this in the write cycle, and ``ff_cand_mgr`` moves one count from pending to retired in the next cycle. An outcome takes two cycles (the tag comparison, then the state change). The engine takes its next operation or outcome in the last cycle of a peak update or an outcome.
 
 The scan takes one cycle per entry, in list order. When the engine takes a scan token it registers Q + 512 and Q − 2 × MERGE − 284, so that each entry needs only the two 32-bit differences with its timing. An entry that is due becomes busy, and its request is written into the request queue in the same cycle. The token that ends a flush requests every armed entry and no retry. Requests are queued by the scan alone. With at most 12 peaks per block the engine spends at most 60 cycles on peak updates and 48 cycles on the scan per block.
 
-The dispatch output register in ``ff_cand_mgr`` is loaded from the request queue. It looks the entry up by tag in its list, which is safe while the engine runs because a busy entry's timing, hypothesis and exclusion never change. The timing and hypothesis of an armed entry do change, but an armed entry has no request.
+The dispatch output register in ``ff_cand_mgr`` is loaded from the request queue. It looks the entry up by tag in its list, which is safe while the engine runs because a busy entry's timing, hypothesis and exclusion never change. The timing and hypothesis of a waiting or armed entry do change, but such an entry has no request.
 
 Budget
 ~~~~~~
@@ -474,9 +474,11 @@ The RTL asserts that:
 - ``pss_i`` arrives in the order of N_ID2 and group and with a block-aligned index
 - the tags of each list stay a permutation
 - every list stays sorted by metric code with its empty entries last
-- every metric code in the lists is normalized, and the peak of an armed entry is not above its metric
+- every metric code in the lists is normalized, and no entry that is not empty holds a peak above its metric
 - only a replaceable entry is replaced
-- followed by its tag, an armed entry leaves that state only to become busy, no entry changes its phase while armed, busy or waiting for a retry, and a busy entry keeps its timing, hypothesis and exclusion until its outcome
+- followed by its tag, an armed entry leaves that state only to become busy, and a retry entry only to become busy or, when it is replaced, waiting or armed at a new phase with no retries and no exclusion
+- no armed or busy entry changes its phase, and a busy entry keeps its timing, hypothesis and exclusion until its outcome, as does a retry entry, with its phase, until it is requested or replaced
+- a retry is abandoned only while one is pending, and never in the cycle in which an entry is retired
 - no request is queued and no dispatch is taken while ``done_o`` is high
 - ``start_i`` and ``clear_i`` come only with no outcome outstanding
 - the offered dispatch is held until taken
