@@ -1742,7 +1742,8 @@ def main():
     if mode == "short":
         cases = [case_two_cells(rng), case_r4(rng), case_retries(rng),
                  case_wrap(rng, "search_index_wrap", 1 << 33), case_reset(rng), case_clipped_pair(rng),
-                 case_clipped_deep(rng), case_ceiling(rng), case_strongest(rng, "strongest_bins", "bins")]
+                 case_clipped_deep(rng), case_ceiling(rng), case_strongest(rng, "strongest_bins", "bins"),
+                 case_strongest_before_arming(rng), case_retry_replaced(rng)]
     else:
         cases = [case_two_cells(rng), case_dominance(rng), case_sidelobes(rng), case_slots(rng),
                  case_r4(rng), case_stale(rng), case_retries(rng),
