@@ -549,18 +549,22 @@ class HeldPeakTest(unittest.TestCase):
         self.assertEqual(model.dispatched + list(model.queue), [])
 
     def test_later_occurrence_replaces_a_stronger_held_peak(self):
-        model = self.model()
         held, later = over(17.0), over(14.0)
-        feed(model, range(6), {4: [(0, 40, held, 2)]})
-        entry = model.lists[0][0]
-        self.assertEqual((entry.state, entry.timing, entry.hyp, entry.peak),
-                         (cand.WAITING, occurrence(4, 40), 2, peak_metric(held)))
-        # one burst period later, 4 samples after it, weaker and at another hypothesis
-        feed(model, range(75, 82), {79: [(0, 42, later, 4)]})
-        model.take(8)
-        self.assertEqual([(d["coarse_timing"], d["coarse_cfo"]) for d in model.dispatched],
-                         [(occurrence(79, 42), 4096)])
-        self.assertEqual(entry.peak, peak_metric(later))
+        # the second base has the SSB-rate timing wrap between the two bursts
+        for base in (0, (1 << 24) - 40):
+            with self.subTest(base=base):
+                model = self.model()
+                feed(model, range(base, base + 6), {base + 4: [(0, 40, held, 2)]})
+                entry = model.lists[0][0]
+                first = occurrence(base + 4, 40) & cand.MASK32
+                self.assertEqual((entry.state, entry.timing, entry.hyp, entry.peak),
+                                 (cand.WAITING, first, 2, peak_metric(held)))
+                # one burst period later, 4 samples after it, weaker and at another hypothesis
+                feed(model, range(base + 75, base + 82), {base + 79: [(0, 42, later, 4)]})
+                model.take(8)
+                self.assertEqual([(d["coarse_timing"], d["coarse_cfo"]) for d in model.dispatched],
+                                 [(occurrence(base + 79, 42) & cand.MASK32, 4096)])
+                self.assertEqual(entry.peak, peak_metric(later))
 
     def test_occurrence_bound(self):
         # with MERGE 16 the peaks 16 samples either side of the entry's phase lie 32 samples

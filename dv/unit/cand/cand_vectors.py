@@ -1579,14 +1579,16 @@ def case_strongest_before_arming(rng):
 def case_later_occurrence(rng):
     """an entry left under the threshold by one burst is armed by a weaker peak at another
     hypothesis in the next, which belongs to a later occurrence and takes the request, and an
-    even weaker peak 2 x SEARCH_MERGE after it belongs to the same occurrence"""
+    even weaker peak 2 x SEARCH_MERGE after it belongs to the same occurrence; the SSB-rate
+    timing wraps at 2^32 between the two bursts"""
     case = Case("later_occurrence", rng, dispatch=0x4000, merge=16)
     case.run()
     period = case.cfg["period"]
     held_rise, later_rise, last_rise = 1400, 1200, 1100
-    held = Cell(1, at_lag(12, 36), over_floor(held_rise))
-    later = Cell(1, at_lag(12, 28), over_floor(later_rise), hyp=4)
-    last = Cell(1, at_lag(12, 44), over_floor(last_rise), hyp=0)
+    block = (1 << 24) - 40
+    held = Cell(1, at_lag(block, 36), over_floor(held_rise))
+    later = Cell(1, at_lag(block, 28), over_floor(later_rise), hyp=4)
+    last = Cell(1, at_lag(block, 44), over_floor(last_rise), hyp=0)
     case.edit = placed_levels(case, 1, {lag_of(held): held_rise, lag_of(later) + period // 2: later_rise,
                                         lag_of(last) + period // 2: last_rise})
     case.burst(0, [held], before=4, length=8)
@@ -1610,6 +1612,7 @@ def case_later_occurrence(rng):
     d = case.model.dispatched[0]
     history = updates_of(case, 1, d["tag"] % 16)
     require(len(history) == 3, "three updates of the entry (%d)" % len(history))
+    require(history[0][0]["occurrence"] > history[1][0]["occurrence"], "the timing wraps between the bursts")
     update, before, after = history[1]
     require(before.state == cm.WAITING and before.peak == first and update["metric"] == second and
             after.state == cm.ARMED and (after.timing, after.hyp, after.peak) == (update["occurrence"], 4, second),
