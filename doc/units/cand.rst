@@ -519,7 +519,7 @@ Verification
    * - slots
      - six cells and two slots; a candidate holds its slot for ten blocks and a window older than eight blocks is answered stale, so entries go stale and are dispatched again until all six are reported
    * - r4
-     - 16 entries dispatched, 15 reported and the weakest kept in flight; a stronger cell in the next burst takes a replaceable entry, the entry in flight keeps its tag, and its late outcome confirms it
+     - 16 entries dispatched, 15 reported and the weakest kept in flight; a stronger cell in the next burst takes a replaceable entry, the entry in flight keeps its tag, and its late outcome confirms it. The confirmed entry that the stronger cell takes is not counted as retired
    * - stale
      - a dispatch answered stale, dispatched again on the next peak and then confirmed
    * - ssb_index_wrap, search_index_wrap
@@ -561,21 +561,29 @@ Verification
    * - random_clipped0 to random_clipped2
      - as random0 to random5, with a run of clipped samples in about 30% of the blocks, from a random first sample or the first to a random last sample or the last. Every sample of a run has a random depth from 1 to the largest depth of the run, which is drawn from 1 to 7
    * - ceiling
-     - SEARCH_CFAR 0x1400, SEARCH_DOMINANCE 60, 16 slots and a budget of 1. List 0 receives a cell placed exactly 24.2 dB over the floor (level difference 2,058) and 15 cells from 30 to 60 dB over it, two per block with the later one stronger, and list 1 a cell 40 dB and one 50 dB over the floor 20 SSB-rate samples apart. In every block the later, stronger cell is dispatched first, and every metric lies above 65,535. The 24.2 dB cell ends with a frequency failure and is the only replaceable entry of list 0, whose other entries are in flight or wait for their retry. In the next burst a peak placed 36 dB over the floor (level difference 3,060) at a new phase replaces it and is dispatched with its tag, and a stronger peak at another phase is dropped while that entry is armed. A peak of list 1 10 samples from both of its entries merges into the stronger, confirmed one and is not dispatched
+     - SEARCH_CFAR 0x1400, SEARCH_DOMINANCE 60, 16 slots and a budget of 1. List 0 receives a cell placed exactly 24.2 dB over the floor (level difference 2,058) and 15 cells from 30 to 60 dB over it, two per block with the later one stronger, and list 1 a cell 40 dB and one 50 dB over the floor 20 SSB-rate samples apart. In every block the later, stronger cell is dispatched first, and every metric lies above 65,535. The 24.2 dB cell ends with a frequency failure and is the last entry of list 0, whose other entries are in flight or wait for their retry. In the next burst a peak placed 36 dB over the floor (level difference 3,060) at a new phase replaces it and is dispatched with its tag, and a stronger peak at another phase is dropped while that entry is armed and the retries have been requested. A peak of list 1 10 samples from both of its entries merges into the stronger, confirmed one and is not dispatched
    * - strongest_bins, strongest_blocks, strongest_first, strongest_tie
-     - a cell about 45 dB above the floor with a peak at hypothesis 4, 8.5 dB under its own peak at hypothesis 2 and 8 SSB-rate samples from it, both surviving the dominance test. In strongest_bins the weaker peak comes first in adjacent bins of one block, and in strongest_blocks it lies in lag 126 of one block and the own peak in lag 2 of the next. The weaker peak arms the entry on its own, and the one dispatch carries the timing and hypothesis of the own peak and the sum of both metrics. In strongest_first the own peak comes first and is kept. In strongest_tie the two peaks have the same power, and the earlier one, at hypothesis 4, is kept
+     - a cell about 45 dB above the floor with a peak at hypothesis 4, 8.5 dB under its own peak at hypothesis 2 and 8 SSB-rate samples from it, both surviving the dominance test. In strongest_bins the weaker peak comes first in adjacent bins of one block, and in strongest_blocks it lies in lag 126 of one block and the own peak in lag 2 of the next. The weaker peak creates the entry with its timing, hypothesis and metric and arms it on its own, and the one dispatch carries the timing and hypothesis of the own peak and the sum of both metrics. In strongest_first the own peak comes first and is kept. In strongest_tie the two peaks have the same power, and the earlier one, at hypothesis 4, is kept
    * - armed_late, armed_merge200
-     - SEARCH_DISPATCH 0x4000, with SEARCH_MERGE 15 or 200. Peaks of lists 1 and 2 lie in lags 112 and 113 of one block (55 and 56 with SEARCH_MERGE 200), and a peak of list 0 in lag 10 of the next. The first is requested at the first block end after its block (the second with SEARCH_MERGE 200), and the second one block end later, behind the peak of list 0. An entry of list 0 created under the threshold in one burst is armed in the next by a peak 14 samples before its phase (200 with SEARCH_MERGE 200), and its armed peak is replaced by a stronger one as far after its phase, which is applied at the block end at which the armed peak falls due. The request carries the later peak's timing and hypothesis and is made when that timing meets the scan
+     - SEARCH_DISPATCH 0x4000, with SEARCH_MERGE 15 or 200. Peaks of lists 1 and 2 lie in lags 112 and 113 of one block (55 and 56 with SEARCH_MERGE 200), and a peak of list 0 in lag 10 of the next. The first is requested at the first block end after its block (the second with SEARCH_MERGE 200), and the second one block end later, behind the peak of list 0. An entry of list 0 created under the threshold in one burst holds that burst's peak until it is armed in the next by a peak 14 samples before its phase (200 with SEARCH_MERGE 200), and its armed peak is replaced by a stronger one as far after its phase, which is applied at the block end at which the armed peak falls due. The request carries the later peak's timing and hypothesis and is made when that timing meets the scan
    * - armed_flush
      - a peak in lag 120 of the last block but one before ``run_i`` falls, before a jump of the search index and before a clear. Each entry is armed at the last block end. The flushes of ``run_i`` low and of the jump request it, and the clear drops it, after which the cell is dispatched in the next burst. RETIRED is 1 while the first entry is armed, from a pending retry of another cell
    * - armed_done
-     - CELLS_WANTED 1: one cell reported, one answered with an identity failure and one armed at the block end before ``done_o`` rises. The armed entry is not requested at the later block ends, at the flush or in the next burst, RETIRED is 1 from the pending retry, and a new peak in the next burst leaves its entry waiting
+     - CELLS_WANTED 1: one cell reported, one answered with an identity failure and one armed at the block end before ``done_o`` rises. The armed entry is not requested at the later block ends, at the flush or in the next burst, where it takes the timing of its cell's next peak. RETIRED is 1 from the pending retry, and a new peak in the next burst leaves its entry waiting
    * - accumulate
-     - one cell over eight bursts 14 to 60 dB above the floor, each burst with the cell's own peak and a peak at hypothesis 3 8 dB under it 8 SSB-rate samples earlier. The entry ends every burst but the last as waiting (frequency failure, duplicate, dropped or stale), so it is dispatched on every burst with its accumulated metric, whose exponent grows from 1 to 13. The script checks every sum against the exact sum truncated to the metric format, at least four sums that lose bits, and an own peak that replaces the armed peak while the entry's metric lies above it
+     - one cell over eight bursts 14 to 60 dB above the floor, each burst with the cell's own peak and a peak at hypothesis 3 8 dB under it 8 SSB-rate samples earlier. The entry ends every burst but the last as waiting (frequency failure, duplicate, dropped or stale), so it is dispatched on every burst with its accumulated metric, whose exponent grows from 1 to 13. The script checks every sum against the exact sum truncated to the metric format, at least four sums that lose bits, an own peak that replaces the armed peak while the entry's metric lies above it, and an entry that starts every burst after the first with its peak cleared, so that the burst's first peak gives it its timing
    * - align
      - three entries created in one burst, answered with a frequency failure, and merged with one peak each in the next burst. A peak 20 dB above the floor merges into an entry 37 exponents above it and leaves the entry's metric unchanged, and a peak 21 exponents above an entry of 20 dB gives its own metric. A peak placed at exponent 15 and mantissa 32,768 (level difference 5,632) merges into an entry placed at mantissa 52,992 (level difference 1,950) and gives the code {15, 32,769}
+   * - strongest_before_arming
+     - SEARCH_DISPATCH 0x4000: a cell's own peak at hypothesis 2 placed 1,400 levels over the floor, and 8 SSB-rate samples after it, in the next bin of the same block, a peak at hypothesis 4 placed 1,200 levels over the floor. The own peak leaves its entry waiting under the threshold and holding that peak. The weaker peak lifts the metric over the threshold and arms the entry, which keeps the own peak, and the one dispatch carries the own peak's timing and hypothesis and the sum of both metrics
+   * - later_occurrence
+     - SEARCH_DISPATCH 0x4000 and SEARCH_MERGE 16. A peak placed 1,400 levels over the floor leaves its entry waiting in one burst. In the next burst a peak at hypothesis 4 placed 1,200 levels over the floor, 16 samples before the entry's phase, replaces the held peak although it is weaker, because it belongs to a later occurrence, and arms the entry. A peak placed 1,100 levels over the floor 16 samples after the phase lies exactly 2 × SEARCH_MERGE after it, belongs to the same occurrence and leaves the held peak. The request carries the timing and hypothesis of the later occurrence's first peak. The SSB-rate timing wraps at 2^32 between the two bursts
+   * - retry_replaced
+     - SEARCH_CFAR 0x1400, SEARCH_DOMINANCE 60, 8 slots and a budget of 1. List 2 receives 16 cells placed 23 to 26 dB over the floor, two per block in shuffled order of level. When all 16 are requested, 8 dispatches are taken and 8 requests queued, and the first three dispatches end with an identity failure. The list then holds 13 busy entries (8 in flight and 5 queued) and 3 retry entries, with entries in flight both stronger and weaker than the retries. Three blocks after the last of them a peak placed 37 dB over the floor at a new phase replaces the weakest retry entry, keeps the other two, and is dispatched with that entry's tag after the queued requests. RETIRED is 3 before and after the replacement, which moves one count from pending to retired
+   * - peak_reset
+     - cells of lists 0 and 1 about 30 dB over the floor in lags 126 and 125 of the last block before ``run_i`` falls. The flush requests both, and they are answered stale (list 0) and dropped (list 1), which leaves both entries waiting with peak 0. The blocks after the flush continue the occurrence with a peak about 25 dB over the floor 8 SSB-rate samples after each cell, at another hypothesis. Each of these weaker peaks gives its entry the timing and hypothesis of the next request
 
-``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.8 million cycles, 75 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset, clipped_pair, clipped_deep, ceiling and strongest_bins in Icarus. Both pass on the sources described here. Four faults put into copies of the RTL by hand were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped0, because the directed cases put their clipped peaks in lane 0). So were a raise without the doubling (clipped_window), a fraction of the kept amplitude read one bit too low (clipped_16255), and a floor made invalid where F' = 0 (floor_far). The raised level is never held at 65,535 through the beat, because a level with an exponent of at most 63 is at most 40,447 and the raise at most 3,584, so no case tests that limit. clipped_16256 reaches the largest raised level, 44,031. No metric is held at the largest code {255, 65,535}, because a peak metric has an exponent of at most 150 and a job merges far fewer than 2^105 peaks into an entry, so no case tests that limit either. The largest exponent in the cases is 129, in clipped_16256. For the purpose checks the script keeps the model's list before and after every peak update. Each of these changes to a copy of the reference model makes the vector script fail: peak metrics or sums held at 65,535, a sum rounded instead of truncated, a request made as soon as an entry is armed, an armed peak kept on a larger peak or replaced on an equal one, an armed peak taken as the entry's metric, a scan lead of 283 instead of 284 or of one MERGE instead of two, no armed scan at a flush or a flush scan that also requests retries, a scan or arming while ``done_o`` is high, armed entries counted as pending or taken as replaceable, and a sum that shifts the smaller code by its exponent difference modulo 32 or modulo 16 or drops it at a difference of 15. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
+``make test-cand`` runs all cases in Verilator with random initial state and assertions on (about 1.85 million cycles, 73 s of simulation on a machine shared with other runs). ``make test-cand-icarus`` runs two_cells, r4, retries, search_index_wrap, reset, clipped_pair, clipped_deep, ceiling, strongest_bins, strongest_before_arming and retry_replaced in Icarus. Both pass on the sources described here. The faults of the RTL named below were put by hand into copies of sources older than the present peak update and outcome rules, and they have not been run against these. Four faults were each caught: the merge tolerance compared with < instead of ≤, the exclusion retry without ``second_dominant``, a floor weight of 1/8 instead of 1/16, and 84 instead of 85 per decibel. So were four faults of the dominance test: no comparison with the survivor maxima of the block's earlier bins, survivor maxima never shifted into the stored ones, survivor maxima taken over every kept peak, and a margin of 1 dB instead of 3 dB for adding a survivor to its bin's survivor maximum. Four faults of the raise were caught as well: bin maxima over the levels without the raise (clipped_bin fails), the metric formed from the raised level (clipped_pair), the 3 dB test on the level without the raise (clipped_pair), and the raise of lane 0 of a beat applied to all 8 of its lags (random_clipped0, because the directed cases put their clipped peaks in lane 0). So were a raise without the doubling (clipped_window), a fraction of the kept amplitude read one bit too low (clipped_16255), and a floor made invalid where F' = 0 (floor_far). The raised level is never held at 65,535 through the beat, because a level with an exponent of at most 63 is at most 40,447 and the raise at most 3,584, so no case tests that limit. clipped_16256 reaches the largest raised level, 44,031. No metric is held at the largest code {255, 65,535}, because a peak metric has an exponent of at most 150 and a job merges far fewer than 2^105 peaks into an entry, so no case tests that limit either. The largest exponent in the cases is 129, in clipped_16256. For the purpose checks the script keeps the model's list before and after every peak update. Each of these changes to a copy of the reference model makes the vector script fail: peak metrics or sums held at 65,535, a sum rounded instead of truncated, a request made as soon as an entry is armed, an armed peak kept on a larger peak or replaced on an equal one, an armed peak taken as the entry's metric, a scan lead of 283 instead of 284 or of one MERGE instead of two, no armed scan at a flush or a flush scan that also requests retries, a scan or arming while ``done_o`` is high, armed entries counted as pending or taken as replaceable, and a sum that shifts the smaller code by its exponent difference modulo 32 or modulo 16 or drops it at a difference of 15. So does each of these changes to the held peak and the replacement: a waiting entry that takes no peak after the one that created it, a later occurrence that does not replace a stronger held peak, a later occurrence taken at a distance of 2 × MERGE or more, or of more than one MERGE, or without the wrap at 2^32, a replacement that keeps the old timing, hypothesis and peak or sets the peak to 0, arming that takes the timing and hypothesis of the arming peak, a peak not cleared by a stale outcome or by the other outcomes that return an entry to waiting, retry entries that are not replaceable, a replaced retry entry not counted as retired, and every replacement of an entry that is not empty counted as retired. Each of the changes in these two lists also fails ``make test-model-cand``. Verilator lint with ``-Wall`` and slang accept the unit, and Yosys (``read_slang``, ``proc``, ``check``) reports no problem and no latch. The unit is instantiated in ``ff_cell_search``, where the top-level search tests exercise it.
 
 Model interface
 ---------------
