@@ -38,9 +38,9 @@ The generator builds each SSB with py3gpp (``nrPSS``, ``nrSSS``, ``nrPBCHDMRS`` 
 
 The following impairments are applied in order:
 
-1. the per-symbol carrier phase of TS 38.211, section 5.4: symbol l is multiplied by exp(−j2π·f0·t_l), where f0 is the absolute frequency of SSB subcarrier 120 and t_l is the useful-part start counted from stream sample 0 (computed exactly in integers),
+1. the per-symbol carrier phase of TS 38.211, section 5.4: symbol l is multiplied by exp(−j2π·f0·t_l), where f0 is the absolute frequency of SSB subcarrier 120 (``f0_hz`` plus the cell's ``f0_offset_hz``) and t_l is the useful-part start counted from stream sample 0 (computed exactly in integers),
 2. the drift of the sample clock (``clock_drift``): an SSB sent at input sample t arrives clock_drift × t / P input samples late, where P is the burst period in input samples, so that its timing moves by ``clock_drift`` input samples every period,
-3. the frequency offset of the SSB centre from the stream centre (``ssb_offset_hz``),
+3. the frequency offset of the SSB centre from the stream centre (``ssb_offset_hz`` plus the cell's ``f0_offset_hz``),
 4. per antenna, the channel: none, or three equal-power paths at 0, 1 and 12 SSB-rate samples, each with its own uniform random phase, fixed for the case,
 5. the carrier frequency offset in subcarriers, a continuous rotation from stream sample 0,
 6. complex white Gaussian noise, independent per antenna.
@@ -49,7 +49,7 @@ The drift moves each SSB by the nearest whole input sample and applies the remai
 
 The SNR is the SSB power per RE over the noise power in one subcarrier, per antenna, for a cell at 0 dB ``power_db``. The samples are scaled so that the expected RMS magnitude over the SSB symbols (signal and noise) is ``level`` times 32,768, rounded, and saturated to 16 bits, and the number of saturated I and Q values is recorded.
 
-The self-check ``top_ffwave_selfcheck`` compares the generated PSS with ``nrPSS`` and with the m-sequence of TS 38.211 written out independently, the SSS, DMRS and PBCH bits with their sources, the frame timing with a Tc-based computation, the per-symbol phase with an exact rational computation, the frequency offset with a cyclic-prefix estimate, the clock drift with the delay of every SSB against a run without drift (from the phase slope over its subcarriers), the noise power on noise-only runs, and the beat file layout.
+The self-check ``top_ffwave_selfcheck`` compares the generated PSS with ``nrPSS`` and with the m-sequence of TS 38.211 written out independently, the SSS, DMRS and PBCH bits with their sources, the frame timing with a Tc-based computation, the per-symbol phase with an exact rational computation, also for a cell whose SSB lies three subcarriers above ``f0_hz``, the frequency offset with a cyclic-prefix estimate, the clock drift with the delay of every SSB against a run without drift (from the phase slope over its subcarriers), the noise power on noise-only runs, and the beat file layout.
 
 Case files
 ----------
@@ -108,7 +108,7 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
    * - ``channel``, ``snr_db``, ``level``
      - ``none`` or ``three_path``, SNR (no noise when absent), RMS level as a fraction of full scale
    * - ``cells``
-     - per cell: ``nid``, ``ssb_indices``, ``power_db``, ``cfo_sc``, ``delay`` (input samples added to the frame start)
+     - per cell: ``nid``, ``ssb_indices``, ``power_db``, ``cfo_sc``, ``delay`` (input samples added to the frame start), ``f0_offset_hz`` (whole Hz by which the cell's SSB centre lies above ``f0_hz``, 0). A cell on another raster point than the wave's SSB has the points' spacing here
 
 .. list-table:: Case file, ``jobs`` entry
    :header-rows: 1

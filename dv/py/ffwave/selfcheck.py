@@ -163,30 +163,39 @@ def check_sequences_and_mapping(out):
 
 
 def check_symbol_phase():
-    wave = base_wave(decimation=1, ssb_offset_hz=-1_234.5)
-    plain, truth_plain = generate(dict(wave, symbol_phase=False), 9)
-    rotated, truth = generate(dict(wave, symbol_phase=True), 9)
-    expect(truth["scale"] == truth_plain["scale"], "scale changed with the phase switch")
-    reference = as_complex(plain)
-    stream = as_complex(rotated)
-    f0 = Fraction(wave["f0_hz"])
-    num = Numerology(30, 1)
-    tc_per_sample = Fraction(TC_PER_SECOND, num.sample_rate)
-    for ssb in (s for s in truth["ssbs"] if s["complete"]):
-        half_frame_start = wave["frame_start"] + ssb["half_frame"] * num.half_frame
-        first = num.ssb_first_symbols[ssb["ssb_index"]]
-        for s in range(4):
-            tc = useful_start_tc(1, first + s) + half_frame_start * tc_per_sample
-            cycles = -(f0 * tc / TC_PER_SECOND)
-            expected = float(cycles - (cycles.numerator // cycles.denominator))
-            a = demodulate(stream, truth, ssb, s, wave["ssb_offset_hz"])
-            b = demodulate(reference, truth_plain, ssb, s, wave["ssb_offset_hz"])
-            mask = np.abs(b) > 0.5
-            measured = np.angle(np.vdot(b[mask], a[mask])) / (2 * np.pi)
-            error = (measured - expected + 0.5) % 1.0 - 0.5
-            expect(abs(error) < 1e-3, f"symbol phase of symbol {s}: {measured:.4f} against {expected:.4f}")
-    different = any(abs(s["symbol_phase_cycles"][1] - s["symbol_phase_cycles"][0]) > 1e-3 for s in truth["ssbs"])
-    expect(different, "per-symbol phase does not vary for this f0")
+    # the second cell sits three subcarriers above f0, as on another raster point
+    for f0_offset in (0, 90_000):
+        cells = [{"nid": 623, "ssb_indices": [0, 1, 2], "f0_offset_hz": f0_offset}]
+        wave = base_wave(decimation=1, ssb_offset_hz=-1_234.5, cells=cells)
+        plain, truth_plain = generate(dict(wave, symbol_phase=False), 9)
+        rotated, truth = generate(dict(wave, symbol_phase=True), 9)
+        expect(truth["scale"] == truth_plain["scale"], "scale changed with the phase switch")
+        reference = as_complex(plain)
+        stream = as_complex(rotated)
+        f0 = Fraction(wave["f0_hz"] + f0_offset)
+        centre = wave["ssb_offset_hz"] + f0_offset
+        num = Numerology(30, 1)
+        tc_per_sample = Fraction(TC_PER_SECOND, num.sample_rate)
+        for ssb in (s for s in truth["ssbs"] if s["complete"]):
+            pss = demodulate(reference, truth_plain, ssb, 0, centre)[56:183]
+            expect(abs(np.vdot(py3gpp.nrPSS(623), pss).real - 127.0) < 1.0,
+                   f"PSS not found at {centre} Hz from the stream centre")
+            half_frame_start = wave["frame_start"] + ssb["half_frame"] * num.half_frame
+            first = num.ssb_first_symbols[ssb["ssb_index"]]
+            for s in range(4):
+                tc = useful_start_tc(1, first + s) + half_frame_start * tc_per_sample
+                cycles = -(f0 * tc / TC_PER_SECOND)
+                expected = float(cycles - (cycles.numerator // cycles.denominator))
+                a = demodulate(stream, truth, ssb, s, centre)
+                b = demodulate(reference, truth_plain, ssb, s, centre)
+                mask = np.abs(b) > 0.5
+                measured = np.angle(np.vdot(b[mask], a[mask])) / (2 * np.pi)
+                error = (measured - expected + 0.5) % 1.0 - 0.5
+                expect(abs(error) < 1e-3, f"symbol phase of symbol {s} with the SSB {f0_offset} Hz above f0: "
+                       f"{measured:.4f} against {expected:.4f}")
+        different = any(abs(s["symbol_phase_cycles"][1] - s["symbol_phase_cycles"][0]) > 1e-3
+                        for s in truth["ssbs"])
+        expect(different, "per-symbol phase does not vary for this f0")
 
 
 def check_cfo():

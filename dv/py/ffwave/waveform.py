@@ -23,6 +23,7 @@ class Cell:
         self.power_db = float(spec.get("power_db", 0.0))
         self.cfo_sc = float(spec.get("cfo_sc", 0.0))
         self.delay = int(spec.get("delay", 0))
+        self.f0_offset_hz = int(spec.get("f0_offset_hz", 0))
 
 
 class WaveSpec:
@@ -146,7 +147,7 @@ def generate(wave, seed):
             ibar = num.ibar(index, half_frame & 1)
             starts = [nominal + s * (num.nfft + num.cp) for s in range(SYMBOLS)]
             if spec.symbol_phase:
-                phases = [symbol_phase_cycles(spec.f0_hz, s, num.sample_rate) for s in starts]
+                phases = [symbol_phase_cycles(spec.f0_hz + cell.f0_offset_hz, s, num.sample_rate) for s in starts]
             else:
                 phases = [0.0] * SYMBOLS
             offset = clock_offset(spec, nominal)
@@ -172,7 +173,7 @@ def generate(wave, seed):
                 "symbol_phase_cycles": phases,
                 "pbch_bits": [int(b) for b in bits],
             })
-        tx *= np.exp(2j * np.pi * spec.ssb_offset_hz * n / num.sample_rate)
+        tx *= np.exp(2j * np.pi * (spec.ssb_offset_hz + cell.f0_offset_hz) * n / num.sample_rate)
 
         # channel and frequency offset per antenna
         rotation = amplitude * np.exp(2j * np.pi * cell.cfo_sc * num.scs_hz * n / num.sample_rate)
@@ -195,6 +196,7 @@ def generate(wave, seed):
             "power_db": cell.power_db,
             "cfo_sc": cell.cfo_sc,
             "delay": cell.delay,
+            "f0_offset_hz": cell.f0_offset_hz,
             "ssb_indices": cell.ssb_indices,
             "path_phases": path_phases,
         })
