@@ -129,7 +129,7 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
    * - ``window_offset``, ``window_length``
      - timing window of a neighbour job in SSB-rate samples
    * - ``expect``
-     - cells a search job must report exactly once, each as ``cell`` (index into the cells of the job's segment), ``ssb_index`` (0) and optionally ``from_period``, the first period counted from ``start`` in which its record may fall; an empty list means no cell record
+     - cells a search job must report exactly once, each as ``cell`` (index into the cells of the job's segment), ``ssb_index`` (0), optionally ``from_period``, the first period counted from ``start`` in which its record may fall, and in an initial job optionally ``raster_point``, the point whose RASTER_POINT the record must carry (the job's ``raster_point``, or 0 without ``raster_step_hz``); an empty list means no cell record
    * - ``memory``
      - the AXI memory while the job runs: ``ready`` (the percentages of cycles with AWREADY, WREADY, ARREADY, BVALID and RVALID offered, 100 each), ``latency`` (the bounds of the delay of a write response after the last W beat and of read data after AR, 1 and 8 cycles) and ``seed`` (of the memory's draws, the case seed plus the job number). The testbench takes the setting of the first job before ENABLE and that of a later job when firmware reads the completion of the job before it. A job without the field leaves the memory as the job before left it
    * - ``allow_bad_count``
@@ -163,7 +163,7 @@ Generated files
 
 The ring index of an SSB's last sample is the capture-ring index that the last SSB-rate sample of the SSB receives after the ingress delay. SSB-rate sample n represents input sample n × 2^D − G(D), with the group delay G(D) of the ingress specification, so the index is the PSS start plus G(D), divided by 2^D and rounded to the nearest sample, plus 1,077.
 
-``program.txt`` also carries the timebase offset, the events, per expected cell its job, N_ID, PSS start modulo the burst period and earliest timing, and per job with a ``memory`` field a ``memory`` line with the job number, the five percentages, the latency bounds and the seed. ``program.json`` has no memory setting, because the model does not depend on it within its limits (Reference model, Limits). When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged. A timebase jump moves the descriptors of the jobs after it in the same way, and ``program.txt`` gives each jump as a ``jump`` line. ``program.json`` lists the jumps in ``timebase_jumps``, because the measurement table ages by the block's own timebase.
+``program.txt`` also carries the timebase offset, the events, per expected cell its job, N_ID, PSS start modulo the burst period, earliest timing and raster point (−1 in neighbour jobs, whose records all carry point 0), and per job with a ``memory`` field a ``memory`` line with the job number, the five percentages, the latency bounds and the seed. ``program.json`` has no memory setting, because the model does not depend on it within its limits (Reference model, Limits). When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged. A timebase jump moves the descriptors of the jobs after it in the same way, and ``program.txt`` gives each jump as a ``jump`` line. ``program.json`` lists the jumps in ``timebase_jumps``, because the measurement table ages by the block's own timebase.
 
 A segment is generated like ``wave`` with the case seed plus 7,919 times its number, and its SSBs are listed in ``truth.json`` and ``ssbs.txt`` at their place in the whole stream, with cell numbers counted on from those of the earlier segments. The SSB table is that of ``wave``, so the HALF_FRAME of a tracking cell in a later segment is set to put HALF_FRAME + 2^D × SSB_TABLE on the cell's PSS, which need not be a half-frame start.
 
@@ -205,7 +205,7 @@ Firmware reads RES_PI on every interrupt and at least every 2,000 cycles, reads 
 - ordering rules 1, 2 and 4 of the interface specification from the AXI memory's write log and the APB reads of RES_PI and JOB_CI,
 - no write outside the result ring entries and the first 864 bytes of their soft-bit slots.
 
-Records of search jobs are also checked by rule. Every cell record must match a complete SSB of the stream with its N_ID within 64 SSB-rate samples of its TIMING, so a sidelobe or leakage record fails the test. No two records of one job may carry the same N_ID with timing phases within one symbol (274 SSB-rate samples) modulo the burst period. Where the case lists the cells of a job, each is matched by N_ID and phase to exactly one record, no other record is allowed, and a record falls no earlier than its ``from_period``. SKIPPED must be 0.
+Records of search jobs are also checked by rule. Every cell record must match a complete SSB of the stream with its N_ID within 64 SSB-rate samples of its TIMING, so a sidelobe or leakage record fails the test. No two records of one job may carry the same N_ID with timing phases within one symbol (274 SSB-rate samples) modulo the burst period. Where the case lists the cells of a job, each is matched by N_ID and phase to exactly one record, no other record is allowed, a record falls no earlier than its ``from_period``, and in an initial job it carries the cell's raster point. SKIPPED must be 0.
 
 Tests
 -----

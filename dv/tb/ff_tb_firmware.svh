@@ -53,10 +53,10 @@ int unsigned expect_cell_job[MaxExpectCells];
 int unsigned expect_cell_nid[MaxExpectCells];
 longint unsigned expect_cell_phase[MaxExpectCells];
 longint unsigned expect_cell_after[MaxExpectCells];
+// raster point that must report the cell, -1 when any point may
+int expect_cell_point[MaxExpectCells];
 bit expect_cell_seen[MaxExpectCells];
 bit expect_cells_listed[MaxJobs];
-// raster point that holds the listed cells of an initial job, -1 when not given
-int expect_point[MaxJobs];
 
 // memory behaviour of a job, taken when firmware reads the completion of the job before it
 localparam int unsigned MemoryChannels = 5;
@@ -164,7 +164,6 @@ task automatic load_program(input string path);
   num_abort_events = 0;
   for (int j = 0; j < MaxJobs; j++) begin
     expect_cells_listed[j] = 0;
-    expect_point[j] = -1;
     memory_given[j] = 0;
   end
   forever begin
@@ -216,21 +215,20 @@ task automatic load_program(input string path);
       code = $fscanf(fd, "%d", a);
       if (a < MaxJobs) expect_cells_listed[a] = 1;
     end else if (keyword == "expect_cell") begin
-      code = $fscanf(fd, "%d %d %d %d", a, b, c, d);
-      if (num_expect_cells < MaxExpectCells && a < MaxJobs) begin
+      code = $fscanf(fd, "%d %d %d %d %d", a, b, c, d, e);
+      if (code != 5 || a >= MaxJobs) begin
+        tb_error($sformatf("program %s: bad expect_cell line", path));
+      end else if (num_expect_cells < MaxExpectCells) begin
         expect_cell_job[num_expect_cells] = a;
         expect_cell_nid[num_expect_cells] = b;
         expect_cell_phase[num_expect_cells] = c;
         expect_cell_after[num_expect_cells] = d;
+        expect_cell_point[num_expect_cells] = int'(e);
         expect_cell_seen[num_expect_cells] = 0;
         num_expect_cells++;
       end else begin
         tb_error("program lists too many expected cells");
       end
-    end else if (keyword == "expect_point") begin
-      code = $fscanf(fd, "%d %d", a, b);
-      if (code != 2 || a >= MaxJobs) tb_error($sformatf("program %s: bad expect_point line", path));
-      else expect_point[a] = int'(b);
     end else if (keyword == "memory") begin
       code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", a, b, c, d, e, f, g, h, i);
       if (code != 9 || a >= MaxJobs) begin
@@ -271,11 +269,15 @@ task automatic load_program(input string path);
     end
   end
   $fclose(fd);
-  for (int j = 0; j < num_jobs; j++) begin
-    if (expect_cells_listed[j] && desc_type(job_words[j]) == JobInitial && desc_raster_count(job_words[j]) > 1 &&
-        expect_point[j] < 0)
-      tb_error($sformatf("program lists the cells of initial job %0d over %0d raster points without their point", j,
-                         desc_raster_count(job_words[j])));
+  for (int c = 0; c < num_expect_cells; c++) begin
+    if (expect_cell_job[c] >= num_jobs) begin
+      tb_error($sformatf("program expects N_ID %0d in job %0d of %0d", expect_cell_nid[c], expect_cell_job[c],
+                         num_jobs));
+    end else if (desc_type(job_words[expect_cell_job[c]]) == JobInitial &&
+                 desc_raster_count(job_words[expect_cell_job[c]]) > 1 && expect_cell_point[c] < 0) begin
+      tb_error($sformatf("program expects N_ID %0d in initial job %0d over %0d raster points without its point",
+                         expect_cell_nid[c], expect_cell_job[c], desc_raster_count(job_words[expect_cell_job[c]])));
+    end
   end
   for (int j = 0; j < MaxJobs; j++) begin
     job_mode[j] = ModeExact;
@@ -738,9 +740,9 @@ task automatic sb_search_cell(input int unsigned index, input int unsigned job, 
                          rec_nid(record), timing));
     end else begin
       expect_cell_seen[listed] = 1;
-      if (expect_point[job] >= 0 && rec_raster_point(record) != expect_point[job])
+      if (expect_cell_point[listed] >= 0 && rec_raster_point(record) != expect_cell_point[listed])
         tb_error($sformatf("job %0d reports N_ID %0d at raster point %0d, the case places it on point %0d", job,
-                           rec_nid(record), rec_raster_point(record), expect_point[job]));
+                           rec_nid(record), rec_raster_point(record), expect_cell_point[listed]));
       if (timing < expect_cell_after[listed])
         tb_error($sformatf("job %0d reports N_ID %0d at timing %0d, expected at %0d or later", job, rec_nid(record),
                            timing, expect_cell_after[listed]));

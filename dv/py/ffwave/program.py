@@ -313,11 +313,14 @@ class Program:
         return cycles
 
     def expected_cells(self, truth):
-        """Cells a search job must report exactly once: job number, N_ID, phase and earliest timing.
+        """Cells a search job must report exactly once: job number, N_ID, phase, earliest timing and point.
 
         The phase is the PSS useful-part start of the cell's SSB index modulo
         the burst period, in input samples. from_period names the first period
-        of the job, counted from START, in which the record may fall.
+        of the job, counted from START, in which the record may fall. The
+        raster point of a cell of an initial job is its own raster_point, or
+        else the job's point centred on the SSB. Other jobs give -1, which
+        the testbench takes as any point.
         """
         out = []
         for number, job in enumerate(self.case.get("jobs", [])):
@@ -325,6 +328,9 @@ class Program:
             wave = self.waves[segment]
             period = int(wave.get("period_ms", 20)) // 5 * self.numerologies[segment].half_frame
             first_cell = sum(len(earlier.get("cells", [])) for earlier in self.waves[:segment])
+            job_point = -1
+            if job["type"] == "initial":
+                job_point = int(job.get("raster_point", 0)) if "raster_step_hz" in job else 0
             for entry in job.get("expect", []):
                 cell = first_cell + entry["cell"]
                 starts = [ssb["pss_start"] for ssb in truth["ssbs"]
@@ -335,7 +341,14 @@ class Program:
                 after = 0
                 if "from_period" in entry:
                     after = int(job.get("start", 0)) + int(entry["from_period"]) * period
-                out.append((number, nid, starts[0] % period, after))
+                if "raster_point" in entry and job["type"] != "initial":
+                    raise ValueError(f"job {number} names a raster point for cell {entry['cell']}, "
+                                     "which only an initial job has")
+                point = int(entry.get("raster_point", job_point))
+                if job["type"] == "initial" and not 0 <= point < int(job.get("raster_count", 1)):
+                    raise ValueError(f"job {number} expects cell {entry['cell']} at raster point {point}, "
+                                     f"outside its {int(job.get('raster_count', 1))} points")
+                out.append((number, nid, starts[0] % period, after, point))
         return out
 
     def events(self, truth):
@@ -387,11 +400,8 @@ class Program:
                 for number, job in enumerate(self.case.get("jobs", [])):
                     if "expect" in job:
                         handle.write(f"expect_job {number}\n")
-                        if job["type"] == "initial":
-                            point = int(job.get("raster_point", 0)) if "raster_step_hz" in job else 0
-                            handle.write(f"expect_point {number} {point}\n")
-                for number, nid, phase, after in self.expected_cells(truth):
-                    handle.write(f"expect_cell {number} {nid} {phase} {after}\n")
+                for number, nid, phase, after, point in self.expected_cells(truth):
+                    handle.write(f"expect_cell {number} {nid} {phase} {after} {point}\n")
                 for name, sample in self.events(truth):
                     handle.write(f"event {name} {sample}\n")
             handle.write("end\n")
