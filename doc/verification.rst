@@ -38,9 +38,9 @@ The generator builds each SSB with py3gpp (``nrPSS``, ``nrSSS``, ``nrPBCHDMRS`` 
 
 The following impairments are applied in order:
 
-1. the per-symbol carrier phase of TS 38.211, section 5.4: symbol l is multiplied by exp(−j2π·f0·t_l), where f0 is the absolute frequency of SSB subcarrier 120 and t_l is the useful-part start counted from stream sample 0 (computed exactly in integers),
+1. the per-symbol carrier phase of TS 38.211, section 5.4: symbol l is multiplied by exp(−j2π·f0·t_l), where f0 is the absolute frequency of SSB subcarrier 120 (``f0_hz`` plus the cell's ``f0_offset_hz``) and t_l is the useful-part start counted from stream sample 0 (computed exactly in integers),
 2. the drift of the sample clock (``clock_drift``): an SSB sent at input sample t arrives clock_drift × t / P input samples late, where P is the burst period in input samples, so that its timing moves by ``clock_drift`` input samples every period,
-3. the frequency offset of the SSB centre from the stream centre (``ssb_offset_hz``),
+3. the frequency offset of the SSB centre from the stream centre (``ssb_offset_hz`` plus the cell's ``f0_offset_hz``),
 4. per antenna, the channel: none, or three equal-power paths at 0, 1 and 12 SSB-rate samples, each with its own uniform random phase, fixed for the case,
 5. the carrier frequency offset in subcarriers, a continuous rotation from stream sample 0,
 6. complex white Gaussian noise, independent per antenna.
@@ -49,7 +49,7 @@ The drift moves each SSB by the nearest whole input sample and applies the remai
 
 The SNR is the SSB power per RE over the noise power in one subcarrier, per antenna, for a cell at 0 dB ``power_db``. The samples are scaled so that the expected RMS magnitude over the SSB symbols (signal and noise) is ``level`` times 32,768, rounded, and saturated to 16 bits, and the number of saturated I and Q values is recorded.
 
-The self-check ``top_ffwave_selfcheck`` compares the generated PSS with ``nrPSS`` and with the m-sequence of TS 38.211 written out independently, the SSS, DMRS and PBCH bits with their sources, the frame timing with a Tc-based computation, the per-symbol phase with an exact rational computation, the frequency offset with a cyclic-prefix estimate, the clock drift with the delay of every SSB against a run without drift (from the phase slope over its subcarriers), the noise power on noise-only runs, and the beat file layout.
+The self-check ``top_ffwave_selfcheck`` compares the generated PSS with ``nrPSS`` and with the m-sequence of TS 38.211 written out independently, the SSS, DMRS and PBCH bits with their sources, the frame timing with a Tc-based computation, the per-symbol phase with an exact rational computation, also for a cell whose SSB lies three subcarriers above ``f0_hz``, the frequency offset with a cyclic-prefix estimate, the clock drift with the delay of every SSB against a run without drift (from the phase slope over its subcarriers), the noise power on noise-only runs, and the beat file layout.
 
 Case files
 ----------
@@ -108,7 +108,7 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
    * - ``channel``, ``snr_db``, ``level``
      - ``none`` or ``three_path``, SNR (no noise when absent), RMS level as a fraction of full scale
    * - ``cells``
-     - per cell: ``nid``, ``ssb_indices``, ``power_db``, ``cfo_sc``, ``delay`` (input samples added to the frame start)
+     - per cell: ``nid``, ``ssb_indices``, ``power_db``, ``cfo_sc``, ``delay`` (input samples added to the frame start), ``f0_offset_hz`` (whole Hz by which the cell's SSB centre lies above ``f0_hz``, 0). A cell on another raster point than the wave's SSB has the points' spacing here
 
 .. list-table:: Case file, ``jobs`` entry
    :header-rows: 1
@@ -129,7 +129,7 @@ A case file is a JSON object. ``wave`` describes the stream and ``jobs`` the des
    * - ``window_offset``, ``window_length``
      - timing window of a neighbour job in SSB-rate samples
    * - ``expect``
-     - cells a search job must report exactly once, each as ``cell`` (index into the cells of the job's segment), ``ssb_index`` (0) and optionally ``from_period``, the first period counted from ``start`` in which its record may fall; an empty list means no cell record
+     - cells a search job must report exactly once, each as ``cell`` (index into the cells of the job's segment), ``ssb_index`` (0), optionally ``from_period``, the first period counted from ``start`` in which its record may fall, and in an initial job optionally ``raster_point``, the point whose RASTER_POINT the record must carry (the job's ``raster_point``, or 0 without ``raster_step_hz``); an empty list means no cell record
    * - ``memory``
      - the AXI memory while the job runs: ``ready`` (the percentages of cycles with AWREADY, WREADY, ARREADY, BVALID and RVALID offered, 100 each), ``latency`` (the bounds of the delay of a write response after the last W beat and of read data after AR, 1 and 8 cycles) and ``seed`` (of the memory's draws, the case seed plus the job number). The testbench takes the setting of the first job before ENABLE and that of a later job when firmware reads the completion of the job before it. A job without the field leaves the memory as the job before left it
    * - ``allow_bad_count``
@@ -163,7 +163,7 @@ Generated files
 
 The ring index of an SSB's last sample is the capture-ring index that the last SSB-rate sample of the SSB receives after the ingress delay. SSB-rate sample n represents input sample n × 2^D − G(D), with the group delay G(D) of the ingress specification, so the index is the PSS start plus G(D), divided by 2^D and rounded to the nearest sample, plus 1,077.
 
-``program.txt`` also carries the timebase offset, the events, per expected cell its job, N_ID, PSS start modulo the burst period and earliest timing, and per job with a ``memory`` field a ``memory`` line with the job number, the five percentages, the latency bounds and the seed. ``program.json`` has no memory setting, because the model does not depend on it within its limits (Reference model, Limits). When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged. A timebase jump moves the descriptors of the jobs after it in the same way, and ``program.txt`` gives each jump as a ``jump`` line. ``program.json`` lists the jumps in ``timebase_jumps``, because the measurement table ages by the block's own timebase.
+``program.txt`` also carries the timebase offset, the events, per expected cell its job, N_ID, PSS start modulo the burst period, earliest timing and raster point (−1 in neighbour jobs, whose records all carry point 0), and per job with a ``memory`` field a ``memory`` line with the job number, the five percentages, the latency bounds and the seed. ``program.json`` has no memory setting, because the model does not depend on it within its limits (Reference model, Limits). When the case moves the timebase, the descriptors of ``program.txt`` carry HALF_FRAME and START moved by the same offset, while ``program.json`` keeps them unmoved. The model therefore runs on a timebase that starts at 0, and the testbench adds the offset to every expected TIMING. This equivalence requires an offset that is a multiple of 4,096 × 2^D and NCO_STEP = 0, so that ring positions, blocks and the NCO phase are unchanged. A timebase jump moves the descriptors of the jobs after it in the same way, and ``program.txt`` gives each jump as a ``jump`` line. ``program.json`` lists the jumps in ``timebase_jumps``, because the measurement table ages by the block's own timebase.
 
 A segment is generated like ``wave`` with the case seed plus 7,919 times its number, and its SSBs are listed in ``truth.json`` and ``ssbs.txt`` at their place in the whole stream, with cell numbers counted on from those of the earlier segments. The SSB table is that of ``wave``, so the HALF_FRAME of a tracking cell in a later segment is set to put HALF_FRAME + 2^D × SSB_TABLE on the cell's PSS, which need not be a half-frame start.
 
@@ -205,7 +205,7 @@ Firmware reads RES_PI on every interrupt and at least every 2,000 cycles, reads 
 - ordering rules 1, 2 and 4 of the interface specification from the AXI memory's write log and the APB reads of RES_PI and JOB_CI,
 - no write outside the result ring entries and the first 864 bytes of their soft-bit slots.
 
-Records of search jobs are also checked by rule. Every cell record must match a complete SSB of the stream with its N_ID within 64 SSB-rate samples of its TIMING, so a sidelobe or leakage record fails the test. No two records of one job may carry the same N_ID with timing phases within one symbol (274 SSB-rate samples) modulo the burst period. Where the case lists the cells of a job, each is matched by N_ID and phase to exactly one record, no other record is allowed, and a record falls no earlier than its ``from_period``. SKIPPED must be 0.
+Records of search jobs are also checked by rule. Every cell record must match a complete SSB of the stream with its N_ID within 64 SSB-rate samples of its TIMING, so a sidelobe or leakage record fails the test. No two records of one job may carry the same N_ID with timing phases within one symbol (274 SSB-rate samples) modulo the burst period. Where the case lists the cells of a job, each is matched by N_ID and phase to exactly one record, no other record is allowed, a record falls no earlier than its ``from_period``, and in an initial job it carries the cell's raster point. SKIPPED must be 0.
 
 Tests
 -----
@@ -394,6 +394,10 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - default
      - test
      - the measurement average of a cell whose echo ends as a deferred duplicate. A neighbour job at 240 kHz with LMAX 8, WINDOW_OFFSET 100, WINDOW_LENGTH 2,000 and the reset search registers holds N_ID 417 at 20 dB SNR with no channel and its PSS at phase 800 and at the start of an ingress block, and a copy of its SSB 3 dB weaker 100 SSB-rate samples later (seed 2496). During this job the memory offers AWREADY in 5% and WREADY in 10% of the cycles and answers 200 to 1,500 cycles after the last W beat (the case's ``memory`` field), so the echo leaves the SSS detector and passes the DMRS detector while the cell's record waits for its write responses. A second job of the same geometry follows with the cell alone and every response within 1 to 8 cycles. The first job must report the cell once with DUPLICATE 1, and no soft bits of the echo may precede the completion in its entry. The second job's record must carry MEAS_COUNT 2, and RSRP, RSSI and SINR averaged over the two reported SSBs, as the model gives them unmasked. The first job breaks the model's bound on the time a record takes to become visible (Reference model, Limits), but no field of the case depends on it, because the echo ends as a duplicate whenever the cell's record becomes visible and no other candidate of the job is reported. The cycle limit is 300,000
+   * - ``top_search_raster_behind_240k``
+     - default
+     - test
+     - a cell at one raster point behind the SSB of a cell at the next. An initial job at 240 kHz with D = 1 searches two raster points 12 subcarriers apart (RASTER_NCO_STEP of −12 / 512 turns per input sample) for one period each, with LMAX 8 (descriptor word 1 given in the case), RETRY 1, CELLS_WANTED 32 and the reset values of the search, threshold and ingress registers. N_ID 126 lies 0.12 subcarrier off point 0 and N_ID 572 (N_ID2 2) on point 1, both at 20 dB SNR on a flat channel with white noise of 0.02 of full scale per input sample, and N_ID 572's PSS follows N_ID 126's by 3,074 SSB-rate samples (seed 12127). At point 1 the SSB of N_ID 126, 12 subcarriers off, leaves about 20 peaks of N_ID2 2 up to 26 dB over the floor, and their entries fill list 2 before the PSS peak of N_ID 572 arrives 37 dB over the floor. N_ID 126 must be reported at point 0 and N_ID 572 at point 1, and every record and the completion must match the model. In model runs outside the make targets, the earliest, middle and latest timing bounds create 65, 52 and 43 candidates on this stream, so the model refuses the case as timing dependent. The job completes about 5.55 million cycles into the stream. The cycle limit is 6 million
    * - ``top_search_hold``
      - default
      - top-long
