@@ -65,7 +65,7 @@ endtask
 
 function automatic bit uses_model(input string name);
   return !(name == "top_regs" || name == "top_beat_drop" || name == "top_err_completion" || name == "top_result_hold" ||
-           name == "top_reset_alone");
+           name == "top_reset_alone" || name == "top_search_rule");
 endfunction
 
 // the block's timebase moved to the case's offset before any job runs
@@ -1722,6 +1722,47 @@ task automatic test_search_timing();
   if (checked == 0) tb_error("no search record to check against the timing tolerance");
 endtask
 
+// search jobs whose candidate counts depend on cycle timing. The model refuses such a case, because its timing
+// bounds create different candidates, so every record and completion is checked by rule alone.
+task automatic test_search_rule();
+  int unsigned listed;
+  int unsigned dropped;
+
+  // a candidate whose window the ring has overwritten ends as dropped, which the rule allows
+  irq_forbidden = (1 << IrqBeatDrop) | (1 << IrqBusError) | (1 << IrqFatal);
+  if (num_jobs == 0) tb_error("the case posts no job");
+  for (int j = 0; j < num_jobs; j++) begin
+    if (desc_type(job_words[j]) == JobTracking) tb_error($sformatf("job %0d is a tracking job", j));
+    if (!expect_cells_listed[j]) tb_error($sformatf("the case does not list the cells of job %0d", j));
+    job_mode[j] = ModeRule;
+  end
+  if (errors != 0) return;
+
+  hard_reset(8);
+  start_session();
+  finish_session(0);
+
+  // completions
+  dropped = 0;
+  for (int j = 0; j < num_jobs; j++) begin
+    listed = 0;
+    for (int c = 0; c < num_expect_cells; c++) if (expect_cell_job[c] == j) listed++;
+    if (rec_status(completion_record[j]) != StatusDone)
+      tb_error($sformatf("job %0d completed with status %0d", j, rec_status(completion_record[j])));
+    if (rec_reported(completion_record[j]) < listed)
+      tb_error($sformatf("job %0d reports %0d cells, the case lists %0d", j, rec_reported(completion_record[j]),
+                         listed));
+    dropped += rec_dropped(completion_record[j]);
+  end
+  if (irq_seen[IrqOverrun] != (dropped != 0))
+    tb_error($sformatf("OVERRUN seen %0d with %0d candidates dropped", irq_seen[IrqOverrun], dropped));
+
+  u_apb.check(RegCntOverrun, dropped, 32'hffff_ffff, "CNT_OVERRUN against the dropped candidates");
+  u_apb.check(RegCntBeatDrop, 32'h0, 32'hffff_ffff, "beat drops");
+  u_apb.check(RegCntBusError, 32'h0, 32'hffff_ffff, "bus errors");
+  u_apb.check(RegCgStatus, 32'h0, 32'h0000_03ff, "clock-gate enables once every job has completed");
+endtask
+
 task automatic run_test(input string name);
   if (name == "top_regs") begin
     max_cycles = 200_000;
@@ -1783,6 +1824,8 @@ task automatic run_test(input string name);
     test_abort_sweep();
   end else if (name == "top_search_timing") begin
     test_search_timing();
+  end else if (name == "top_search_rule") begin
+    test_search_rule();
   end else begin
     tb_error($sformatf("unknown test '%s'", name));
   end
