@@ -207,6 +207,8 @@ Firmware reads RES_PI on every interrupt and at least every 2,000 cycles, reads 
 
 Records of search jobs are also checked by rule. Every cell record must match a complete SSB of the stream with its N_ID within 64 SSB-rate samples of its TIMING, so a sidelobe or leakage record fails the test. No two records of one job may carry the same N_ID with timing phases within one symbol (274 SSB-rate samples) modulo the burst period. Where the case lists the cells of a job, each is matched by N_ID and phase to exactly one record, no other record is allowed, a record falls no earlier than its ``from_period``, and in an initial job it carries the cell's raster point. SKIPPED must be 0.
 
+The testbench test ``+test=top_search_rule`` serves search cases whose candidate counts depend on cycle timing, which the model refuses (Reference model, Block model). It runs without the model's files and checks every record and completion by the rules above alone. Every job must be a search job whose cells the case lists, and it must complete with status done and a REPORTED of at least the listed cells. A candidate may end as dropped, so OVERRUN is allowed, but it must be raised exactly when a candidate was dropped, and CNT_OVERRUN must equal the sum of DROPPED. CNT_BEAT_DROP and CNT_BUS_ERROR must be 0, and every clock-gate enable must be low at the end.
+
 Tests
 -----
 
@@ -396,8 +398,8 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
      - the measurement average of a cell whose echo ends as a deferred duplicate. A neighbour job at 240 kHz with LMAX 8, WINDOW_OFFSET 100, WINDOW_LENGTH 2,000 and the reset search registers holds N_ID 417 at 20 dB SNR with no channel and its PSS at phase 800 and at the start of an ingress block, and a copy of its SSB 3 dB weaker 100 SSB-rate samples later (seed 2496). During this job the memory offers AWREADY in 5% and WREADY in 10% of the cycles and answers 200 to 1,500 cycles after the last W beat (the case's ``memory`` field), so the echo leaves the SSS detector and passes the DMRS detector while the cell's record waits for its write responses. A second job of the same geometry follows with the cell alone and every response within 1 to 8 cycles. The first job must report the cell once with DUPLICATE 1, and no soft bits of the echo may precede the completion in its entry. The second job's record must carry MEAS_COUNT 2, and RSRP, RSSI and SINR averaged over the two reported SSBs, as the model gives them unmasked. The first job breaks the model's bound on the time a record takes to become visible (Reference model, Limits), but no field of the case depends on it, because the echo ends as a duplicate whenever the cell's record becomes visible and no other candidate of the job is reported. The cycle limit is 300,000
    * - ``top_search_raster_behind_240k``
      - default
-     - test
-     - a cell at one raster point behind the SSB of a cell at the next. An initial job at 240 kHz with D = 1 searches two raster points 12 subcarriers apart (RASTER_NCO_STEP of −12 / 512 turns per input sample) for one period each, with LMAX 8 (descriptor word 1 given in the case), RETRY 1, CELLS_WANTED 32 and the reset values of the search, threshold and ingress registers. N_ID 126 lies 0.12 subcarrier off point 0 and N_ID 572 (N_ID2 2) on point 1, both at 20 dB SNR on a flat channel with white noise of 0.02 of full scale per input sample, and N_ID 572's PSS follows N_ID 126's by 3,074 SSB-rate samples (seed 12127). At point 1 the SSB of N_ID 126, 12 subcarriers off, leaves about 20 peaks of N_ID2 2 up to 26 dB over the floor, and their entries fill list 2 before the PSS peak of N_ID 572 arrives 37 dB over the floor. N_ID 126 must be reported at point 0 and N_ID 572 at point 1, and every record and the completion must match the model. In model runs outside the make targets, the earliest, middle and latest timing bounds create 65, 52 and 43 candidates on this stream, so the model refuses the case as timing dependent. The job completes about 5.55 million cycles into the stream. The cycle limit is 6 million
+     - top-long
+     - a cell at one raster point behind the SSB of a cell at the next. An initial job at 240 kHz with D = 1 searches two raster points 12 subcarriers apart (RASTER_NCO_STEP of −12 / 512 turns per input sample) for one period each, with LMAX 8 (descriptor word 1 given in the case), RETRY 1, CELLS_WANTED 32 and the reset values of the search, threshold and ingress registers. N_ID 126 lies 0.12 subcarrier off point 0 and N_ID 572 (N_ID2 2) on point 1, both at 20 dB SNR on a flat channel with white noise of 0.02 of full scale per input sample, and N_ID 572's PSS follows N_ID 126's by 3,074 SSB-rate samples (seed 12127). At point 1 the SSB of N_ID 126, 12 subcarriers off, leaves about 20 peaks of N_ID2 2 up to 26 dB over the floor, and their entries fill list 2 before the PSS peak of N_ID 572 arrives 37 dB over the floor. The specification lets that peak take the place of an entry that awaits a retry (Candidate manager, Lists). The number of candidates depends on cycle timing here, so the model refuses the case, and the job is checked by rule (``+test=top_search_rule``). N_ID 126 must be reported at point 0 and N_ID 572 at point 1, with no other cell record. Candidates may end as dropped, and CNT_OVERRUN must equal DROPPED. In model runs outside the make targets, the earliest, middle and latest timing bounds create 67, 55 and 45 candidates on this stream, and each reports exactly these two cells. Under each bound the peak of N_ID 572 finds 13 busy entries and 3 that await a retry in list 2, and takes the place of one of the latter. The test ends about 5.56 million cycles into the stream, which takes about 2.5 minutes of simulation on one core (``make top_search_raster_behind_240k``), so it runs in ``make top-long``. The cycle limit is 6 million
    * - ``top_search_hold``
      - default
      - top-long

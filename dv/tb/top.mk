@@ -197,6 +197,9 @@ $(eval $(call TB_LONG_TEST,top_search_clipped_strong_min_30k,min,search_clipped_
 # paths 20 and 6 SSB-rate samples apart, each record held to the timing tolerance of its own first path
 $(eval $(call TB_LONG_TEST,top_search_same_nid2_far,default,search_same_nid2_far_30k,top_search_timing,model,+max_cycles=4000000))
 $(eval $(call TB_LONG_TEST,top_search_same_nid2_near,default,search_same_nid2_near_30k,top_search_timing,model,+max_cycles=4000000))
+# two raster points 12 subcarriers apart, each with a cell, where the first cell's SSB fills list 2 at point 1.
+# The model's timing bounds create different numbers of candidates here, so the records are checked by rule.
+$(eval $(call TB_LONG_TEST,top_search_raster_behind_240k,default,search_raster_behind_240k,top_search_rule,,+max_cycles=6000000))
 
 # the weaker cell's SSS wins the first candidate of the shared entry on this channel draw, one period
 $(eval $(call TB_TEST,top_search_same_nid2_weak_first,default,search_same_nid2_weak_first_30k,top_search_timing,model,+max_cycles=1500000))
@@ -205,8 +208,6 @@ $(eval $(call TB_TEST,top_search_same_nid2_half_range,default,search_same_nid2_h
 # the weaker cell 4 dB down and 16 samples ahead holds fine sync inside its range, and its second metric stays
 # below THR_SSS
 $(eval $(call TB_TEST,top_search_same_nid2_early_weak,default,search_same_nid2_early_weak_30k,top_search_timing,model,+max_cycles=1500000))
-# two raster points 12 subcarriers apart, each with a cell, where the first cell's SSB fills list 2 at point 1
-$(eval $(call TB_TEST,top_search_raster_behind_240k,default,search_raster_behind_240k,top_program,model,+max_cycles=6000000))
 
 # search latency with four candidates queued
 $(eval $(call TB_LONG_TEST,top_search_queue_15k,default,search_queue_15k,top_search_queue,model,+max_cycles=3000000))
