@@ -231,13 +231,13 @@ Each list holds 16 entries in order of decreasing metric, the empty entries last
      - phase of the peak that created the entry
    * - ``peak``
      - 24
-     - metric of the armed peak, the peak whose occurrence and hypothesis the entry holds while armed
+     - metric of the strongest peak of the current occurrence while waiting or armed, 0 after an outcome that returns the entry to waiting
    * - ``timing``
      - 32
-     - occurrence of the armed peak, which is that of the request (advanced by the period for a retry)
+     - occurrence of that peak, which the request takes (advanced by the period for a retry)
    * - ``hyp``
      - 3
-     - hypothesis of the armed peak, which is that of the request
+     - hypothesis of that peak, which the request takes
    * - ``retries``
      - 4
      - retries taken from the budget
@@ -318,7 +318,7 @@ An outcome finds its entry by tag, which must be busy. With ``retries`` counted 
    * - duplicate, dropped or aborted
      - waiting, peak 0
 
-A waiting entry is dispatched again by its next peak above the threshold. Its peak is 0, so the first peak that merges into it takes the timing and hypothesis, even of the same occurrence. A confirmed or retired entry absorbs later peaks at its phase without a request, which keeps a reported cell from being reported again from the same timing. Armed, busy and retry entries also absorb peaks. Armed and busy entries are never replaced, and a retry entry is replaced only by a stronger peak of another phase that finds no weaker replaceable entry after it in its list. The retry with an excluded N_ID1 is taken once per entry.
+A waiting entry is dispatched again by its next peak above the threshold. Its peak is 0, so the first peak that merges into it takes the timing and hypothesis, even of the same occurrence, and the request then carries the strongest peak since the outcome (a peak metric of 0, which only SEARCH_CFAR 0 lets through, takes them only in a later occurrence). A confirmed or retired entry absorbs later peaks at its phase without a request, which keeps a reported cell from being reported again from the same timing. Armed, busy and retry entries also absorb peaks. Armed and busy entries are never replaced, and a retry entry is replaced only by a stronger peak of another phase that finds no other replaceable entry after it in its list. The retry with an excluded N_ID1 is taken once per entry.
 
 Counts, done and idle
 ~~~~~~~~~~~~~~~~~~~~~
