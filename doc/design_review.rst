@@ -85,7 +85,7 @@ The architecture was reviewed before design work, independently of its design an
    * - R4
      - A new peak may replace a list entry whose candidate is in flight. The outcome of that candidate is then applied to the new cell, which is never searched.
      - serious
-     - Entries in flight or awaiting a retry are excluded from replacement, and outcomes return by a fixed entry tag that does not change when the list is sorted.
+     - Entries in flight are excluded from replacement, and outcomes return by a fixed entry tag that does not change when the list is sorted. An entry awaiting a retry has no outcome outstanding and can be replaced by a stronger peak (R7).
      - ``test-cand`` (case r4), and ``top_search_hold`` (the stronger cell meets a full list whose weakest entry, the last beam, is in flight, and no cell in flight loses its entry)
    * - R5
      - In tracking the sample clock drifts with the oscillator, up to 6 samples per 20 ms period at 240 kHz, so windows opened at the descriptor's timing lose the SSB after a few periods.
