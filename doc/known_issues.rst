@@ -19,7 +19,7 @@ Missing checks
 --------------
 
 - The channel estimate of the DMRS detector keeps the SSS and PSS words it holds from one candidate to the next, so after a kill in its channel sweep the first group of the next candidate's cells takes words of the killed one. Those cells feed only pilots outside the PSS and SSS band, so the estimate is not affected, and ``test-dmrs`` checks a candidate after such a kill against the model. The top-level abort tests reach the DMRS detector only in the SSS part of its pilot sweep (``top_track_abort_dmrs``), and its other sweeps are killed only in ``test-dmrs``.
-- ``top_search_duplicate`` (eight clean cells at 240 kHz) passes on the duplicate rule before its deferral as well. In about 1,200 draws of its geometry on the model with the earlier rule and 450 on the earlier RTL none lost a cell, because the earlier candidate ended before the later one was compared. The case of an earlier candidate that fails after a later one has matched it is tested only in the sequencer's testbench (``test-seq``, deferred duplicates). Draws with about 46 candidates per window, and draws in which a deferred candidate's own DMRS failure can come before or after the earlier record, are refused by the model as dependent on cycle timing.
+- ``top_search_duplicate`` (eight clean cells at 240 kHz) creates no duplicate candidate, because each entry is requested once per occurrence from its strongest peak, and ``top_search_duplicate_meas_240k`` is the one test in ``make test`` whose model run ends a candidate as a duplicate. The case of an earlier candidate that fails after a later one has matched it is tested only in the sequencer's testbench (``test-seq``, deferred duplicates). Draws with about 46 candidates per window, and draws in which a deferred candidate's own DMRS failure can come before or after the earlier record, are refused by the model as dependent on cycle timing.
 - In 16 of about 450 runs of that geometry on the earlier RTL (seeds 46, 57, 1534 and 1560 among them), the model predicted another SLOT than the RTL wrote, with every other field equal. The model does not mask SLOT.
 - The overload tests of the default build show a clean window only in a second tracking job, after the ingress has stopped and restarted. Recovery within one ingress run is shown by the two neighbour jobs of the reduced build (``top_overload_neighbour_min_d4`` and ``_d5``), whose search interval runs about 118,000 cycles past the burst.
 - ``make top_track_240k_gate_iverilog`` runs the tracking test on the whole-block netlist in Icarus, four-state, but at the rate of ``make gate-top`` (a few cycles per second) its 86,000 cycles take hours, and it has not been run to its end. ``make top_track_240k_gate`` runs the same test in Verilator with two-state cell models, and passes.

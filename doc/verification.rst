@@ -367,7 +367,7 @@ The search tests run initial and neighbour jobs with the period of 5 ms, the sho
    * - ``top_search_duplicate``
      - default
      - test
-     - eight cells at 20 dB SNR with no channel in a neighbour job at 240 kHz with LMAX 8, SSB indices 0 to 7 with their PSS 1,400 SSB-rate samples apart at phases 300 to 10,100, offsets within ±0.5 subcarrier, a window of 12,000 samples from offset 100 and the reset search registers (seed 24). LMAX is set in the descriptor, and the stream places the eight SSBs at their case E positions. Every record and the completion must match the model, and each cell must be reported exactly once. The model's run creates 17 candidates with one duplicate, which under its middle and latest timing matches the claim of an earlier candidate of the same cell and ends when that candidate is reported. The cycle limit is 200,000
+     - eight cells at 20 dB SNR with no channel in a neighbour job at 240 kHz with LMAX 8, SSB indices 0 to 7 with their PSS 1,400 SSB-rate samples apart at phases 300 to 10,100, offsets within ±0.5 subcarrier, a window of 12,000 samples from offset 100 and the reset search registers (seed 24). LMAX is set in the descriptor, and the stream places the eight SSBs at their case E positions. Every record and the completion must match the model, and each cell must be reported exactly once. The model's run creates 11 candidates, of which 8 are reported and 3 fail, and none ends as a duplicate, so the duplicate rule is reached at the top level by ``top_search_duplicate_meas_240k``. The cycle limit is 200,000
    * - ``top_search_weak_after_strong_240k``, ``top_search_weak_after_strong_min_30k``
      - default, reduced
      - test
