@@ -168,9 +168,9 @@ The whole block was built from the runs that ``make synth`` makes, one ``make sy
    * - Figure
      - Value
    * - cells
-     - 2,077,967 (90 of them in the top level)
+     - 2,104,533 (90 of them in the top level)
    * - area
-     - 293,154.2 µm², of which 23,417.4 µm² in macros
+     - 296,408.8 µm², of which 23,417.4 µm² in macros
    * - worst setup slack
      - 340.8 ps, in fine sync's correlator (``u_fine_sync/half_q[1]`` to ``u_fine_sync/u_corr/part1_im_q[3][31]``)
    * - worst hold slack
@@ -184,7 +184,7 @@ The whole block was built from the runs that ``make synth`` makes, one ``make sy
    * - RAM macros
      - 16 ``fakeregfile_64x64`` in the FFT engine, 18 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46`` in the PSS search, 20 ``fakeram7_256x32`` in the capture ring, 3 ``fakeram7_256x256`` in the RE buffer
 
-The timing run takes about 3 to 8 minutes in 6.1 GB, ``make synth-seq`` about 2 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 13,370 s with up to four runs sharing an eight-core machine, the longest being fine sync (2,941 s), the DMRS detector (2,348 s) and the ingress (1,659 s).
+The timing run takes about 3 to 8 minutes in 6.1 GB, ``make synth-seq`` about 2 minutes and ``make synth-top`` under a minute. The Yosys time of all unit runs is 15,144 s with up to four runs and other work sharing an eight-core machine, the longest being fine sync (3,364 s), the DMRS detector (3,143 s) and the candidate manager (1,985 s).
 
 Units
 ~~~~~
@@ -244,8 +244,8 @@ A unit run uses the default parameters of the module, which are those the top le
      - 716.3
      - 8.1
    * - ``ff_cand_mgr``
-     - 123,819
-     - 15,391.9
+     - 150,385
+     - 18,646.6
      - 0
      - 803.6
      - 34.5
@@ -461,7 +461,7 @@ In the PSS search the worst path through a read port of a spectrum bank has 2,18
 
 The report takes the macro area of each unit from the cell statistics of the flow, which print some areas with three significant digits. The eight spectrum macros appear there as 1.83E+03 µm², so the report gives 4,617.7 µm² of macros for the PSS search, while the Liberty areas of its 24 macros add up to 4,622.3 µm². For the FFT engine the report gives 3,660.0 µm² and the Liberty areas 3,669.2 µm².
 
-The candidate list (``ff_cand_list``, 75,171 cells) holds its sorted entries as one wide register that every operation rewrites, and the check pass of Yosys takes about three minutes on it.
+The candidate list (``ff_cand_list``, 98,748 cells) holds its sorted entries of 128 bits as one wide register that every operation rewrites. Its worst path, from the phase compare into the match flags, has +946.3 ps, and the unit's worst path stays in the lag stage at +803.6 ps.
 
 Layout
 ------
@@ -627,7 +627,7 @@ The file also widens the legalization range of detailed placement to 2,000 µm a
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock. The ``cand_lag`` entry ran on the current sources. The other nine ran on the release sources, and their logic is the same in the current sources: ``make synth-pnr-ENTRY`` gives the same netlist on both trees for each of them, apart from the source attributes. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. Each entry took between 16 and 130 minutes, the ``cand_lag`` entry 50 minutes.
+Every figure below is measured by ``make pnr-ENTRY`` with extracted parasitics and a propagated clock. The ``cand_lag`` entry ran on the sources before the floating-point metric of the candidate lists, and ``make synth-pnr-cand_lag`` gives the same netlist on that tree and on the current sources, apart from the source attributes. The other nine ran on the release sources, where ``make synth-pnr-ENTRY`` gave the same netlist as on that tree for each of them, and their modules have not changed since. The changes of the candidate manager lie in its list engine, mask and top level, which have no entry. Cells after layout include the clock tree, hold and repair buffers and tie cells, and area includes macros. Each entry took between 16 and 130 minutes, the ``cand_lag`` entry 50 minutes.
 
 .. list-table:: Layout results (``make pnr-ENTRY``)
    :header-rows: 1
@@ -776,7 +776,7 @@ Gate-level simulation
      - netlist of ``make pnr-ingress_nco`` on the release sources, pass
    * - ``ff_cand_lag``
      - six blocks of 48 beats with unknown powers and hypotheses, every control output known, block writes and events out
-     - netlist of ``make pnr-cand_lag`` on the current sources, pass
+     - netlist of ``make pnr-cand_lag``, whose logic is that of the current sources, pass
    * - ``ff_sss_prod``
      - 16 groups of four words, every control output known, four pairs per group in order with their tags
      - netlist of ``make pnr-sss_prod`` on the release sources, pass

@@ -563,7 +563,7 @@ The runs below were made on clones of the current sources, on an eight-core mach
      - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz
    * - ``make top-long``
      - passed
-     - all 20 tests, with four jobs. Initial search, two cells, 7,862, 6,624, 5,926 and 6,160 cycles at 15, 30, 120 and 240 kHz. Four queued candidates 10,481 (3 records, 48 candidates), 6,403 (2, 36), 9,650 (2, 15) and 13,224 cycles (4, 12). Tracking enables 2.21% (327,344 of 14,745,607 cycles) at 15 kHz and 0.17% (26,376 of 14,745,607) at 240 kHz. ``top_search_min_30k`` 102 candidates with 2 reported
+     - all 21 tests, with three jobs. Initial search, two cells, 7,862, 6,624, 5,926 and 6,160 cycles at 15, 30, 120 and 240 kHz. Four queued candidates 10,341 (3 records, 48 candidates), 6,403 (2, 36), 9,650 (2, 15) and 13,224 cycles (4, 12). Tracking enables 2.21% (327,344 of 14,745,607 cycles) at 15 kHz and 0.17% (26,376 of 14,745,607) at 240 kHz. ``top_search_min_30k`` 102 candidates with 2 reported
    * - ``make perf-earliest``
      - passed
      - no late FFT window in 1,000 streams at 0 dB with two antennas or with one. 4 and 22 windows more than 6 samples ahead of the first path, 35 and 41 of 200 noiseless streams one sample ahead in the bit-accurate mode

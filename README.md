@@ -75,7 +75,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | the same at 120 kHz | 20,000 cycles | 9,103 cycles | `make latency` |
 | the same at 240 kHz | 20,000 cycles | 8,961 cycles | `make latency` |
 | record latency in initial search, two cells, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 7,862 / 6,624 / 5,926 / 6,160 cycles | `make top-long` |
-| record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 10,481 / 6,403 / 9,650 / 13,224 cycles | `make top-long` |
+| record latency in neighbour search, four cells with overlapping SSBs and their windows complete before the first record, 15 / 30 / 120 / 240 kHz | 20,000 cycles | 10,341 / 6,403 / 9,650 / 13,224 cycles | `make top-long` |
 | tracking datapath enables, one SSB per 20 ms, two periods, 15 kHz | 3% of cycles | 2.21% | `make top-long` |
 | the same at 240 kHz | 3% of cycles | 0.17% | `make top-long` |
 | quantization loss at 90% detection and 1% false alarm per window, two antennas, 2,000 streams per point from the input stream | 0.5 dB | 0.01 dB, with SEARCH_CFAR and SEARCH_DISPATCH at 0x0380 | `make perf-quant` |
