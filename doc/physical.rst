@@ -895,7 +895,7 @@ The report is written to ``build/power/report.txt``. Per scenario it gives the w
 Power results
 ~~~~~~~~~~~~~
 
-``make power`` ran on the netlists of the current sources (Whole block), and its simulations ran on the same sources. The simulations match 192,354 of the 192,385 register bits of the netlist by name, and the carried-over activity covers 196,570 of 2,082,096 nets (9.4%). OpenSTA propagates the rest.
+``make power`` ran on the netlists of the current sources (Whole block), and its simulations ran on the same sources. The simulations match 194,624 of the 194,655 register bits of the netlist by name, and the carried-over activity covers 198,840 of 2,108,662 nets (9.4%). OpenSTA propagates the rest.
 
 .. list-table:: Power of the whole block at the typical corner (``make power``)
    :header-rows: 1
@@ -908,19 +908,19 @@ Power results
      - Total (mW)
    * - initial search at 30 kHz, two cells, 2,317,799 cycles (6.29 ms), datapath enables in 19.03% of them
      - 11.71
-     - 2.24
+     - 2.26
      - 8.44
-     - 22.38
+     - 22.41
    * - tracking at 15 kHz with one SSB, one 20 ms period, datapath enables in 2.22% of it
      - 6.38
-     - 0.45
-     - 8.48
-     - 15.31
+     - 0.47
+     - 8.49
+     - 15.33
    * - the same period from its first to its last datapath enable, 163,672 cycles (0.44 ms)
      - 11.15
-     - 2.30
-     - 8.47
-     - 21.93
+     - 2.32
+     - 8.48
+     - 21.95
 
 .. list-table:: Power per unit in mW, total of internal, switching and leakage (``make power``)
    :header-rows: 1
@@ -959,9 +959,9 @@ Power results
      - 3.21
      - 3.60
    * - ``u_cand_mgr``
+     - 0.18
      - 0.16
-     - 0.14
-     - 0.14
+     - 0.16
    * - ``u_fine_sync``
      - 0.70
      - 0.09

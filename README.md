@@ -88,10 +88,10 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | RTL bit-exact against the bit-accurate model from the input stream to the records and soft bits | 100 streams | 100 of 100, no mismatch in 174 records and 63,936 soft bits | `make perf-rtl-exact` |
 | setup slack after synthesis, slow corner, each of the 15 units alone | 0 ps | every unit +211.6 ps or more (capture ring +211.6 ps from its timebase input to its bad-window flags, fine sync +340.8 ps) | `make synth-UNIT` |
 | setup slack of the whole block, linked netlists, slow corner | 0 ps | +340.8 ps, in fine sync; +503.2 ps on the worst path between units; hold +33.3 ps | `make synth` |
-| cells and area of the whole block | — | 2,077,967 cells, 293,154 µm² (23,417 µm² of macros) | `make synth` |
-| power of the whole block, typical corner, initial search at 30 kHz reporting two cells (6.29 ms window) | no budget | 22.38 mW: 11.71 internal, 2.24 switching, 8.44 leakage | `make power` |
-| the same, tracking at 15 kHz with one SSB, average over one 20 ms period | no budget | 15.31 mW: 6.38 internal, 0.45 switching, 8.48 leakage | `make power` |
-| the same, while the tracking datapath runs (0.44 ms of the period) | no budget | 21.93 mW: 11.15 internal, 2.30 switching, 8.47 leakage | `make power` |
+| cells and area of the whole block | — | 2,104,533 cells, 296,409 µm² (23,417 µm² of macros) | `make synth` |
+| power of the whole block, typical corner, initial search at 30 kHz reporting two cells (6.29 ms window) | no budget | 22.41 mW: 11.71 internal, 2.26 switching, 8.44 leakage | `make power` |
+| the same, tracking at 15 kHz with one SSB, average over one 20 ms period | no budget | 15.33 mW: 6.38 internal, 0.47 switching, 8.49 leakage | `make power` |
+| the same, while the tracking datapath runs (0.44 ms of the period) | no budget | 21.95 mW: 11.15 internal, 2.32 switching, 8.48 leakage | `make power` |
 | layout of each entry of `make pnr` (units below 40,000 cells whole, the worst-path submodule of a larger unit) with extracted parasitics at the slow and fast corners | every net routed, 0 router DRC violations, setup and hold slack of 0 ps or more | met by all ten entries, each with its gate-level test passing (worst BC hold +0.3 ps, worst WC setup +106.0 ps in the capture ring, see Layout by unit). Six large units have no entry below 40,000 cells | `make pnr-ENTRY` |
 
 The tracking latency figures are the worst case over 12 records per numerology, with the SSB end early, mid and late in a 256-sample block. The initial-search latency figures come from two cells 6,000 input samples apart, and every search record waits for the cell timing of the SSS detector. In the neighbour-search cases four candidates are queued, but with overlapping SSBs the detectors fail some of them, so 3, 2, 2 and 4 records are measured. The signal-path figures run from the input sample stream at 30 kHz with DEC_STAGES 2 through the ingress, the PSS search, the candidate manager and the candidate path. At the reset search thresholds none of the noise-only streams dispatches a candidate, so the loss is measured with both search registers at 0x0380, where noise dispatches in 38% of the streams and the candidate thresholds set the 1% false alarm. The accuracy and CFO figures keep the reset values. The whole block is past 40,000 cells, so `make pnr` lays it out entry by entry from one configuration and constraint file, each large unit by the submodule that holds its worst path, and the physical design document lists the entries, their parameters and their results.
