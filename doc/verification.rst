@@ -577,7 +577,7 @@ The runs below were made on clones of the current sources, on an eight-core mach
      - passed
      - the chain testbench matched 88,652 fields of 74 candidates with no mismatch, and the top-level runs of 100 input streams matched 174 records and 63,936 soft bits with no mismatch
 
-``make perf-rtl-exact`` took its thresholds from the calibration of the ``make perf-quant`` run above, which ``make perf`` ran in the same build folder.
+``make perf-rtl-exact`` took its thresholds from a calibration of the same model in the build folder of the ``make perf-quant`` run above.
 
 Gated state
 -----------
