@@ -798,7 +798,7 @@ The wrapper of a unit calls its library through DPI. A change of a data input ev
 
 A unit named in ``GATE_RTL_UNITS`` is linked from its RTL in place of its netlist, to find the unit behind a failure. Such a run has its own build folder and test name, for example ``make top_track_240k_gate_rtl_fine_sync GATE_RTL_UNITS=fine_sync``, and is never a result on the whole-block netlist.
 
-The build of ``make top_track_240k_gate`` on the netlists of the current sources took 55 minutes from an empty build folder on an eight-core machine. The table gives the steps of a build of the same kind on the netlists of the release sources, whose peak of 3.1 GB for the whole process tree was reached while Verilator read the DMRS detector. The inline step writes about 2.03 million standard-cell instances.
+The build of ``make top_track_240k_gate`` on the netlists of the current sources took about 60 minutes from an empty build folder on an eight-core machine shared with other runs. The table gives the steps of a build of the same kind on the netlists of the release sources, whose peak of 3.1 GB for the whole process tree was reached while Verilator read the DMRS detector. The inline step writes about 2.03 million standard-cell instances.
 
 .. list-table:: Build steps of ``make top_track_240k_gate``
    :header-rows: 1
@@ -845,7 +845,7 @@ The build of ``make top_track_240k_gate`` on the netlists of the current sources
      - 0.2 GB
      -
 
-The test passes on the netlists of the current sources. Its three cell records, the completion and the final registers match the model, and it ends at 234 us of simulated time, as the RTL test ``make top_track_240k`` does, after 133 s.
+The test passes on the netlists of the current sources. Its three cell records, the completion and the final registers match the model, and it ends at 234 us of simulated time, as the RTL test ``make top_track_240k`` does, after 272 s on a machine shared with other runs.
 
 ``make gate-top`` passed on the netlists of the current sources: from unknown state every control output of the block was known in every cycle after reset, the ID register read back 0x46464353 and 400 input beats were taken within 402 cycles after reset.
 
