@@ -48,7 +48,7 @@ Weaknesses of figure
 - Every search candidate that passes THR_SSS takes the cell timing of the SSS detector (microarchitecture specification, SSS detector, Cell timing), and no rule holds that timing to the timing tolerance of the reported cell. Only model runs do. In 200 model runs of the geometry of ``top_search_same_nid2_far`` over one period, each with its own draw of the channel and the noise, none of the 203 records lay outside the tolerance of its own first path. The runs are seeds 1 to 200 of ``dv/py/tests/sweep_same_nid2.py``, run outside the make targets. Under the earlier rule, which measured only the retry, a candidate with SECOND_VALID set and a fine lag at an end of the half range, the same script found 2 records outside in 404 runs with N_ID 42 4 to 8 dB below N_ID 231. The runs were seeds 1 to 40 with its first path 15 samples ahead at 4, 5, 6, 7 and 8 dB and 16 samples ahead at 4 and 6 dB, where the model refused one run as dependent on cycle timing, and seeds 1 to 25 at 4 dB with the path 18, 22, 26 and 30 samples ahead and 12 samples behind. The two records lay 15 samples ahead of their first path (5 dB and 15 samples, seed 29) and 16 samples ahead (4 dB and 16 samples, seed 15). ``top_search_same_nid2_early_weak`` is the second draw. With every passing candidate measured, seeds 1 to 40 of those two geometries left none of their 77 records outside.
 - In draw 1711 of the geometry of ``top_search_duplicate`` (eight clean cells at 20 dB, run outside the make targets) a record of N_ID 677 was written, a cell that the stream does not hold, and the model predicts the same record.
 - In one of those model runs (seed 7 of ``dv/py/tests/sweep_same_nid2.py`` with ``--power-db 4 --delay 12``) a candidate of N_ID2 2, 150 samples after the SSB of the pair, passed with an SSS metric of 2,139 and a DMRS metric of 1,856 and was reported as N_ID 959, a cell that the stream does not hold. That is the same with both rules of the cell timing. The case was not run on the RTL, where the testbench's check of every record against an SSB of the stream would fail it.
-- CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores, by default as many jobs as the machine has cores. On a clean clone with an empty HOME, ``.ci/run`` took 16.8 minutes with ``CI_JOBS=6`` on an otherwise idle eight-core machine. It has not been timed on two cores with the current tests, against the half hour aimed at.
+- CI runs lint, elab, the tests in the coverage builds, the coverage report of that run, formal and the mutants, with the steps sharing the cores, by default as many jobs as the machine has cores. On a clean clone with an empty HOME, ``.ci/run`` took 17.1 minutes with ``CI_JOBS=6`` on an otherwise idle eight-core machine. It has not been timed on two cores with the current tests, against the half hour aimed at.
 - ``make test`` took 22.8 minutes with two jobs on two cores of an otherwise idle eight-core machine (pinned with ``taskset``, with an empty compiler cache), with 146 tests passed. That is above the ten minutes aimed at.
 - The PSS search carries the 256 3-bit ``clip`` fields of a frame with the block through its queue, its issuer and the clip queue and region registers of ``ff_pss_window_loss``, about 8,600 flops, where a store of four blocks in the collector and two copies on the result side would do.
 - The RAM wrappers choose flops or macros from an estimate of 0.73 µm² per bit in flops, taken from the PSS search's spectrum banks, and keep every array below 1,024 bits in flops. Fine sync's eight lag power banks (16 × 34 bits) therefore stay in flops, although a macro with its halo is estimated 187 µm² smaller for each. The choice changes arrays of the PSS search and the FFT engine only, both synthesized again (``make synth-pss_search``, ``make synth-fft``), and no layout has placed the 30 macros it adds.

@@ -557,7 +557,7 @@ The runs below were made on clones of the current sources, on an eight-core mach
      - Measured
    * - ``.ci/run``
      - passed
-     - 6 steps passed and 0 failed, 146 tests passed and 0 failed, 16.8 minutes on an otherwise idle machine (lint 0.3, elab 2.8, formal 4.0, test 12.9, coverage 0.1 and mutants 3.9, the steps overlapping). Line coverage 99.0% (7,944 of 8,022), branch coverage 97.2% (2,976 of 3,061), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
+     - 6 steps passed and 0 failed, 147 tests passed and 0 failed, 17.1 minutes on an otherwise idle machine (lint 0.3, elab 4.5, formal 3.7, test 12.6, coverage 0.1 and mutants 4.6, the steps overlapping). Line coverage 99.0% (8,005 of 8,086), branch coverage 97.1% (2,985 of 3,073), every cover point hit. Mutants 26 killed, 0 survived, 2 waived and 2 equivalent
    * - ``make latency``
      - passed
      - worst record latency over 12 records per numerology 11,653, 10,201, 9,103 and 8,961 cycles at 15, 30, 120 and 240 kHz
@@ -686,7 +686,7 @@ In the ring's own sample count, which includes the ingress delay, the late SSB o
 Results
 ~~~~~~~
 
-The last coverage data came from the test step of ``.ci/run`` on the current sources (see Runs on the current sources), which ran ``make test-coverage`` and then ``make coverage-report`` with six jobs. 146 tests of ``make test`` passed.
+The last coverage data came from the test step of ``.ci/run`` on the current sources (see Runs on the current sources), which ran ``make test-coverage`` and then ``make coverage-report`` with six jobs. 147 tests of ``make test`` passed.
 
 .. list-table::
    :header-rows: 1
@@ -698,11 +698,11 @@ The last coverage data came from the test step of ``.ci/run`` on the current sou
      - Make target
    * - line coverage
      - 90%
-     - 99.0% (7,944 of 8,022)
+     - 99.0% (8,005 of 8,086)
      - ``make coverage-report``
    * - branch coverage
      - 90%
-     - 97.2% (2,976 of 3,061)
+     - 97.1% (2,985 of 3,073)
      - ``make coverage-report``
    * - cover points
      - every point of the test plan

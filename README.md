@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 16.8 minutes with six jobs on an otherwise idle eight-core machine. `make test` took 22.8 minutes with two jobs on two cores of the same machine, with its other cores idle (see Known issues).
+`.ci/run` took 17.1 minutes with six jobs on an otherwise idle eight-core machine. `make test` took 22.8 minutes with two jobs on two cores of the same machine, with its other cores idle (see Known issues).
 
 ## Measured results
 
@@ -119,7 +119,7 @@ Each unit below 40,000 cells is laid out whole, and a larger unit by the submodu
 | measurement unit | none: its top level holds 73,303 of its 74,614 cells | — | — | — | — | `make synth-pnr-meas PNR_PARAMS.meas='Cfg 3'` |
 | result DMA | `ff_dma`, whole | 21,384 | 2,760.2 | +1,029.7 / +70.7 | +1,357.3 / +11.5 | `make pnr-dma` |
 
-Every figure of the table was measured by the make target in its row, on the current sources unless said here. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, timed together by `make sta`, and `make power`, `make gate-top` (Icarus, from unknown state, every control output known after reset) and `make top_track_240k_gate` (Verilator, records matching the model) ran on those netlists and passed. `make pnr-cand_lag` ran on the sources before the floating-point metric of the candidate lists, with its sign-off and `gate-cand_lag` passing, and `make synth-pnr-cand_lag` gives the same netlist on that tree and on the current sources apart from source attributes. The other nine layouts ran on the release sources, whose modules have not changed since (physical design document, Layout results). No layout entry holds the changed part of the candidate manager, so no layout was run again, and the tree holds no engineering-change script or patch. `make latency`, `make top-long` (21 tests) and `make perf` passed. `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 146 tests passed, 99.0% of lines and 97.2% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 16.8 minutes with six jobs.
+Every figure of the table was measured by the make target in its row, on the current sources unless said here. The synthesis figures come from one `make synth-UNIT` run per unit and `make synth-top`, timed together by `make sta`, and `make power`, `make gate-top` (Icarus, from unknown state, every control output known after reset) and `make top_track_240k_gate` (Verilator, records matching the model) ran on those netlists and passed. `make pnr-cand_lag` ran on the sources before the floating-point metric of the candidate lists, with its sign-off and `gate-cand_lag` passing, and `make synth-pnr-cand_lag` gives the same netlist on that tree and on the current sources apart from source attributes. The other nine layouts ran on the release sources, whose modules have not changed since (physical design document, Layout results). No layout entry holds the changed part of the candidate manager, so no layout was run again, and the tree holds no engineering-change script or patch. `make latency`, `make top-long` (21 tests) and the four targets of `make perf` passed. `.ci/run` passed on a clean clone with an empty HOME: 6 steps and 147 tests passed, 99.0% of lines and 97.1% of branches covered with every cover point hit, 26 mutants killed, 2 waived and 2 equivalent, in 17.1 minutes with six jobs.
 
 ## Known issues
 
