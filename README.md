@@ -64,7 +64,7 @@ runs the CI flow on a clean clone: it installs gcc and ccache when they are miss
 | `make gate-top` | the netlists of `make synth` in Icarus from unknown state, with every control output known after reset |
 | `make top_track_240k_gate` | the top-level test `top_track_240k` on the netlists of `make synth` in Verilator |
 
-`.ci/run` took 17.1 minutes with six jobs on an otherwise idle eight-core machine. `make test` took 22.8 minutes with two jobs on two cores of the same machine, with its other cores idle (see Known issues).
+`.ci/run` took 17.1 minutes with six jobs on an otherwise idle eight-core machine. `make test` took 24.5 minutes with two jobs on two cores of the same machine, with its other cores idle (see Known issues).
 
 ## Measured results
 
@@ -128,6 +128,6 @@ Every figure of the table was measured by the make target in its row, on the cur
 - The search settings are not calibrated for cells that send data in the symbols next to their SSBs.
 - Six large units (FFT engine, PSS search, fine sync, demodulator, DMRS detector, measurement unit) have no layout entry below 40,000 cells, and four (sequencer, ingress, candidate manager, SSS detector) are laid out only by the submodule that holds their worst path.
 - The layouts time their ports against one neighbour clock latency at both corners, which no unit's own tree matches at both, so they carry hold buffers for a skew that the block's own tree would not have.
-- `make test` took 22.8 minutes on two cores, against the ten minutes aimed at, and `.ci/run` has not been timed on two cores with the current tests.
+- `make test` took 24.5 minutes on two cores, against the ten minutes aimed at, and `.ci/run` has not been timed on two cores with the current tests.
 - The weaker of two cells of one N_ID2 is retried only when it ranks second on the shared channel estimate, and its PBCH soft bits share their resource elements with the stronger cell.
 - Tracking with one antenna is tested only at unit level.
